@@ -1,0 +1,79 @@
+# Velletri-MUD build and check targets
+
+SHELL      := /bin/bash
+PYTHON     ?= python3
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+FILELIST   ?= rtl/vmd_top.f
+TOP        ?= vmd_top
+
+# Shipped builds: the full array and the reduced layout and proof builds
+SHIPPED_TOPS := vmd_top
+BUILD_VARIANTS := rtl/vmd_top.f rtl/vmd_top_pe16.f rtl/vmd_top_pe4.f
+
+export VMD_BUILD := $(abspath $(BUILD))
+
+.PHONY: all ci lint lint-verilator lint-slang elab test long formal mutants \
+        accuracy convergence throughput synth pnr model clean
+
+all: ci
+
+# One run of every CI suite with one closing count
+ci:
+	$(PYTHON) dv/run_tests.py lint,test,elab,mutants -j $(JOBS)
+
+test:
+	$(PYTHON) dv/run_tests.py test -j $(JOBS)
+
+long:
+	$(PYTHON) dv/run_tests.py long -j $(JOBS)
+
+formal:
+	$(PYTHON) dv/run_tests.py formal -j $(JOBS)
+
+mutants:
+	$(PYTHON) dv/run_tests.py mutants -j $(JOBS)
+
+lint:
+	$(PYTHON) dv/run_tests.py lint -j $(JOBS)
+
+elab:
+	$(PYTHON) dv/run_tests.py elab -j $(JOBS)
+
+# Lint of one build: Verilator -Wall with the waiver file, then slang
+lint-verilator:
+	verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt -f $(FILELIST) --top-module $(TOP)
+	@echo "PASS: verilator lint of $(TOP) from $(FILELIST)"
+
+lint-slang:
+	slang --quiet -Irtl -f $(FILELIST) --top $(TOP)
+	@echo "PASS: slang of $(TOP) from $(FILELIST)"
+
+# Elaboration of one build: no latch, loop, undriven or multiply driven net
+elab-one:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$(TOP)_$(notdir $(FILELIST)).log \
+	    -p "read_slang -Irtl -f $(FILELIST) --top $(TOP); hierarchy -check -top $(TOP); proc; \
+	        select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; flatten; opt_clean; check -assert"
+	@echo "PASS: yosys elaboration of $(TOP) from $(FILELIST)"
+
+model:
+	$(PYTHON) dv/run_tests.py test -k model -j $(JOBS)
+
+accuracy:
+	$(PYTHON) dv/run_tests.py long -k accuracy -j $(JOBS)
+
+convergence:
+	$(PYTHON) dv/run_tests.py long -k convergence -j $(JOBS)
+
+throughput:
+	$(PYTHON) dv/run_tests.py long -k throughput -j $(JOBS)
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Run the tests listed in dv/**/tests.txt for one suite and summarize."""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def load_manifest(suite):
+    tests = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.txt"), recursive=True)):
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                fields = line.split(None, 2)
+                if len(fields) != 3:
+                    raise SystemExit(f"{os.path.relpath(path, ROOT)}:{number}: cannot parse '{line}'")
+                name, test_suite, command = fields
+                if test_suite == suite:
+                    tests.append((name, command))
+    names = [name for name, _ in tests]
+    duplicates = sorted({n for n in names if names.count(n) > 1})
+    if duplicates:
+        raise SystemExit("duplicate test names: " + ", ".join(duplicates))
+    return tests
+
+
+def load_known():
+    known = {}
+    path = os.path.join(ROOT, "dv", "known_failures.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def run_one(name, command, logdir, timeout):
+    log = os.path.join(logdir, name + ".log")
+    start = time.time()
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nFAIL: wall-clock time-out after {timeout} s\n")
+            code = -1
+    with open(log) as handle:
+        text = handle.read()
+    passed = code == 0 and re.search(r"^PASS\b", text, re.M) is not None \
+        and re.search(r"^FAIL\b", text, re.M) is None
+    return name, passed, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("suite")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("-k", "--filter", default="")
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    tests = []
+    for suite in args.suite.split(","):
+        tests += [t for t in load_manifest(suite) if args.filter in t[0]]
+    known = load_known()
+    logdir = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "logs")
+    os.makedirs(logdir, exist_ok=True)
+    print(f"running {len(tests)} tests of {args.suite} on {args.jobs} jobs", flush=True)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, name, cmd, logdir, args.timeout) for name, cmd in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, passed, seconds, log = future.result()
+            results.append((name, passed))
+            state = "pass" if passed else ("known failure" if name in known else "FAIL")
+            print(f"  {state:13s} {name} ({seconds:.0f} s)", flush=True)
+            if not passed and name not in known:
+                with open(log) as handle:
+                    tail = handle.readlines()[-15:]
+                sys.stdout.write("".join("      | " + line for line in tail))
+
+    passed = sum(1 for _, ok in results if ok)
+    expected_fail = sorted(n for n, ok in results if not ok and n in known)
+    failed = sum(1 for n, ok in results if not ok and n not in known)
+    for name in expected_fail:
+        print(f"known failure, listed in the README: {name}: {known[name]}")
+    unexpected_pass = sorted(n for n, ok in results if ok and n in known)
+    for name in unexpected_pass:
+        print(f"listed as a known failure but passed: {name}")
+    if not tests:
+        print("no tests ran")
+        failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

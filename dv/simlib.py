@@ -1,0 +1,100 @@
+"""Verilator build and run helpers shared by the testbench scripts."""
+
+import fcntl
+import os
+import random
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
+
+WARN_OFF = [
+    "DECLFILENAME", "UNUSEDSIGNAL", "UNUSEDPARAM", "PINCONNECTEMPTY",
+    "GENUNNAMED", "WIDTHEXPAND", "WIDTHTRUNC", "MULTIDRIVEN", "UNOPTFLAT",
+    "BLKSEQ", "INITIALDLY", "SYNCASYNCNET", "CASEINCOMPLETE", "VARHIDDEN",
+]
+
+
+def read_filelist(path):
+    """Expand a .f file list into source paths relative to the repository."""
+    files = []
+    base = ROOT
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith("-f "):
+                files += read_filelist(line[3:].strip())
+            elif line.startswith("+") or line.startswith("-"):
+                continue
+            else:
+                files.append(os.path.join(base, line))
+    return files
+
+
+def build(name, top, sources, defines=None, flags=None, coverage=False):
+    """Build a Verilator binary once per source set and return its path."""
+    defines = defines or {}
+    mdir = os.path.join(BUILD, "sim", name)
+    os.makedirs(mdir, exist_ok=True)
+    binary = os.path.join(mdir, "V" + top)
+    expanded = []
+    for src in sources:
+        expanded += read_filelist(src) if src.endswith(".f") else [os.path.join(ROOT, src)]
+    watch = expanded + [os.path.join(ROOT, "rtl", "vmd_defs.vh")]
+    watch += [os.path.join(ROOT, "dv", "checkers", f)
+              for f in os.listdir(os.path.join(ROOT, "dv", "checkers"))]
+    with open(os.path.join(mdir, ".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = os.path.join(mdir, "stamp")
+        key = repr((top, expanded, sorted(defines.items()), flags, coverage))
+        fresh = os.path.exists(binary) and os.path.exists(stamp)
+        if fresh:
+            with open(stamp) as handle:
+                fresh = handle.read() == key
+        if fresh:
+            built = os.path.getmtime(binary)
+            fresh = all(os.path.getmtime(f) <= built for f in watch if os.path.exists(f))
+        if not fresh:
+            print(f"building {name}", flush=True)
+            cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-O2",
+                   "--x-initial", "unique", "--x-assign", "unique",
+                   "-I" + os.path.join(ROOT, "rtl"), "-I" + os.path.join(ROOT, "dv", "checkers"),
+                   "--top-module", top, "--Mdir", mdir, "-Wno-fatal"]
+            cmd += ["-Wno-" + w for w in WARN_OFF]
+            if coverage:
+                cmd += ["--coverage-line", "--coverage-user"]
+            cmd += [f"+define+{k}={v}" for k, v in defines.items()]
+            cmd += flags or []
+            cmd += expanded
+            log = os.path.join(mdir, "build.log")
+            with open(log, "w") as handle:
+                result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                with open(log) as handle:
+                    sys.stdout.write("".join(handle.readlines()[-40:]))
+                raise SystemExit(f"FAIL: build of {name}")
+            with open(stamp, "w") as handle:
+                handle.write(key)
+    return binary
+
+
+def run(binary, plusargs=None, seed=1, timeout=1800, cwd=None):
+    """Run a testbench from random initial state; return its exit code."""
+    args = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}"]
+    args += plusargs or []
+    print("run " + " ".join(os.path.relpath(a, ROOT) if a.startswith(ROOT) else a
+                            for a in args), flush=True)
+    try:
+        result = subprocess.run(args, cwd=cwd or ROOT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        print(f"FAIL: wall-clock time-out after {timeout} s")
+        return 1
+    return result.returncode
+
+
+def seeded(seed):
+    """Return a private random generator for a named seed."""
+    return random.Random(seed)
