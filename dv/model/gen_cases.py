@@ -1,0 +1,38 @@
+#!/usr/bin/env python3
+"""Write case folders from case definitions or seeds."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from vmd_model import casegen  # noqa: E402
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+
+
+def load(name):
+    if name.startswith("random:"):
+        fields = name.split(":")
+        jobs = int(fields[2]) if len(fields) > 2 else None
+        return casegen.random_case(int(fields[1]), jobs)
+    path = name if os.path.exists(name) else os.path.join(CASES, name + ".txt")
+    return casegen.parse_case(path)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="+", help="case file name in dv/tests/cases, or random:<seed>[:<jobs>]")
+    parser.add_argument("--out", default=os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "cases"))
+    args = parser.parse_args()
+    for name in args.names:
+        folder = os.path.join(args.out, name.replace(":", "_"))
+        print(f"case {name} -> {os.path.relpath(folder, ROOT) if folder.startswith(ROOT) else folder}", flush=True)
+        casegen.generate(load(name), folder)
+    print(f"PASS: {len(args.names)} case folders written")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1 @@
+"""Velletri-MUD reference model."""

@@ -1,0 +1,372 @@
+"""Case generator: named case definitions or seeds to case folders.
+
+A case definition is a text file of lines:
+
+    seed <n>
+    setup <key> <value...>          copied to setup.txt (rd_latency, backpressure, ...)
+    unsupported <feature...>        features the build rejects (default: iterative)
+    job key=value ...               one descriptor, keys as in JOB_DEFAULTS
+    random <jobs>                   that many jobs drawn from the seed
+
+A name of the form random:<seed> or random:<seed>:<jobs> draws a mixed
+slot from the seed instead.
+"""
+
+import math
+import os
+
+import numpy as np
+
+from . import channel as ch
+from . import job as jb
+from .descriptor import pack
+from .memory import Memory
+from .numerics import QM
+
+JOB_DEFAULTS = {
+    "mode": "direct", "iters": 2, "antennas": 64, "layers": 4, "ues": "", "mods": "4",
+    "prb_start": 0, "prb_count": 1, "mask": "0x3ffb", "block": 1, "time": "hold",
+    "est": 1, "cfg": "", "whiten": 0, "noise": "flat", "snr": 30.0, "channel": "rayleigh",
+    "level": 0.0, "fullscale": 0, "unaligned": 0, "invalid": "", "tag": -1,
+}
+
+BLOCK_CODE = {1: 0, 2: 1, 4: 2}
+MOD_CODE = {"qpsk": 1, "16qam": 2, "64qam": 3, "256qam": 4, "1": 1, "2": 2, "3": 3, "4": 4}
+CHANNELS = {"rayleigh": 0.0, "corr0.3": 0.3, "corr0.5": 0.5}
+SAMPLE_RMS = 2 ** 15 / 4          # complex RMS of a sample at level 0 dB
+
+
+class Allocator:
+    """Bump allocator of non-overlapping regions."""
+
+    def __init__(self, rng, base=0x10000):
+        self.rng = rng
+        self.next = base
+
+    def take(self, length, unaligned=False, align=64):
+        start = (self.next + align - 1) // align * align
+        if unaligned:
+            start += int(self.rng.integers(1, 64))
+        self.next = start + length + 64
+        return start
+
+
+def parse_case(path):
+    case = {"seed": 1, "setup": [], "unsupported": ["iterative"], "jobs": []}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#")[0].strip()
+            if not line:
+                continue
+            key, _, rest = line.partition(" ")
+            if key == "seed":
+                case["seed"] = int(rest)
+            elif key == "setup":
+                case["setup"].append(rest.strip())
+            elif key == "unsupported":
+                case["unsupported"] = rest.split()
+            elif key == "random":
+                case["jobs"] += random_case(case["seed"], int(rest))["jobs"]
+            elif key == "job":
+                params = dict(JOB_DEFAULTS)
+                for token in rest.split():
+                    name, _, value = token.partition("=")
+                    if name not in JOB_DEFAULTS:
+                        raise SystemExit(f"{path}:{number}: unknown job key '{name}'")
+                    params[name] = value
+                case["jobs"].append(params)
+            else:
+                raise SystemExit(f"{path}:{number}: cannot parse '{line}'")
+    return case
+
+
+def random_case(seed, jobs=None):
+    """A mixed slot drawn from a seed."""
+    rng = np.random.default_rng([seed, 0x5EED])
+    jobs = jobs or int(rng.integers(2, 6))
+    case = {"seed": seed, "setup": [], "unsupported": ["iterative"], "jobs": []}
+    carrier = 0
+    for _ in range(jobs):
+        params = dict(JOB_DEFAULTS)
+        antennas = int(rng.choice([8, 16, 24, 32, 40, 48, 56, 64]))
+        layers = int(rng.integers(1, min(16, antennas) + 1))
+        sizes = []
+        left = layers
+        while left:
+            size = int(rng.integers(1, left + 1))
+            sizes.append(size)
+            left -= size
+        mask = 0
+        while mask == 0:
+            mask = int(rng.integers(0, 1 << 14)) & int(rng.integers(0, 1 << 14))
+        time_mode = str(rng.choice(["hold", "hold", "interp"]))
+        est = 2 if time_mode == "interp" else int(rng.integers(1, 5))
+        count = int(rng.integers(1, 6))
+        start = carrier % 260
+        carrier += count
+        params.update({
+            "antennas": antennas, "layers": layers, "ues": ",".join(map(str, sizes)),
+            "mods": ",".join(str(int(rng.integers(1, 5))) for _ in sizes),
+            "prb_start": start, "prb_count": count, "mask": hex(mask),
+            "block": int(rng.choice([1, 2, 4])), "time": time_mode, "est": est,
+            "whiten": int(rng.integers(0, 2)), "noise": str(rng.choice(["flat", "spread"])),
+            "snr": float(rng.choice([10, 20, 30])),
+            "channel": str(rng.choice(list(CHANNELS))), "level": float(rng.choice([0, -10, -40])),
+            "unaligned": int(rng.integers(0, 2)),
+        })
+        if rng.random() < 0.15:
+            params["invalid"] = str(rng.choice(INVALID_FIELDS))
+        case["jobs"].append(params)
+    return case
+
+
+INVALID_FIELDS = ["MODE", "ITERS", "BLOCK", "TIME_MODE", "EST_COUNT", "ANTENNAS", "LAYERS",
+                  "PRB", "SYMBOL_MASK", "SYMBOL_CFG", "LAYER_MOD", "LAYER_UE", "STRIDE"]
+
+
+def _ue_sizes(params, layers):
+    if params["ues"]:
+        sizes = [int(v) for v in str(params["ues"]).split(",")]
+    else:
+        sizes = [layers]
+    if sum(sizes) != layers:
+        raise SystemExit(f"UE sizes {sizes} do not add up to {layers} layers")
+    mods = [MOD_CODE[v.lower()] for v in str(params["mods"]).split(",")]
+    if len(mods) == 1:
+        mods = mods * len(sizes)
+    return sizes, mods
+
+
+def _symbol_cfg(rng, params, data_symbols, est):
+    cfg = [0] * 14
+    if params["cfg"]:
+        values = [int(v) for v in str(params["cfg"]).split(",")]
+        for index, s in enumerate(data_symbols):
+            cfg[s] = values[index % len(values)]
+        return cfg
+    if params["time"] == "interp":
+        for index, s in enumerate(data_symbols):
+            cfg[s] = int(round(32768 * s / 13))
+    else:
+        for s in data_symbols:
+            cfg[s] = min(est - 1, s * est // 14)
+    return cfg
+
+
+def build_job(rng, params, alloc, memory, tag, record=None):
+    """Fill memory with one job's inputs; return its descriptor fields.
+
+    record, if given, receives the transmitted symbols per (symbol, PRB).
+    """
+    antennas = int(params["antennas"])
+    layers = int(params["layers"])
+    sizes, mods = _ue_sizes(params, layers)
+    start, count = int(params["prb_start"]), int(params["prb_count"])
+    mask = int(str(params["mask"]), 0)
+    block_prbs = int(params["block"])
+    est = int(params["est"])
+    interp = params["time"] == "interp"
+    data_symbols = [s for s in range(14) if mask >> s & 1]
+    unaligned = bool(int(params["unaligned"]))
+
+    layer_mod = [0] * 16
+    layer_ue = [0] * 16
+    layer = 0
+    for u, size in enumerate(sizes):
+        for _ in range(size):
+            layer_mod[layer] = mods[u]
+            layer_ue[layer] = u
+            layer += 1
+
+    stride = (start + count) * 12 * antennas * 4
+    if unaligned:
+        stride += int(rng.integers(1, 64))
+    blocks = -(-count // block_prbs)
+    desc = {
+        "TAG": tag, "MODE": 1 if params["mode"] == "iterative" else 0,
+        "ITERS": int(params["iters"]), "WHITEN": int(params["whiten"]),
+        "BLOCK": BLOCK_CODE[block_prbs], "TIME_MODE": 1 if interp else 0, "EST_COUNT": est,
+        "ANTENNAS": antennas, "LAYERS": layers, "PRB_START": start, "PRB_COUNT": count,
+        "SYMBOL_MASK": mask, "SYMBOL_STRIDE": stride, "LAYER_MOD": layer_mod,
+        "LAYER_UE": layer_ue, "SYMBOL_CFG": _symbol_cfg(rng, params, data_symbols, est),
+        "LLR_BASE": [0] * 16, "NOISE": [0] * 64,
+    }
+
+    # Draw the noise profile and set the scale
+    snr = 10 ** (float(params["snr"]) / 10)
+    noise_unit = layers / snr
+    profile = np.ones(antennas)
+    if params["noise"] == "spread":
+        profile = 10 ** (rng.uniform(0, 1.5, antennas))
+    elif params["noise"] == "zero":
+        profile = np.zeros(antennas)
+    elif params["noise"] == "one_zero":
+        profile[int(rng.integers(0, antennas))] = 0.0
+    signal_rms = math.sqrt(layers + noise_unit * float(np.mean(profile)))
+    scale = SAMPLE_RMS * 10 ** (float(params["level"]) / 20) / signal_rms
+
+    # Draw channels per block and estimate
+    kind = params["channel"]
+    truth = []
+    for _ in range(blocks):
+        estimates = []
+        for _ in range(est):
+            if kind in CHANNELS:
+                h = ch.rayleigh(rng, antennas, layers, CHANNELS[kind])
+            elif kind == "rankdef":
+                h = ch.rayleigh(rng, antennas, layers)
+                if layers > 1:
+                    h[:, 1] = h[:, 0]
+            elif kind == "zero":
+                h = np.zeros((antennas, layers), dtype=complex)
+            else:
+                raise SystemExit(f"unknown channel '{kind}'")
+            estimates.append(h)
+        truth.append(estimates)
+    if int(params["fullscale"]):
+        peak = max(max(np.max(np.abs(h.real)), np.max(np.abs(h.imag))) for b in truth for h in b)
+        scale = 31000 / peak
+    variances = noise_unit * profile * scale ** 2
+    desc["NOISE"][:antennas] = [min((1 << 32) - 1, int(round(v * 256))) for v in variances]
+
+    # Allocate regions
+    channel_bytes = blocks * est * antennas * 64
+    desc["CHANNEL_BASE"] = alloc.take(channel_bytes, unaligned)
+    desc["SAMPLE_BASE"] = alloc.take(14 * stride, unaligned)
+    desc["SINR_BASE"] = alloc.take(32 * blocks, unaligned)
+    for u, size in enumerate(sizes):
+        length = 12 * size * QM[mods[u]] * count * len(data_symbols)
+        desc["LLR_BASE"][u] = alloc.take(length, unaligned)
+
+    # Write channel records
+    for b in range(blocks):
+        for e in range(est):
+            re, im = ch.quantize(truth[b][e], scale)
+            rows = np.zeros((antennas, 16, 2), dtype="<i2")
+            rows[:, :layers, 0] = re
+            rows[:, :layers, 1] = im
+            address = desc["CHANNEL_BASE"] + (b * est + e) * antennas * 64
+            memory.write(address, rows.tobytes())
+
+    # Write samples of the job's subcarriers in every data symbol
+    for s in data_symbols:
+        cfg = desc["SYMBOL_CFG"][s]
+        for p in range(count):
+            b = p // block_prbs
+            if interp:
+                weight = cfg / 32768
+                h = truth[b][0] + weight * (truth[b][1] - truth[b][0])
+            else:
+                h = truth[b][min(cfg, est - 1)]
+            symbols = np.zeros((layers, 12), dtype=complex)
+            layer = 0
+            for u, size in enumerate(sizes):
+                for _ in range(size):
+                    symbols[layer] = ch.modulate(ch.random_bits(rng, 12, mods[u]), mods[u])
+                    layer += 1
+            noise = ch.complex_noise(rng, (antennas, 12), 1.0) * np.sqrt(noise_unit * profile)[:, None]
+            y = h @ symbols + noise
+            if record is not None:
+                record[(s, p)] = symbols
+            re, im = ch.quantize(y, scale)
+            words = np.zeros((12, antennas, 2), dtype="<i2")
+            words[:, :, 0] = re.T
+            words[:, :, 1] = im.T
+            k0 = 12 * (start + p)
+            memory.write(desc["SAMPLE_BASE"] + s * stride + k0 * antennas * 4, words.tobytes())
+
+    if params["invalid"]:
+        break_field(desc, params["invalid"])
+    return desc
+
+
+def break_field(desc, field):
+    """Make one validation rule fail (and none before it)."""
+    if field == "MODE":
+        desc["MODE"] = 2
+    elif field == "ITERS":
+        desc["MODE"], desc["ITERS"] = 1, 0
+    elif field == "BLOCK":
+        desc["BLOCK"] = 3
+    elif field == "TIME_MODE":
+        desc["TIME_MODE"], desc["EST_COUNT"] = 1, 3
+    elif field == "EST_COUNT":
+        desc["TIME_MODE"], desc["EST_COUNT"] = 0, 5
+    elif field == "ANTENNAS":
+        desc["ANTENNAS"] = 12
+    elif field == "LAYERS":
+        desc["LAYERS"] = 0
+    elif field == "PRB":
+        desc["PRB_START"], desc["PRB_COUNT"] = 272, 2
+    elif field == "SYMBOL_MASK":
+        desc["SYMBOL_MASK"] = 0
+    elif field == "SYMBOL_CFG":
+        s = (desc["SYMBOL_MASK"] & -desc["SYMBOL_MASK"]).bit_length() - 1
+        desc["SYMBOL_CFG"][s] = 32769 if desc["TIME_MODE"] else desc["EST_COUNT"]
+    elif field == "LAYER_MOD":
+        desc["LAYER_MOD"][desc["LAYERS"] - 1] = 5
+    elif field == "LAYER_UE":
+        desc["LAYER_UE"][0] = 1
+    elif field == "STRIDE":
+        desc["SYMBOL_STRIDE"] = (desc["PRB_START"] + desc["PRB_COUNT"]) * 12 * desc["ANTENNAS"] * 4 - 1
+    else:
+        raise SystemExit(f"unknown invalid field '{field}'")
+
+
+def generate(case, folder, log=print):
+    """Write one case folder; return the list of job results."""
+    rng = np.random.default_rng([case["seed"], 0xCA5E])
+    os.makedirs(folder, exist_ok=True)
+    memory = Memory()
+    alloc = Allocator(rng)
+    jobs = case["jobs"]
+    desc_log2 = max(1, math.ceil(math.log2(len(jobs) + 1)))
+    cpl_log2 = desc_log2
+    desc_base = alloc.take(512 << desc_log2)
+    cpl_base = alloc.take(64 << cpl_log2)
+
+    descriptors = []
+    for index, params in enumerate(jobs):
+        tag = int(params["tag"]) if int(params["tag"]) >= 0 else 0x1000 + index
+        desc = build_job(rng, params, alloc, memory, tag)
+        raw = pack(desc)
+        memory.write(desc_base + 512 * index, raw)
+        descriptors.append(raw)
+
+    final = memory.copy()
+    regions = []
+    estimate_lines = []
+    results = []
+    for index, raw in enumerate(descriptors):
+        result = jb.run_job(memory, raw, index, case["unsupported"])
+        results.append(result)
+        for address, data in result.writes:
+            final.write(address, data)
+        final.write(cpl_base + 64 * index, result.record)
+        regions += result.regions
+        tag = int.from_bytes(raw[:4], "little")
+        for prb, d, re, layer, i_value, q_value in result.estimates:
+            estimate_lines.append(f"{tag} {prb} {d} {re} {layer} {i_value} {q_value}\n")
+        log(f"job {index}: tag {tag:#x} status {result.status} detail {result.detail} "
+            f"pivot items {result.pivot_items} llr bytes {result.llr_bytes}")
+    regions.append(("cpl", cpl_base, 64 * len(descriptors)))
+
+    touched = set()
+    for _, address, length in regions:
+        if length:
+            touched.update(range(address & ~63, address + length, 64))
+    memory.save_hex(os.path.join(folder, "memory.hex"), "initial memory, written by the case generator")
+    final.save_hex(os.path.join(folder, "expect.hex"), "expected output regions, written by the case generator",
+                   touched)
+    with open(os.path.join(folder, "regions.txt"), "w") as handle:
+        for kind, address, length in regions:
+            if length:
+                handle.write(f"{kind} {address:x} {length}\n")
+    with open(os.path.join(folder, "setup.txt"), "w") as handle:
+        handle.write(f"desc_base {desc_base:x}\ndesc_log2 {desc_log2}\n")
+        handle.write(f"cpl_base {cpl_base:x}\ncpl_log2 {cpl_log2}\njobs {len(descriptors)}\n")
+        for line in case["setup"]:
+            handle.write(line + "\n")
+    with open(os.path.join(folder, "estimates.txt"), "w") as handle:
+        handle.writelines(estimate_lines)
+    return results

@@ -1,0 +1,61 @@
+"""Iterative-mode detection in floating point."""
+
+import numpy as np
+
+# Rule "plan" takes one alpha from the mean diagonal and starts from
+# x_0 = 0. Rule "layer" takes one alpha per layer from its own diagonal
+# entry and starts with one first-order step from x_0 = alpha y_MF.
+
+
+def parameters(a, sigma2, antennas, rule):
+    """Step sizes alpha (vector, one per layer) and gamma."""
+    layers = a.shape[0]
+    beta = layers / antennas
+    diag = np.real(np.diag(a))
+    if rule == "plan":
+        mean = np.mean(diag)
+        alpha = 1.0 / (mean * (1 + beta) - sigma2 * beta)
+        rho = 2 * np.sqrt(beta) * (mean - sigma2) * alpha
+        alphas = np.full(layers, alpha)
+    else:
+        alphas = 1.0 / (diag * (1 + beta) - sigma2 * beta)
+        kappa = sigma2 / np.max(diag)
+        rho = 2 * np.sqrt(beta) * (1 - kappa) / (1 + beta - kappa * beta)
+    rho = min(rho, 1.0)
+    gamma = 2.0 / (1 + np.sqrt(1 - rho ** 2))
+    return alphas, gamma
+
+
+def richardson(a, y_mf, sigma2, antennas, iters, rule="layer"):
+    """Estimates x after iters second-order passes; y_mf is [layer][re]."""
+    alphas, gamma = parameters(a, sigma2, antennas, rule)
+    step = alphas[:, None]
+    if rule == "plan":
+        previous = np.zeros_like(y_mf)
+        current = step * y_mf
+    else:
+        previous = step * y_mf
+        current = previous + step * (y_mf - a @ previous)
+    for _ in range(iters):
+        following = previous + gamma * (step * (y_mf - a @ current) + current - previous)
+        previous, current = current, following
+    return current
+
+
+def sinr_from_diagonal(a, sigma2, antennas):
+    """SINR_l = (A_ll - sigma2)(B - U + 1) / (B sigma2)."""
+    layers = a.shape[0]
+    diag = np.real(np.diag(a))
+    return (diag - sigma2) * (antennas - layers + 1) / (antennas * sigma2)
+
+
+def residual_polynomial(lam, alpha, gamma, iters, rule):
+    """Error polynomial p(lam) of the iteration on a scalar eigenvalue."""
+    first = 1 - alpha * lam
+    if rule == "plan":
+        previous, current = np.ones_like(lam), first
+    else:
+        previous, current = first, first * first
+    for _ in range(iters):
+        previous, current = current, gamma * first * current + (1 - gamma) * previous
+    return current
