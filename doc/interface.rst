@@ -1,0 +1,549 @@
+Interface
+=========
+
+Velletri-MUD is a soft-output linear MMSE detector for 5G NR PUSCH. You
+post jobs as 512-byte descriptors in a ring in memory, and the block reads
+the antenna samples and channel estimates that each job names, writes one
+LLR stream per UE and one SINR record per channel block, and then writes a
+64-byte completion record into a second ring. It has one clock
+(491.52 MHz), one active-low reset, an AXI4-Lite 32-bit slave for its
+registers, one AXI4 512-bit master with 64-bit addresses for all data, and
+one level interrupt.
+
+Field positions, offsets and codes in this document are those of
+``rtl/vmd_defs.vh``. The C header ``sw/vmd_regs.h`` carries the same
+values for software.
+
+Ports
+-----
+
+The top level is ``vmd_top``. Every signal is sampled on the rising edge
+of ``clk``.
+
+=================== ========= ======= =====================================================
+Port                Direction Width   Description
+=================== ========= ======= =====================================================
+clk                 in        1       Clock, 491.52 MHz
+rst_n               in        1       Reset, active low, synchronized inside the block
+s_axil_awaddr       in        12      Register write address (byte offset)
+s_axil_awprot       in        3       Ignored
+s_axil_awvalid      in        1
+s_axil_awready      out       1
+s_axil_wdata        in        32
+s_axil_wstrb        in        4       Byte enables
+s_axil_wvalid       in        1
+s_axil_wready       out       1
+s_axil_bresp        out       2       OKAY or SLVERR
+s_axil_bvalid       out       1
+s_axil_bready       in        1
+s_axil_araddr       in        12      Register read address (byte offset)
+s_axil_arprot       in        3       Ignored
+s_axil_arvalid      in        1
+s_axil_arready      out       1
+s_axil_rdata        out       32
+s_axil_rresp        out       2       OKAY or SLVERR
+s_axil_rvalid       out       1
+s_axil_rready       in        1
+m_axi_arid          out       4       Always 0
+m_axi_araddr        out       64      Always a multiple of 64
+m_axi_arlen         out       8       Beats minus one, at most BURST_BEATS - 1
+m_axi_arsize        out       3       Always 6 (64 bytes)
+m_axi_arburst       out       2       Always INCR
+m_axi_arlock        out       1       Always 0
+m_axi_arcache       out       4       AXI_ATTR.ARCACHE
+m_axi_arprot        out       3       AXI_ATTR.ARPROT
+m_axi_arvalid       out       1
+m_axi_arready       in        1
+m_axi_rid           in        4       Ignored
+m_axi_rdata         in        512
+m_axi_rresp         in        2       SLVERR and DECERR fail the burst's beat
+m_axi_rlast         in        1
+m_axi_rvalid        in        1
+m_axi_rready        out       1
+m_axi_awid          out       4       Always 0
+m_axi_awaddr        out       64      Always a multiple of 64
+m_axi_awlen         out       8       Beats minus one, at most BURST_BEATS - 1
+m_axi_awsize        out       3       Always 6 (64 bytes)
+m_axi_awburst       out       2       Always INCR
+m_axi_awlock        out       1       Always 0
+m_axi_awcache       out       4       AXI_ATTR.AWCACHE
+m_axi_awprot        out       3       AXI_ATTR.AWPROT
+m_axi_awvalid       out       1
+m_axi_awready       in        1
+m_axi_wdata         out       512
+m_axi_wstrb         out       64      Byte enables, set only on bytes the job owns
+m_axi_wlast         out       1
+m_axi_wvalid        out       1
+m_axi_wready        in        1
+m_axi_bid           in        4       Ignored
+m_axi_bresp         in        2       SLVERR and DECERR fail the burst
+m_axi_bvalid        in        1
+m_axi_bready        out       1
+irq                 out       1       High while IRQ_STATUS & IRQ_ENABLE is nonzero
+=================== ========= ======= =====================================================
+
+=============== ======= ==================================================
+Parameter       Default Meaning
+=============== ======= ==================================================
+PE_COUNT        64      Antenna PEs of the array (16 for layout, 4 for proofs)
+BURST_BEATS     16      Longest AXI burst (4 for proofs)
+MAX_OUTSTANDING 32      Read bursts in flight
+SB_DEPTH        1024    Sample buffer depth in 64-byte beats
+=============== ======= ==================================================
+
+The master uses one ID in each direction, so read data and write
+responses return in request order. It never lets a burst cross a 4 KB
+boundary and it sends the W beats of its bursts in AW order. It issues a
+read burst only after reserving buffer space for it, so read data is never
+held back for lack of space. The block does not order its reads after its
+own writes, so the buffers of jobs in flight at one time must not overlap.
+
+The slave accepts a write address and write data in either order and
+answers each write with one B response after both have arrived. It holds
+one write and one read at a time. The low two address bits are ignored.
+
+Registers
+---------
+
+All registers are 32 bits wide. Offsets not in the table are unmapped: a
+read returns zero with SLVERR, and a write is ignored with SLVERR. A write
+to a read-only register, or to the read-only bits of a register, is ignored
+and gets OKAY. ``s_axil_wstrb`` selects the bytes that a write changes.
+For the write-one registers (CTRL.ABORT, IRQ_STATUS, CNT_CLEAR), a bit in a
+byte without its strobe is written as 0.
+
+========= ============= ====== =========== ============================================
+Offset    Name          Access Reset       Description
+========= ============= ====== =========== ============================================
+0x000     ID            RO     0x564D4455  Block identifier
+0x004     VERSION       RO     0x00010000  Interface version
+0x008     CTRL          RW     0x00000000  Enable and abort
+0x00C     STATUS        RO     0x00000001  Idle, busy, abort and fatal state
+0x010     DESC_BASE_LO  RW     0x00000000  Descriptor ring base, bits 31:0 (5:0 read 0)
+0x014     DESC_BASE_HI  RW     0x00000000  Descriptor ring base, bits 63:32
+0x018     DESC_SIZE     RW     0x00000001  log2 of the descriptor ring entries
+0x01C     DESC_PROD     RW     0x00000000  Descriptor producer index (doorbell)
+0x020     DESC_CONS     RW     0x00000000  Descriptor consumer index
+0x024     CPL_BASE_LO   RW     0x00000000  Completion ring base, bits 31:0 (5:0 read 0)
+0x028     CPL_BASE_HI   RW     0x00000000  Completion ring base, bits 63:32
+0x02C     CPL_SIZE      RW     0x00000001  log2 of the completion ring entries
+0x030     CPL_PROD      RW     0x00000000  Completion producer index
+0x034     CPL_CONS      RW     0x00000000  Completion consumer index
+0x038     IRQ_STATUS    W1C    0x00000000  Interrupt causes
+0x03C     IRQ_ENABLE    RW     0x00000000  Interrupt enables
+0x040     LAST_TAG      RO     0x00000000  TAG of the last completion record written
+0x044     LAST_STATUS   RO     0x00000000  STATUS, DETAIL and pivot flag of that record
+0x048     CNT_JOBS      RO     0x00000000  Completion records written
+0x04C     CNT_DESC_INV  RO     0x00000000  Records with status DESC_INVALID
+0x050     CNT_READ_ERR  RO     0x00000000  Records with status READ_ERROR
+0x054     CNT_WRITE_ERR RO     0x00000000  Records with status WRITE_ERROR
+0x058     CNT_ABORTED   RO     0x00000000  Records with status ABORTED
+0x05C     CNT_PIVOT     RO     0x00000000  Pivot-flagged items of completed jobs
+0x060     CNT_CLEAR     WO     0x00000000  Counter clear, one bit per counter, reads 0
+0x064     AXI_ATTR      RW     0x00000303  Cache and protection attributes of the master
+========= ============= ====== =========== ============================================
+
+Register fields
+~~~~~~~~~~~~~~~
+
+========================= ====== ======== ===========================================
+Field                     Bits   Access   Meaning
+========================= ====== ======== ===========================================
+CTRL.ENABLE               0      RW       1 fetches descriptors while DESC_PROD
+                                          differs from DESC_CONS
+CTRL.ABORT                1      W1S      Writing 1 starts an abort. Reads 1 until
+                                          the abort is done
+STATUS.IDLE               0      RO       Nothing in flight, no fetch pending, no abort
+STATUS.BUSY               1      RO       At least one job in flight
+STATUS.ABORT_DONE         2      RO       An abort has completed
+STATUS.HALTED             3      RO       A fatal error halted the block
+STATUS.FATAL_CAUSE        5:4    RO       0 none, 1 descriptor read, 2 completion write
+STATUS.FATAL_INDEX        31:16  RO       Ring index of the failing descriptor or
+                                          completion entry
+DESC_SIZE, CPL_SIZE       3:0    RW       log2 of the entry count, 1 to 15
+DESC_PROD, DESC_CONS,     15:0   RW       Ring index, held modulo 2^SIZE
+CPL_PROD, CPL_CONS
+IRQ_STATUS.JOB_DONE       0      W1C      A completion record was written
+IRQ_STATUS.JOB_ERROR      1      W1C      A record with status other than OK was
+                                          written
+IRQ_STATUS.ABORT_DONE     2      W1C      An abort completed
+IRQ_STATUS.FATAL          3      W1C      A fatal error halted the block
+IRQ_ENABLE                3:0    RW       One enable per IRQ_STATUS bit
+LAST_STATUS.STATUS        7:0    RO       Status code of the last record
+LAST_STATUS.DETAIL        15:8   RO       Detail byte of the last record
+LAST_STATUS.PIVOT         16     RO       Pivot flag of the last record
+CNT_CLEAR                 5:0    WO       Bit n clears counter n (JOBS, DESC_INV,
+                                          READ_ERR, WRITE_ERR, ABORTED, PIVOT)
+AXI_ATTR.ARCACHE          3:0    RW       Drives m_axi_arcache
+AXI_ATTR.ARPROT           6:4    RW       Drives m_axi_arprot
+AXI_ATTR.AWCACHE          11:8   RW       Drives m_axi_awcache
+AXI_ATTR.AWPROT           14:12  RW       Drives m_axi_awprot
+========================= ====== ======== ===========================================
+
+Bits not named in the table read as zero and ignore writes. The ring index
+registers hold 16 bits, and a value written to them is stored modulo the
+ring size. A write of 0 to a SIZE register is ignored, and values above 15
+cannot be written because the field is four bits wide. A SIZE write that
+takes effect also sets the ring's two index registers to 0. AXI_ATTR can be
+written at any time and applies to bursts requested from the next cycle on.
+
+LAST_TAG, LAST_STATUS and the counters change in the cycle in which
+CPL_PROD advances, that is, after the write response of the record. CNT_JOBS
+counts every record and the four error counters count records by status.
+CNT_PIVOT adds the record's PIVOT_BLOCKS. All counters are 32 bits and wrap.
+
+A job is in flight from its descriptor fetch request until the write
+response of its completion record. The interrupt output is high while
+``IRQ_STATUS & IRQ_ENABLE`` is nonzero. IRQ_STATUS bits are set by events
+whatever IRQ_ENABLE holds, so you can poll them with the interrupt
+disabled.
+
+Normal operation
+----------------
+
+To start, you write the ring registers while CTRL.ENABLE is 0 and
+STATUS.BUSY is 0:
+
+1. Write DESC_BASE_LO/HI and CPL_BASE_LO/HI (64-byte aligned).
+2. Write DESC_SIZE and CPL_SIZE (this clears the four indices).
+3. If a ring should not start at entry 0, write its two indices with one
+   value.
+4. Write IRQ_ENABLE, then CTRL with ENABLE set.
+
+To post jobs, you write descriptors at ring entries DESC_PROD onward
+(entry ``i`` at ``DESC_BASE + 512 i``) and then write the new producer
+index to DESC_PROD. The block fetches each descriptor with one 8-beat read,
+advances DESC_CONS once the read has returned (before validation) and
+works on up to three jobs at once: one being fetched and validated, one
+computing and one writing back. Jobs complete in descriptor order. Each
+completion record is written at ``CPL_BASE + 64 CPL_PROD``, and CPL_PROD
+advances after the write response of the record, so a record is in memory
+when you see the index move. You consume records and write CPL_CONS.
+
+Every descriptor that DESC_CONS has counted gets exactly one completion
+record, whatever happens to it, except after a fatal completion write
+error (see below).
+
+Rings
+~~~~~
+
+A ring holds ``2^SIZE`` entries, SIZE 1 to 15, with indices 0 to
+``2^SIZE - 1`` that wrap. The descriptor ring is empty when DESC_PROD equals
+DESC_CONS. The completion ring is full when ``(CPL_PROD + 1) mod 2^SIZE``
+equals CPL_CONS, and the block waits with the record in hand until you
+advance CPL_CONS. You can therefore use ``2^SIZE - 1`` entries of each ring.
+A full completion ring stalls the write-back stage and, through the job
+table, the fetch of further descriptors. It does not change the CYCLES
+figure of the waiting job, which ends at its last data write response.
+
+Descriptor
+----------
+
+A descriptor is 512 bytes, little-endian. Bit ``i`` of byte ``b`` is bit
+``8b + i`` of the descriptor, which is how the ``VMD_D_*`` ranges are
+numbered. Reserved bits are ignored and should be written as zero. Entries
+for layers at or above LAYERS, UEs above the last layer's UE, antennas at or
+above ANTENNAS and symbols outside SYMBOL_MASK are ignored.
+
+============ ============= ===== ============================================
+Byte offset  Field         Bits  Encoding
+============ ============= ===== ============================================
+0            TAG           32    Returned in the completion record
+4            MODE          1:0   0 direct (LDL^H), 1 iterative (Richardson)
+4            ITERS         4:2   Iterations in iterative mode, 1 to 4
+4            WHITEN        5     1 whitens by the noise variances
+4            BLOCK         7:6   Channel block: 0 is 1 PRB, 1 is 2, 2 is 4
+5            TIME_MODE     0     0 hold per DMRS interval, 1 interpolate
+5            EST_COUNT     3:1   DMRS estimates per block, 1 to 4
+8            ANTENNAS      8     8 to 64 in steps of 8
+9            LAYERS        8     1 to 16
+12           PRB_START     9     First PRB of the carrier, 0 to 272
+14           PRB_COUNT     9     PRBs, 1 to 273
+16           SYMBOL_MASK   14    Bit ``s`` set: symbol ``s`` of the slot
+                                 carries data for this job
+24           SYMBOL_STRIDE 32    Bytes from one symbol's samples to the next
+32           SAMPLE_BASE   64    Byte address of subcarrier 0 of symbol 0
+40           CHANNEL_BASE  64    Byte address of the first channel record
+48           SINR_BASE     64    Byte address of the first SINR record
+64 + 2s      SYMBOL_CFG[s] 16    Per symbol ``s`` (0 to 13): estimate index
+                                 in hold mode, interpolation weight in
+                                 interpolation mode
+96 + l/2     LAYER_MOD[l]  4     Layer ``l`` (0 to 15), low nibble for even
+                                 ``l``: 1 QPSK, 2 16QAM, 3 64QAM, 4 256QAM
+104 + l/2    LAYER_UE[l]   4     UE index of layer ``l``, same nibble order
+128 + 8u     LLR_BASE[u]   64    Byte address of UE ``u``'s LLR stream (0 to 15)
+256 + 4a     NOISE[a]      32    Noise variance of antenna ``a`` (0 to 63),
+                                 UQ24.8 in sample LSB squared
+============ ============= ===== ============================================
+
+In hold mode, data symbol ``s`` uses estimate SYMBOL_CFG[s] of its block.
+In interpolation mode (EST_COUNT 2), it uses
+``H = H0 + w (H1 - H0)`` with ``w = SYMBOL_CFG[s] / 32768``, where H0 and
+H1 are the block's estimates 0 and 1. A UE is a contiguous range of layers
+with one modulation. The number of UEs is the UE index of layer LAYERS - 1
+plus one. Qm is 2, 4, 6 and 8 for the modulation codes 1 to 4.
+
+Validation
+~~~~~~~~~~
+
+The block checks a descriptor before it issues any read for the job. If a
+rule fails, the job gets a completion record with status DESC_INVALID and
+the code of the first failing rule in this order in DETAIL, and no other
+memory access is made for it.
+
+==== ============ ================================================================
+Code Field        Rule
+==== ============ ================================================================
+1    MODE         MODE is 0 or 1
+2    ITERS        In iterative mode, ITERS is 1 to 4 (ignored in direct mode)
+3    BLOCK        BLOCK is 0, 1 or 2
+4    TIME_MODE    Interpolation needs EST_COUNT equal to 2
+5    EST_COUNT    EST_COUNT is 1 to 4
+6    ANTENNAS     ANTENNAS is 8 to 64 and a multiple of 8
+7    LAYERS       LAYERS is 1 to 16 and at most ANTENNAS
+8    PRB          PRB_START is 0 to 272, PRB_COUNT is 1 to 273, and
+                  PRB_START + PRB_COUNT is at most 273
+9    SYMBOL_MASK  SYMBOL_MASK is nonzero
+10   SYMBOL_CFG   For every symbol in the mask: in hold mode SYMBOL_CFG is below
+                  EST_COUNT, in interpolation mode it is at most 32768
+11   LAYER_MOD    LAYER_MOD is 1 to 4 for every layer below LAYERS
+12   LAYER_UE     Layer 0 has UE 0, every next layer has the same UE as the
+                  one before or the next UE, and all layers of a UE have the
+                  same modulation
+13   STRIDE       SYMBOL_STRIDE is at least
+                  ``(PRB_START + PRB_COUNT) * 12 * ANTENNAS * 4``
+14   UNSUPPORTED  The descriptor asks for a feature this build does not implement
+==== ============ ================================================================
+
+Code 0 (NONE) never appears in a record. Note that the TIME_MODE rule comes
+before the EST_COUNT rule, so an interpolating descriptor with EST_COUNT 0
+fails with code 4.
+
+Completion record
+-----------------
+
+A completion record is one 64-byte beat. Bytes not listed are zero.
+
+=========== ============ ===== ===============================================
+Byte offset Field        Bits  Meaning
+=========== ============ ===== ===============================================
+0           TAG          32    TAG of the descriptor
+4           STATUS       8     Status code below
+5           DETAIL       8     Field code for DESC_INVALID; for READ_ERROR
+                               and WRITE_ERROR, bits 1:0 the response and
+                               bits 3:2 the stream; zero otherwise
+6           FLAGS        8     Bit 0: at least one item was pivot-flagged
+8           DESC_INDEX   16    Descriptor ring index of the job
+12          PIVOT_BLOCKS 32    Pivot-flagged items of the job
+16          ERROR_ADDR   64    READ_ERROR and WRITE_ERROR: 64-byte aligned
+                               address of the first failing beat; zero
+                               otherwise
+24          LLR_BYTES    32    LLR bytes written for the job
+28          CYCLES       32    Cycles from the descriptor fetch request to
+                               the last data write response
+=========== ============ ===== ===============================================
+
+==== ============ ==========================================================
+Code Status       Meaning
+==== ============ ==========================================================
+0    OK           Every LLR and SINR write of the job has an OKAY response
+1    DESC_INVALID Validation failed, DETAIL holds the field code
+2    READ_ERROR   A sample or channel read returned SLVERR or DECERR
+3    WRITE_ERROR  An LLR or SINR write returned SLVERR or DECERR
+4    ABORTED      An abort stopped the job before its data writes finished
+==== ============ ==========================================================
+
+The stream codes in DETAIL are 0 descriptor, 1 channel, 2 data (samples)
+and 3 write. For a write error, ERROR_ADDR is the AWADDR of the first burst
+whose response failed. LLR_BYTES counts the LLR bytes sent with their
+strobes set, whatever their write response. For a job that completes OK it
+equals the sum over its UEs of ``12 * layers_u * Qm_u * PRB_COUNT * D``,
+where D is the number of set bits in SYMBOL_MASK. For a job that writes no
+data (DESC_INVALID, or ABORTED before its first write), CYCLES runs to the
+cycle its completion record is issued, so it is never zero.
+
+Memory layouts
+--------------
+
+Antenna samples
+~~~~~~~~~~~~~~~
+
+An antenna sample is a 32-bit word with 16-bit signed I in bits 15:0 and Q
+in bits 31:16. The samples of one RE are contiguous in antenna order
+(ANTENNAS x 4 bytes). RE (symbol ``s``, carrier subcarrier ``k``) sits at
+``SAMPLE_BASE + s * SYMBOL_STRIDE + k * ANTENNAS * 4``. Subcarrier ``k``
+counts from subcarrier 0 of the carrier, so the job reads subcarriers
+``12 PRB_START`` to ``12 (PRB_START + PRB_COUNT) - 1`` of every data symbol,
+and several jobs can share one slot's sample buffer. SAMPLE_BASE and
+SYMBOL_STRIDE may have any byte alignment.
+
+Channel estimate records
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job has ``ceil(PRB_COUNT / P)`` channel blocks for a block size of P
+PRBs. Block ``b`` covers the job's PRBs ``bP`` to ``bP + P - 1``, and the
+last block may be shorter. A channel record is one block and one DMRS
+estimate: ANTENNAS rows of 64 bytes, in which row ``a`` holds layers 0 to 15
+of antenna ``a`` as 32-bit I/Q words (layer ``l`` at byte ``4l``) and
+entries at and above LAYERS are ignored. Records are consecutive by block
+and then by estimate, so estimate ``e`` of block ``b`` starts at
+``CHANNEL_BASE + (b * EST_COUNT + e) * ANTENNAS * 64``. CHANNEL_BASE may
+have any byte alignment.
+
+Noise variances
+~~~~~~~~~~~~~~~
+
+NOISE[a] is the noise variance of antenna ``a``, UQ24.8 (unsigned, 8
+fraction bits) in units of the sample LSB squared. Only antennas 0 to
+ANTENNAS - 1 count. With WHITEN clear, the job uses the mean variance of
+its antennas. With WHITEN set, the job uses the smallest nonzero variance
+N_min, and the block scales antenna ``a`` by ``sqrt(N_min / N_a)`` on both
+the channel and the sample paths. An antenna whose variance is zero keeps
+its full weight, because its samples carry no noise. The noise term is
+zero only when every variance of the job is zero. The numerics chapter
+gives the exact arithmetic.
+
+LLR streams
+~~~~~~~~~~~
+
+LLRs are signed bytes from -127 to 127 with an LSB of 1/4, and a positive
+LLR means that bit 0 is the more likely value. Each UE's stream is in codeword order: data
+symbols in increasing order, then the job's subcarriers in increasing
+order, then the UE's layers, then the Qm bits of the symbol. The chunk of
+UE ``u`` for PRB index ``p`` (0-based within the job) and data-symbol index
+``d`` (the number of data symbols before it in the mask) has
+``12 * layers_u * Qm_u`` bytes and starts at
+
+``LLR_BASE[u] + (d * PRB_COUNT + p) * 12 * layers_u * Qm_u``
+
+LLR_BASE may have any byte alignment. Bytes outside the job's chunks are
+never written, because the strobes of partial beats cover only the
+chunk's bytes. LLRs of a pivot-flagged item are zero.
+
+SINR records
+~~~~~~~~~~~~
+
+Each channel block has one 32-byte record at ``SINR_BASE + 32 b``: 16
+signed 16-bit values, layer ``l`` at byte ``2l``, layers at and above
+LAYERS zero. A value is ``10 log10`` of the block's mean linear SINR over
+its data symbols in Q8.8 dB, where a pivot-flagged item counts as zero,
+and a mean of zero reports -32768 (0x8000). The numerics chapter gives the
+exact rounding. SINR_BASE may have any byte alignment.
+
+Errors, abort and reset
+-----------------------
+
+================================== =====================================================
+Event                              Outcome
+================================== =====================================================
+Invalid descriptor field           No reads for the job. Completion record with status
+                                   DESC_INVALID and the field code, in order, counted in
+                                   CNT_DESC_INV
+Read error on sample or channel    The job's further reads are not issued, outstanding
+data (SLVERR, DECERR)              beats are drained and discarded, its remaining passes
+                                   are dropped, LLRs already written stay. Status
+                                   READ_ERROR with the address. Later jobs proceed
+Write error on LLR or SINR data    No further writes for the job. Status WRITE_ERROR
+                                   after its outstanding responses return. Later jobs
+                                   proceed
+Read error on a descriptor         Fetching stops. DESC_CONS does not advance past the
+                                   failing descriptor. The jobs already in the table
+                                   complete in order with their records, then the block
+                                   halts: STATUS.HALTED, FATAL_CAUSE 1, FATAL_INDEX the
+                                   failing ring index, IRQ FATAL, CTRL.ENABLE cleared
+Write error on a completion record Fatal. The block halts at once: STATUS.HALTED,
+                                   FATAL_CAUSE 2, FATAL_INDEX the completion ring index,
+                                   IRQ FATAL, CTRL.ENABLE cleared. CPL_PROD does not
+                                   advance. The jobs in flight are stopped as in an
+                                   abort but get no record
+Pivot underflow in the solver      The item's LLRs and SINR are zero. The job completes
+                                   with the pivot flag and count
+Abort (CTRL.ABORT written 1)       Fetching stops, outstanding reads drain, passes stop,
+                                   W beats of issued bursts are sent and every response
+                                   is collected. Then every job in flight that has not
+                                   finished its data writes completes with ABORTED, in
+                                   order, and jobs that had finished them complete with
+                                   their own status. STATUS.ABORT_DONE and IRQ
+                                   ABORT_DONE are set and CTRL.ENABLE is cleared
+Abort while idle                   Completes at once in the same way
+Every noise variance zero          The noise term is zero. A rank-deficient channel then
+                                   raises the pivot flag and the item's LLRs are zero
+================================== =====================================================
+
+An abort is in progress from the CTRL write until CTRL.ABORT reads 0. A
+descriptor whose fetch was already requested is read in full, counted in
+DESC_CONS and completed with ABORTED. The records of an abort still wait
+for space in the completion ring, so an abort finishes only while you keep
+consuming records. While an abort is in progress, writes of ENABLE and of
+ABORT have no effect.
+
+STATUS.ABORT_DONE stays set until you write CTRL.ENABLE to 1. After a fatal
+halt, writing CTRL.ENABLE to 1 clears HALTED, FATAL_CAUSE and FATAL_INDEX
+and fetching resumes at DESC_CONS. After a descriptor read error, the failing
+descriptor is fetched again. After a completion write error, the jobs that
+were stopped without a record have been counted in DESC_CONS, so you must
+account for them in software.
+
+Reset
+~~~~~
+
+The block has one clock domain and one reset. ``rst_n`` goes through a
+reset synchronizer inside the block, and every flop then resets
+synchronously. Reset returns every register to its reset value, empties the
+job table and every buffer, and drops every transaction in flight on both
+AXI ports. Memory is not touched by the reset itself, but a write burst
+that was in flight may have been partly written. Because transactions in
+flight are lost, the interconnect and the memory behind the master must be
+reset together with the block. Keep ``rst_n`` low for at least 8 cycles.
+
+While ``rst_n`` is low, and in the cycle in which it rises, the block
+accepts no transfer on any port: ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``m_axi_rready`` and ``m_axi_bready`` are low and
+``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_arvalid``,
+``m_axi_awvalid`` and ``m_axi_wvalid`` are low. ``irq`` is low. An
+AXI4-Lite access presented in the first cycle after the rising cycle
+completes normally, although the slave may hold its ready low for a few
+cycles while the synchronized reset ends.
+
+Requests that meet
+------------------
+
+Where two requests meet on one register bit in one cycle, the rules below
+decide. The general rule is that a hardware event wins over a software write
+to the same bit, and that an event is never lost.
+
+======================================== ================================================
+Case                                     Outcome
+======================================== ================================================
+IRQ_STATUS bit cleared by a write in     The bit stays set
+the cycle an event sets it
+Counter cleared by CNT_CLEAR in the      The counter takes the increment (the event is
+cycle it increments                      counted after the clear)
+CTRL.ENABLE written 1 in the cycle a     The block halts and ENABLE, HALTED and the
+fatal error halts the block              fatal fields show the halt
+CTRL written with ENABLE and ABORT both  The abort starts and ENABLE ends 0
+set
+AXI4-Lite read and write reaching one    The read returns the value before the write. A
+register in one cycle                    write takes effect in the cycle in which both
+                                         its address and its data have been accepted
+DESC_PROD written while the scheduler    The scheduler sees the old or the new value.
+reads it                                 Either order is correct, because a newly posted
+                                         descriptor is then fetched later
+CPL_CONS written while the block tests   The block sees the old or the new value. A
+for a full ring                          record waits at most one cycle longer
+DESC_BASE, DESC_SIZE, DESC_CONS,         Ignored with OKAY while CTRL.ENABLE is 1 or
+CPL_BASE, CPL_SIZE or CPL_PROD written   STATUS.BUSY is 1
+while enabled or busy
+DESC_PROD and CPL_CONS written at any    Taken modulo the ring size
+time
+Descriptor ring empty (DESC_PROD equal   No fetch
+to DESC_CONS)
+Completion ring full                     The record waits, see Rings
+Abort written in the cycle a job         A job whose data writes are all answered
+finishes its data writes                 completes with its own status, otherwise with
+                                         ABORTED
+======================================== ================================================
+
+A write of DESC_PROD that makes more than ``2^SIZE - 1`` entries appear
+posted, or that moves it backwards past DESC_CONS, is a software error. The
+block then fetches from DESC_CONS until the indices are equal again.

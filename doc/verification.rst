@@ -1,0 +1,248 @@
+Verification
+============
+
+Velletri-MUD is verified against a bit-accurate NumPy transaction model of
+a job, written from the specification without reading the RTL. The model's
+case generator (``dv/model/gen_cases.py``) turns a case definition in
+``dv/tests/cases`` into a memory image, the expected output image and a
+ring set-up. The top-level testbench loads the image into a behavioral AXI
+memory, drives the registers as software would and compares every output
+byte with the model. Bound SystemVerilog checkers (``dv/checkers``) assert
+the handshakes, FIFOs and invariants of every unit in every run, and
+SymbiYosys proves ordering, exactly-once delivery and progress at small
+sizes (``dv/formal``).
+
+Every test is listed in a ``tests.txt`` next to its sources and is run with
+``python3 dv/run_tests.py <suite> -k <name>``. A test passes only if it
+exits 0, prints a line starting with ``PASS`` and prints no line starting
+with ``FAIL``. Set ``VMD_BUILD`` to keep your builds apart from other
+runs.
+
+Testbench
+---------
+
+The testbench (``dv/tb/vmd_tb_top.sv``) instantiates ``vmd_top`` with its
+shipped parameters, the AXI memory on the master port and an AXI4-Lite
+driver on the slave port. It is built by Verilator with ``--timing
+--assert`` and run from random initial state (``--x-initial unique``,
+``+verilator+rand+reset+2`` and a seed).
+
+================================ ===========================================================
+Piece                            Role
+================================ ===========================================================
+``dv/tb/vmd_axi_mem.sv``         AXI4 slave memory: sparse image of 64-byte beats, hex load
+                                 and dump, read latency with up to 64 bursts in flight and
+                                 one beat per cycle after it, write latency, random stalls
+                                 on every channel, RRESP and BRESP injection by address, a
+                                 record of every byte written, protocol checks (4 KB
+                                 crossing, WLAST position, size, burst type, alignment,
+                                 valid or payload dropped before ready)
+``dv/tb/vmd_axil_master.sv``     AXI4-Lite driver: read and write tasks with random valid
+                                 and ready delays, an access in the first cycle after reset
+``dv/tb/vmd_tb_pkg.sv``          Hex image class and a seeded random source
+``dv/tb/vmd_regs_dpi.cpp``       Register offsets taken from ``sw/vmd_regs.h`` through DPI
+``dv/tb/run_tb.py``              Generates the case folder, builds and runs
+================================ ===========================================================
+
+A case run goes as follows:
+
+#. Read ``setup.txt``, ``regions.txt`` and ``expect.hex`` and load
+   ``memory.hex`` into the memory.
+#. Hold ``rst_n`` low for a random 8 to 40 cycles and read ID in the first
+   cycle after release.
+#. Program both rings, enable every interrupt, set CTRL.ENABLE and write
+   the job count to DESC_PROD.
+#. Wait for ``irq`` (or 2,000 cycles), read and clear IRQ_STATUS, read
+   CPL_PROD, copy the new records out of the ring and advance CPL_CONS,
+   until every record has arrived. A record that arrives without ``irq``
+   having been high fails the run.
+#. Compare every byte of every region with the expected image (records as
+   copied from the ring), except the CYCLES field of each record, which must be nonzero and at most
+   ``max_cycles``. Check that no byte outside the regions was written, that
+   STATUS is idle and that the counters, LAST_TAG and LAST_STATUS match the
+   records.
+
+Options move both rings to a nonzero start entry (the descriptors are
+moved in the image, and DESC_INDEX is expected at the new entries), shrink
+the completion ring and keep it full for a number of cycles after each
+record, so that ring wrap and a full completion ring are tested with the
+same case folders.
+
+A cycle watchdog (``watchdog`` in ``setup.txt``, 5,000,000 cycles by
+default) ends a hung run with ``FAIL``. With ``--dump`` the final memory
+image is written to ``final.hex`` in the run's build folder.
+
+Assertions in the testbench check, in every run, that no port accepts a
+transfer while ``rst_n`` is low or in the cycle it is released, that
+AXI4-Lite responses hold until taken, and that every AXI4 request has ID
+0, no lock, at most BURST_BEATS beats and the cache and protection
+attributes of AXI_ATTR.
+
+Outcomes that depend on timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model does not predict how far a job gets before an abort or an
+injected error. For those runs the testbench reads each job's descriptor
+from the image, finds the LLR and SINR regions that belong to it, and
+treats the jobs in three ways:
+
+================== ===============================================================
+Job                Check
+================== ===============================================================
+Not affected       Every byte of its regions and its record, as in a normal run
+Aborted or failed  TAG and DESC_INDEX of its record; for an injected error also
+                   STATUS, DETAIL {stream, resp} and ERROR_ADDR (the aligned address
+                   of the failing beat, or for a write error an aligned address
+                   within one burst before the fault); its data regions are skipped
+Never fetched      No byte of its regions or its record was written
+================== ===============================================================
+
+Error injection places the fault from the job's descriptor: ``data`` at an
+offset into the first data symbol's samples of the job, ``chan`` into its
+channel records, ``llr`` into the stream of UE 0 (write response) and
+``desc`` into the descriptor itself. A descriptor read error must complete
+the jobs before it and halt with FATAL_CAUSE 1 and FATAL_INDEX set to the
+failing entry, with DESC_CONS at that entry.
+
+Tests
+-----
+
+Memory model, driver and header
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These run in the ``test`` suite now.
+
+=========================== ====================================================================
+Test                        Checks
+=========================== ====================================================================
+tb_selftest                 Hex load of ``dv/tests/cases/tb_selftest/memory.hex`` and a dump
+                            round trip. 64 back-to-back 16-beat reads at no backpressure: first
+                            beat 301 cycles after the AR handshake (latency 300 plus the
+                            handshake cycle), 1,024 beats in 1,326 cycles, 64 bursts in flight.
+                            400 random reads and 300 random writes with random strobes, data
+                            before address half of the time, compared with a golden image and
+                            the strobe record. RRESP and BRESP injection. Provoked 4 KB
+                            crossing, early WLAST and changed AR payload are each caught.
+                            Reset with 8 bursts in flight drops them and returns nothing
+                            stale. The AXI4-Lite driver against a register model: a write in
+                            the first cycle after reset, 300 random accesses with strobes and
+                            SLVERR offsets, an access cut off by reset
+tb_selftest_backpressure    The same at 30 percent stalls on every channel, seed 2
+tb_regs_header              Every value of ``sw/vmd_regs.h`` against ``rtl/vmd_defs.vh`` (243
+                            values), names without a counterpart on either side, and a
+                            compile of the header with its layout assertions
+=========================== ====================================================================
+
+Four one-line faults planted in a copy of the memory model (RLAST one beat
+early, read latency one cycle longer, write strobes ignored, 4 KB check
+removed) each made tb_selftest fail.
+
+Top level
+~~~~~~~~~
+
+These need ``vmd_top`` and join ``dv/tb/tests.txt`` when it builds. Each
+line is a ``run_tb.py`` command. All run in direct mode at 64 antennas
+unless the case says otherwise.
+
+======================== ================================================= ==========================================
+Test                     Command                                           Covers
+======================== ================================================= ==========================================
+top_regs                 ``regs``                                          Reset values at the header's offsets, ID
+                                                                           and VERSION, RW read-back with strobes,
+                                                                           read-only and unmapped offsets, ring
+                                                                           registers locked while enabled, SIZE
+                                                                           write clearing the indices, abort while
+                                                                           idle, irq against IRQ_STATUS
+top_reset_alone          ``reset-alone --seed 2``                          Five resets of random length with
+                                                                           registers written between them, first-
+                                                                           cycle ID read after each
+top_reset_traffic        ``case tb_errors --reset-traffic``                Reset 500 to 4,000 cycles after the
+                                                                           doorbell, then the full case again
+top_smoke                ``case smoke``                                    64 x 4 and 64 x 16 with two UEs
+top_layers               ``case tb_layers``                                1, 2, 4, 8 and 16 layers
+top_mods                 ``case tb_mods``                                  QPSK, 16QAM, 64QAM, 256QAM
+top_ues                  ``case tb_ues``                                   One UE, 3 UEs, 8 UEs and 16 UEs with
+                                                                           mixed modulations
+top_prbs                 ``case tb_prbs``                                  1 PRB, 6 PRBs, starts 268 and 272
+top_masks                ``case tb_masks``                                 Masks 0x3fff, 0x3ffb, 0x2000, 0x1111
+top_unaligned            ``case tb_unaligned``                             Unaligned sample, channel, LLR and SINR
+                                                                           addresses
+top_back_to_back         ``case tb_back_to_back --backpressure 20``        Six jobs at 64 x 16, 256QAM, stalls
+top_exponent             ``case tb_exponent``                              Channel at full scale and 40 dB below
+top_corners              ``case corners``                                  16 x 16, rank-deficient with zero noise
+                                                                           (pivot flag), zero channel
+top_whitening            ``case whitening``                                Whitening, one zero-variance antenna
+top_invalid              ``case invalid``                                  Every field code, and UNSUPPORTED for an
+                                                                           iterative descriptor
+top_slverr_data          ``case tb_errors --inject data:1:0x2000``         SLVERR on samples mid-job, later jobs
+                                                                           proceed
+top_slverr_chan          ``case tb_errors --inject chan:1:0x40``           SLVERR on a channel record
+top_decerr_llr           ``case tb_errors --inject llr:0:0x100:3``         DECERR on an LLR write
+top_desc_read_error      ``case tb_errors --inject desc:2:0x40``           Fatal halt after jobs 0 and 1 complete
+top_abort_outstanding    ``case tb_abort --abort-outstanding 32``          Abort with 32 reads outstanding
+top_random_1 to _4       ``case random:<seed> --backpressure 20``          Mixed slots drawn from seeds 1 to 4
+top_ring_wrap            ``case tb_layers --ring-start 6``                 Both rings start at entry 6 of 8 and wrap
+top_cpl_full             ``case tb_back_to_back --cpl-log2 1               A two-entry completion ring kept full for
+                         --cpl-hold 3000``                                 3,000 cycles after each record
+top_throughput (long)    ``case tb_throughput``                            Two back-to-back slots of 273 PRBs at 64
+                                                                           x 16, 256QAM, 13 data symbols, each
+                                                                           record's CYCLES at most 245,760
+======================== ================================================= ==========================================
+
+Cover points
+------------
+
+A cover point is met when a passing test shows it. The testbench prints
+the facts it sees (record statuses, CYCLES, reads outstanding at an abort),
+and the bound checkers carry the internal ones.
+
+=================================== ==================================================== ==========================
+Cover point                         Bins                                                 Test
+=================================== ==================================================== ==========================
+Layers                              1, 2, 3, 4, 8, 16                                    top_layers, top_unaligned
+Modulation                          QPSK, 16QAM, 64QAM, 256QAM, mixed in one job         top_mods, top_ues
+UEs per job                         1, 2, 3, 8, 16                                       top_ues, top_smoke
+Antennas                            8, 16, 24, 32, 40, 48, 56, 64                        top_random, top_corners
+PRB start and count                 count 1, count above 4, START + COUNT = 273          top_prbs
+Symbol mask                         full, one symbol, sparse, DMRS gap                   top_masks
+Block size and time mode            1, 2, 4 PRBs; hold with 1 to 4 estimates; interp.    top_random, blocks_interp
+Whitening                           off, on, one zero variance, all zero                 top_whitening, top_corners
+Channel level                       full scale, 40 dB below, zero                        top_exponent, top_corners
+Alignment                           sample, channel, LLR, SINR base off 64 bytes         top_unaligned
+Status                              OK, DESC_INVALID, READ_ERROR, WRITE_ERROR, ABORTED   top_invalid, top_slverr_*,
+                                                                                         top_decerr_llr, top_abort_*
+Field code                          1 to 14                                              top_invalid
+Error stream and response           data, channel, write; SLVERR, DECERR                 top_slverr_*, top_decerr_llr
+Fatal halt                          descriptor read error                                top_desc_read_error
+Pivot flag                          rank-deficient block, zero channel                   top_corners
+Abort                               while idle, with 32 reads outstanding                top_regs,
+                                                                                         top_abort_outstanding
+Reset                               alone, in mid-traffic, first-cycle access            top_reset_*, every case
+Ring registers                      written while enabled, SIZE write clears indices     top_regs
+Rings                               wrap of both rings, completion ring full             top_ring_wrap, top_cpl_full
+AXI stalls                          0 and 20 to 30 percent on every channel              top_back_to_back, tb_*
+Read depth                          32 bursts outstanding                                top_abort_outstanding
+=================================== ==================================================== ==========================
+
+Status
+~~~~~~
+
+The memory model, the driver and the header check run in CI. The
+top-level testbench has not run against ``vmd_top``, which does not exist
+yet. It was compiled by Verilator in a copy with the block's outputs tied
+low, and in that copy its case reading, region attribution, error-record
+checks and comparison were run on generated cases (tb_layers, also with
+both rings moved to entry 6, tb_errors with each injection kind,
+tb_unaligned, tb_ues, invalid, corners): a clean image passed, and one
+changed LLR byte, one changed DESC_INDEX and one stray write each failed
+the run.
+
+Not covered yet
+~~~~~~~~~~~~~~~
+
+The following requests that meet in one cycle cannot be timed from the
+ports and are left to the register unit's own testbench: an IRQ_STATUS
+clear in the cycle an event sets the bit, a CNT_CLEAR in the cycle the
+counter increments, and an AXI4-Lite read and write reaching one register
+in one cycle. A fatal completion write error has no test yet. Iterative mode is not in
+the list because the shipped build reports it as UNSUPPORTED.

@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Build and run the memory model self-test and the top-level testbench."""
+
+import argparse
+import glob
+import os
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+import simlib  # noqa: E402
+
+TB_SOURCES = ["dv/tb/vmd_axi_mem.f", "dv/tb/vmd_axil_master.sv"]
+
+
+def top_sources():
+    checkers = sorted(os.path.relpath(p, simlib.ROOT)
+                      for p in glob.glob(os.path.join(simlib.ROOT, "dv", "checkers", "*.f")))
+    return (["rtl/vmd_top.f"] + checkers + TB_SOURCES
+            + ["dv/tb/vmd_regs_dpi.cpp", "dv/tb/vmd_tb_top.sv"])
+
+
+def generate_case(name):
+    """Write the case folder with the model's generator and return its path."""
+    out = os.path.join(simlib.BUILD, "cases")
+    result = subprocess.run([sys.executable, os.path.join(simlib.ROOT, "dv", "model", "gen_cases.py"),
+                             name, "--out", out], cwd=simlib.ROOT)
+    folder = os.path.join(out, name.replace(":", "_"))
+    if result.returncode != 0 or not os.path.isdir(folder):
+        print(f"FAIL: the case generator did not write {name}")
+        sys.exit(1)
+    return folder
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=["selftest", "case", "regs", "reset-alone"])
+    parser.add_argument("case", nargs="?", default="",
+                        help="case name in dv/tests/cases, or random:<seed>[:<jobs>]")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--backpressure", type=int, default=0)
+    parser.add_argument("--reset-traffic", action="store_true",
+                        help="reset in mid-traffic, then run the case again")
+    parser.add_argument("--abort-outstanding", type=int, default=0,
+                        help="abort once this many reads are outstanding")
+    parser.add_argument("--inject", default="",
+                        help="kind:job:offset[:resp], kind data, chan, llr or desc")
+    parser.add_argument("--ring-start", type=int, default=0,
+                        help="start both rings at this entry, so that they wrap")
+    parser.add_argument("--cpl-log2", type=int, default=0,
+                        help="use a smaller completion ring than the case's")
+    parser.add_argument("--cpl-hold", type=int, default=0,
+                        help="cycles to keep the completion ring full after each record")
+    parser.add_argument("--dump", action="store_true", help="write the final memory image")
+    args = parser.parse_args()
+
+    name = args.case.replace(":", "_") or args.mode
+    out = os.path.join(simlib.BUILD, "tb", f"{name}_{args.seed}")
+    os.makedirs(out, exist_ok=True)
+    plusargs = [f"+out={out}", f"+backpressure={args.backpressure}"]
+    if args.dump:
+        plusargs.append("+dump")
+
+    if args.mode == "selftest":
+        binary = simlib.build("tb_selftest", "vmd_tb_selftest",
+                              TB_SOURCES + ["dv/tb/vmd_tb_selftest.sv"])
+        return simlib.run(binary, plusargs, seed=args.seed)
+
+    if not os.path.exists(os.path.join(simlib.ROOT, "rtl", "vmd_top.f")):
+        print("FAIL: rtl/vmd_top.f not found")
+        return 1
+    if args.mode == "case":
+        if not args.case:
+            print("FAIL: no case named")
+            return 1
+        plusargs.append(f"+case={generate_case(args.case)}")
+        if args.reset_traffic:
+            plusargs.append("+reset_kind=traffic")
+        for option, value in (("ring_start", args.ring_start), ("cpl_log2", args.cpl_log2),
+                              ("cpl_hold", args.cpl_hold)):
+            if value:
+                plusargs.append(f"+{option}={value}")
+        if args.abort_outstanding:
+            plusargs.append(f"+abort_outstanding={args.abort_outstanding}")
+        if args.inject:
+            fields = args.inject.split(":")
+            plusargs += [f"+inject_kind={fields[0]}", f"+inject_job={int(fields[1])}",
+                         f"+inject_offset={int(fields[2], 0):x}"]
+            if len(fields) > 3:
+                plusargs.append(f"+inject_resp={int(fields[3])}")
+    elif args.mode == "regs":
+        plusargs.append("+test=regs")
+    else:
+        plusargs.append("+test=reset")
+
+    binary = simlib.build("tb_top", "vmd_tb_top", top_sources())
+    return simlib.run(binary, plusargs, seed=args.seed)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
