@@ -179,6 +179,9 @@ Gram units is
 
 ``sigma2 = min(2^38 - 1, rnd(N_job * 2^(2e), 8))``
 
+A zero block reports ``sigma2 = 0``. Its Gram matrix is then zero, so the
+solver's ``dmax`` rule flags every item of the block.
+
 Interpolation
 ~~~~~~~~~~~~~
 

@@ -1,0 +1,91 @@
+// Channel conditioner checker
+
+`include "vmd_defs.vh"
+
+module vmd_chan_cond_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        hload_valid,
+    input logic        hload_ready,
+    input logic [ 1:0] hload_slot,
+    input logic        hload_block_slot,
+    input logic [ 1:0] hload_est0,
+    input logic [ 1:0] hload_est1,
+    input logic [15:0] hload_weight,
+    input logic        hload_hreg,
+    input logic        hload_release,
+    input logic        hload_done_valid,
+    input logic        block_free_valid,
+    input logic        buf_wr_valid,
+    input logic        buf_wr_block,
+    input logic        buf_rd_valid,
+    input logic        buf_rd_block,
+    input logic [ 1:0] block_ready,
+    input logic        lane_pop,
+    input logic        lane_valid
+);
+
+  wire [9:0] payload = {
+    hload_slot, hload_block_slot, hload_est0, hload_est1, hload_hreg, hload_release
+  };
+
+  // H load handshake
+  a_hload_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) hload_valid && !hload_ready |=> hload_valid);
+  a_hload_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) hload_valid && !hload_ready |=> $stable(
+      payload
+  ) && $stable(
+      hload_weight
+  ));
+  a_hload_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(hload_valid));
+
+  // Only held estimates are built
+  a_hold_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) hload_valid |-> hload_weight == 16'd0);
+
+  // The writer and the reader never share a block slot, so no bank sees two accesses
+  a_bank_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_wr_valid && buf_rd_valid |-> buf_wr_block != buf_rd_block);
+
+  // Channel rows never land in a block slot that still holds a loadable block
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_valid |-> !block_ready[buf_wr_block]);
+
+  // Loads read only complete blocks
+  a_read_ready_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hload_valid && hload_ready |-> block_ready[hload_block_slot]);
+
+  // Completions never outrun loads, and releases never outrun releasing loads
+  int accepted, done, releasing, freed;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted <= 0;
+      done <= 0;
+      releasing <= 0;
+      freed <= 0;
+    end else begin
+      accepted <= accepted + (hload_valid && hload_ready);
+      releasing <= releasing + (hload_valid && hload_ready && hload_release);
+      done <= done + hload_done_valid;
+      freed <= freed + block_free_valid;
+    end
+  end
+  a_done_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) done <= accepted);
+  a_free_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) freed <= releasing);
+
+  // Data lane latency
+  a_lane_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_pop |-> ##(`VMD_SB_RD_LATENCY + 1) lane_valid);
+  a_lane_no_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid |-> $past(
+      lane_pop, `VMD_SB_RD_LATENCY + 1
+  ));
+
+endmodule

@@ -1,0 +1,33 @@
+// MAC array checker bind
+
+bind vmd_mac_array vmd_mac_array_checker u_mac_array_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pass_valid(pass_valid),
+    .pass_ready(pass_ready),
+    .pass_type(pass_type),
+    .pass_slot(pass_slot),
+    .pass_hreg(pass_hreg),
+    .pass_layers(pass_layers),
+    .pass_antennas(pass_antennas),
+    .pass_ainv_buf(pass_ainv_buf),
+    .pass_shift(pass_shift),
+    .pass_done_valid(pass_done_valid),
+    .pass_done_type(pass_done_type),
+    .hreg_busy(hreg_busy),
+    .h_row_valid(h_row_valid),
+    .h_row_hreg(h_row_hreg),
+    .lane_pop(lane_pop),
+    .lane_valid(lane_valid),
+    .gram_valid(gram_valid),
+    .gram_index(gram_index),
+    .gram_last(gram_last),
+    .est_valid(est_valid),
+    .est_re(est_re),
+    .est_layer(est_layer),
+    .est_last(est_last),
+    .op_valid(u_ctrl.op_valid),
+    .op_type(u_ctrl.op_type),
+    .op_wslot(u_ctrl.op_wslot),
+    .op_write(u_ctrl.op_write)
+);

@@ -1,0 +1,144 @@
+// MAC array checker
+
+`include "vmd_defs.vh"
+
+module vmd_mac_array_checker #(
+    parameter LANE_LATENCY = `VMD_SB_RD_LATENCY + 1,
+    parameter W_WRITE_LATENCY = 5
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    pass_valid,
+    input logic                    pass_ready,
+    input logic [ `VMD_PASS_W-1:0] pass_type,
+    input logic [ `VMD_SLOT_W-1:0] pass_slot,
+    input logic                    pass_hreg,
+    input logic [`VMD_LAYER_W-1:0] pass_layers,
+    input logic [  `VMD_ANT_W-1:0] pass_antennas,
+    input logic                    pass_ainv_buf,
+    input logic [`VMD_SHIFT_W-1:0] pass_shift,
+    input logic                    pass_done_valid,
+    input logic [ `VMD_PASS_W-1:0] pass_done_type,
+    input logic [             1:0] hreg_busy,
+    input logic                    h_row_valid,
+    input logic                    h_row_hreg,
+    input logic                    lane_pop,
+    input logic                    lane_valid,
+    input logic                    gram_valid,
+    input logic [             7:0] gram_index,
+    input logic                    gram_last,
+    input logic [            15:0] est_valid,
+    input logic [            63:0] est_re,
+    input logic [            63:0] est_layer,
+    input logic                    est_last,
+    input logic                    op_valid,
+    input logic [ `VMD_PASS_W-1:0] op_type,
+    input logic [             1:0] op_wslot,
+    input logic                    op_write
+);
+
+  wire [`VMD_PASS_W+`VMD_SLOT_W+1+`VMD_LAYER_W+`VMD_ANT_W+1+`VMD_SHIFT_W-1:0] payload = {
+    pass_type, pass_slot, pass_hreg, pass_layers, pass_antennas, pass_ainv_buf, pass_shift
+  };
+  wire accept = pass_valid && pass_ready;
+
+  // Pass command handshake
+  a_pass_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid && !pass_ready |=> pass_valid);
+  a_pass_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid && !pass_ready |=> $stable(
+      payload
+  ));
+  a_pass_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pass_valid));
+  a_pass_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> pass_layers >= 1 && pass_layers <= `VMD_MAX_LAYERS &&
+                     pass_layers <= pass_antennas && pass_type <= `VMD_PASS_RE);
+
+  // H rows go only into a register that no accepted pass still has to read
+  a_hload_register_free :
+  assert property (@(posedge clk) disable iff (!rst_n) h_row_valid |-> !hreg_busy[h_row_hreg]);
+
+  // Samples return a fixed latency after each pop
+  a_lane_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_pop |-> ##LANE_LATENCY lane_valid);
+  a_lane_no_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid |-> $past(
+      lane_pop, LANE_LATENCY
+  ));
+
+  // An RE op reads a W slot only after the filter's write to it has landed
+  logic [3:0][3:0] since_write;
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < 4; slot++) begin
+      if (!rst_n) begin
+        since_write[slot] <= 4'hF;
+      end else if (op_valid && op_write && op_wslot == slot) begin
+        since_write[slot] <= 4'd0;
+      end else if (since_write[slot] != 4'hF) begin
+        since_write[slot] <= since_write[slot] + 1'b1;
+      end
+    end
+  end
+  a_w_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op_type == `VMD_PASS_RE |-> since_write[op_wslot] >= W_WRITE_LATENCY - 1);
+
+  // Results and completions never outrun accepted passes
+  int accepted_gram, accepted_re, accepted_all, gram_done, re_done, passes_done;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_gram <= 0;
+      accepted_re <= 0;
+      accepted_all <= 0;
+      gram_done <= 0;
+      re_done <= 0;
+      passes_done <= 0;
+    end else begin
+      accepted_gram <= accepted_gram + (accept && pass_type == `VMD_PASS_GRAM);
+      accepted_re <= accepted_re + (accept && pass_type == `VMD_PASS_RE);
+      accepted_all <= accepted_all + accept;
+      gram_done <= gram_done + (gram_valid && gram_last);
+      re_done <= re_done + est_last;
+      passes_done <= passes_done + pass_done_valid;
+    end
+  end
+  a_gram_results_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) gram_done <= accepted_gram);
+  a_estimates_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) re_done <= accepted_re);
+  a_done_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) passes_done <= accepted_all);
+
+  // Gram entries leave in index order, four per beat
+  logic [7:0] next_gram;
+  always_ff @(posedge clk) begin
+    if (!rst_n) next_gram <= 8'd0;
+    else if (gram_valid) next_gram <= gram_last ? 8'd0 : gram_index + 8'd4;
+  end
+  a_gram_order :
+  assert property (@(posedge clk) disable iff (!rst_n) gram_valid |-> gram_index == next_gram);
+
+  // Estimates of a group leave in RE order, then layer order
+  logic [7:0] next_estimate;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_estimate <= 8'd0;
+    end else if (est_valid[0]) begin
+      next_estimate <= est_last ? 8'd0 : {est_re[3:0], est_layer[3:0]} + 8'd1;
+    end
+  end
+  a_estimate_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_valid[0] |-> {est_re[3:0], est_layer[3:0]} >= next_estimate);
+  a_estimate_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_valid != 16'd0 |-> est_valid[0] && est_valid[15:4] == 12'd0 &&
+                             est_layer[7:4] == est_layer[3:0] + 4'd1 &&
+                             est_re[7:4] == est_re[3:0]);
+  a_estimate_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_last |-> est_valid[0] && est_re[3:0] == `VMD_RE_PER_PRB - 1);
+
+endmodule

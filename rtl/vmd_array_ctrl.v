@@ -1,0 +1,416 @@
+// MAC array pass control
+
+`include "vmd_defs.vh"
+
+module vmd_array_ctrl #(
+    parameter BCAST_STAGES = 2,
+    parameter LANE_LATENCY = `VMD_SB_RD_LATENCY + 1,
+    parameter FILTER_SHIFT_MAX = 37,
+    parameter EST_SHIFT_MAX = 39
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // Pass command
+    input  wire                    pass_valid,
+    output wire                    pass_ready,
+    input  wire [ `VMD_PASS_W-1:0] pass_type,
+    input  wire                    pass_hreg,
+    input  wire [`VMD_LAYER_W-1:0] pass_layers,
+    input  wire [  `VMD_ANT_W-1:0] pass_antennas,
+    input  wire                    pass_ainv_buf,
+    input  wire [`VMD_SHIFT_W-1:0] pass_shift,
+    output reg                     pass_done_valid,
+    output reg  [ `VMD_PASS_W-1:0] pass_done_type,
+    output reg                     pass_done_hreg,
+    output wire [             1:0] hreg_busy,
+    // A^-1 reads
+    output wire                    ainv_rd_valid,
+    output wire                    ainv_rd_buf,
+    output wire [             5:0] ainv_rd_index,
+    // Sample pops
+    output reg                     lane_pop,
+    output reg  [             2:0] lane_pop_tag,
+    // Op issue
+    output reg                     op_valid,
+    output reg  [ `VMD_PASS_W-1:0] op_type,
+    output reg                     op_hreg,
+    output reg  [            15:0] op_row,
+    output reg  [            15:0] op_col,
+    output reg  [             1:0] op_wslot,
+    output reg                     op_first,
+    output reg                     op_write,
+    output reg  [             3:0] op_lane_mask,
+    output reg  [`VMD_SHIFT_W-1:0] op_shift,
+    output reg  [  `VMD_ANT_W-1:0] op_antennas,
+    output reg                     op_group_last,
+    output reg  [             7:0] op_gram_index,
+    output reg  [   `VMD_RE_W-1:0] op_re
+);
+
+  localparam RE_CYCLES = `VMD_LANES;
+  localparam GROUP_RES = `VMD_RE_PER_PRB;
+  localparam RE_PASS_CYCLES = RE_CYCLES * GROUP_RES;
+  localparam OP_READ_DELAY = `VMD_AINV_RD_LATENCY + BCAST_STAGES;
+
+  // An RE pass pops its first beat two cycles after acceptance. Its ops
+  // trail by LEAD so that op c of RE r reads the committed sample of RE r,
+  // which lands LANE_LATENCY + BCAST_STAGES + 2 cycles after the last pop.
+  localparam LEAD = 2 + (RE_CYCLES - 1) + LANE_LATENCY + BCAST_STAGES + 2 - OP_READ_DELAY;
+  localparam DELAY = LEAD - 2;
+
+  // A filter's last W slot lands 5 cycles after its read cycle. The next RE
+  // pass reads that slot in its op J - 1 (J slots in use), so the filter books
+  // 5 - J idle cycles behind it.
+  localparam W_WRITE_LATENCY = 5;
+  localparam GAP1 = W_WRITE_LATENCY - 1;
+  localparam GAP2 = W_WRITE_LATENCY - 2;
+  localparam GAP3 = W_WRITE_LATENCY - 3;
+  localparam GAP4 = W_WRITE_LATENCY - 4;
+
+  localparam BOOK_W = 7;
+  localparam CMD_W = `VMD_PASS_W + 1 + `VMD_LAYER_W + `VMD_ANT_W + 1 + `VMD_SHIFT_W;
+
+  // Lower-triangle entries L(L+1)/2
+  function [7:0] gram_entries;
+    input [`VMD_LAYER_W-1:0] layers;
+    begin
+      case (layers)
+        5'd1: gram_entries = 8'd1;
+        5'd2: gram_entries = 8'd3;
+        5'd3: gram_entries = 8'd6;
+        5'd4: gram_entries = 8'd10;
+        5'd5: gram_entries = 8'd15;
+        5'd6: gram_entries = 8'd21;
+        5'd7: gram_entries = 8'd28;
+        5'd8: gram_entries = 8'd36;
+        5'd9: gram_entries = 8'd45;
+        5'd10: gram_entries = 8'd55;
+        5'd11: gram_entries = 8'd66;
+        5'd12: gram_entries = 8'd78;
+        5'd13: gram_entries = 8'd91;
+        5'd14: gram_entries = 8'd105;
+        5'd15: gram_entries = 8'd120;
+        default: gram_entries = 8'd136;
+      endcase
+    end
+  endfunction
+
+  // Issue cycles of each pass type
+  function [BOOK_W-1:0] pass_cycles;
+    input [`VMD_PASS_W-1:0] kind;
+    input [`VMD_LAYER_W-1:0] layers;
+    begin
+      if (kind == `VMD_PASS_GRAM) begin
+        case (layers)
+          5'd1, 5'd2: pass_cycles = 7'd1;
+          5'd3: pass_cycles = 7'd2;
+          5'd4: pass_cycles = 7'd3;
+          5'd5: pass_cycles = 7'd4;
+          5'd6: pass_cycles = 7'd6;
+          5'd7: pass_cycles = 7'd7;
+          5'd8: pass_cycles = 7'd9;
+          5'd9: pass_cycles = 7'd12;
+          5'd10: pass_cycles = 7'd14;
+          5'd11: pass_cycles = 7'd17;
+          5'd12: pass_cycles = 7'd20;
+          5'd13: pass_cycles = 7'd23;
+          5'd14: pass_cycles = 7'd27;
+          5'd15: pass_cycles = 7'd30;
+          default: pass_cycles = 7'd34;
+        endcase
+      end else if (kind == `VMD_PASS_FILTER) begin
+        case (layers)
+          5'd1: pass_cycles = 7'd1 + GAP1;
+          5'd2: pass_cycles = 7'd2 + GAP1;
+          5'd3: pass_cycles = 7'd3 + GAP1;
+          5'd4: pass_cycles = 7'd4 + GAP1;
+          5'd5: pass_cycles = 7'd10 + GAP2;
+          5'd6: pass_cycles = 7'd12 + GAP2;
+          5'd7: pass_cycles = 7'd14 + GAP2;
+          5'd8: pass_cycles = 7'd16 + GAP2;
+          5'd9: pass_cycles = 7'd27 + GAP3;
+          5'd10: pass_cycles = 7'd30 + GAP3;
+          5'd11: pass_cycles = 7'd33 + GAP3;
+          5'd12: pass_cycles = 7'd36 + GAP3;
+          5'd13: pass_cycles = 7'd52 + GAP4;
+          5'd14: pass_cycles = 7'd56 + GAP4;
+          5'd15: pass_cycles = 7'd60 + GAP4;
+          default: pass_cycles = 7'd64 + GAP4;
+        endcase
+      end else begin
+        pass_cycles = RE_PASS_CYCLES;
+      end
+    end
+  endfunction
+
+  // Row and column of lower-triangle entry i(i+1)/2 + j
+  function [7:0] tri_decode;
+    input [7:0] index;
+    integer row;
+    integer first;
+    reg [7:0] base;
+    reg [3:0] row_found;
+    begin
+      base = 8'd0;
+      row_found = 4'd0;
+      for (row = 1; row < `VMD_MAX_LAYERS; row = row + 1) begin
+        first = row * (row + 1) / 2;
+        if (index >= first[7:0]) begin
+          base = first[7:0];
+          row_found = row[3:0];
+        end
+      end
+      tri_decode = {row_found, index[3:0] - base[3:0]};
+    end
+  endfunction
+
+  // Booking of issue cycles
+  reg  [BOOK_W-1:0] book_left_reg;
+  wire              accept = pass_valid && pass_ready;
+
+  assign pass_ready = rst_n && (book_left_reg == {BOOK_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      book_left_reg <= {BOOK_W{1'b0}};
+    end else if (accept) begin
+      book_left_reg <= pass_cycles(pass_type, pass_layers) - 1'b1;
+    end else if (book_left_reg != {BOOK_W{1'b0}}) begin
+      book_left_reg <= book_left_reg - 1'b1;
+    end
+  end
+
+  // Delay accepted commands to their first issue cycle
+  wire [CMD_W-1:0] cmd_in = {
+    pass_type, pass_hreg, pass_layers, pass_antennas, pass_ainv_buf, pass_shift
+  };
+  wire [CMD_W-1:0] cmd_out;
+  wire cmd_valid;
+  wire [`VMD_LAYER_W-1:0] cmd_layers = cmd_out[`VMD_SHIFT_W+1+`VMD_ANT_W+:`VMD_LAYER_W];
+  wire [3:0] cmd_layers_less = cmd_layers[3:0] - 1'b1;
+  wire [`VMD_PASS_W-1:0] cmd_type = cmd_out[CMD_W-1-:`VMD_PASS_W];
+  wire [`VMD_SHIFT_W-1:0] cmd_shift = cmd_out[`VMD_SHIFT_W-1:0];
+
+  // Clamp shifts past the sum width; the rounded result is the same
+  wire [`VMD_SHIFT_W-1:0] shift_max = (cmd_type == `VMD_PASS_FILTER) ?
+      FILTER_SHIFT_MAX[`VMD_SHIFT_W-1:0] : EST_SHIFT_MAX[`VMD_SHIFT_W-1:0];
+  wire [`VMD_SHIFT_W-1:0] cmd_shift_clamped = (cmd_shift > shift_max) ? shift_max : cmd_shift;
+
+  vmd_array_pipe #(
+      .WIDTH(CMD_W + 1),
+      .DEPTH(DELAY)
+  ) u_cmd_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_data({accept, cmd_in}),
+      .out_data({cmd_valid, cmd_out})
+  );
+
+  // Op generator state
+  reg gen_active_reg;
+  reg [`VMD_PASS_W-1:0] gen_type_reg;
+  reg gen_hreg_reg;
+  reg [`VMD_LAYER_W-1:0] gen_layers_reg;
+  reg [`VMD_ANT_W-1:0] gen_antennas_reg;
+  reg gen_ainv_buf_reg;
+  reg [`VMD_SHIFT_W-1:0] gen_shift_reg;
+  reg [7:0] gen_entry_reg;
+  reg [7:0] gen_entries_reg;
+  reg [3:0] gen_outer_reg;
+  reg [3:0] gen_inner_reg;
+  reg [1:0] gen_blocks_reg;
+
+  wire [3:0] layer_last = gen_layers_reg[3:0] - 1'b1;
+  wire gen_gram = (gen_type_reg == `VMD_PASS_GRAM);
+  wire gen_filter = (gen_type_reg == `VMD_PASS_FILTER);
+  wire filter_write = (gen_inner_reg == layer_last);
+  wire filter_last = filter_write && (gen_outer_reg[1:0] == gen_blocks_reg);
+  wire re_last = (gen_outer_reg == GROUP_RES - 1) && (gen_inner_reg[1:0] == 2'd3);
+  wire group_last = (gen_outer_reg == GROUP_RES - 1) && (gen_inner_reg[1:0] == gen_blocks_reg);
+  wire gram_last = ({1'b0, gen_entry_reg} + 9'd4 >= {1'b0, gen_entries_reg});
+  wire gen_last = gen_gram ? gram_last : (gen_filter ? filter_last : re_last);
+
+  // Per-lane Gram entries
+  reg [15:0] gram_row;
+  reg [15:0] gram_col;
+  reg [3:0] gram_mask;
+  reg [3:0] re_mask;
+  reg [7:0] lane_entry;
+  reg [7:0] lane_rc;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < `VMD_LANES; lane = lane + 1) begin
+      lane_entry = gen_entry_reg + lane[7:0];
+      lane_rc = tri_decode(lane_entry);
+      gram_row[4*lane+:4] = lane_rc[7:4];
+      gram_col[4*lane+:4] = lane_rc[3:0];
+      gram_mask[lane] = (lane_entry < gen_entries_reg);
+      re_mask[lane] = ({1'b0, gen_inner_reg[1:0], lane[1:0]} < gen_layers_reg);
+    end
+  end
+
+  // Advance the generator
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gen_active_reg <= 1'b0;
+    end else if (cmd_valid) begin
+      gen_active_reg <= 1'b1;
+    end else if (gen_active_reg && gen_last) begin
+      gen_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_valid) begin
+      {gen_type_reg, gen_hreg_reg, gen_layers_reg, gen_antennas_reg, gen_ainv_buf_reg} <=
+          cmd_out[CMD_W-1:`VMD_SHIFT_W];
+      gen_shift_reg <= cmd_shift_clamped;
+      gen_entry_reg <= 8'd0;
+      gen_entries_reg <= gram_entries(cmd_layers);
+      gen_outer_reg <= 4'd0;
+      gen_inner_reg <= 4'd0;
+      gen_blocks_reg <= cmd_layers_less[3:2];
+    end else if (gen_active_reg) begin
+      gen_entry_reg <= gen_entry_reg + 8'd4;
+      if (gen_filter ? filter_write : (gen_inner_reg[1:0] == 2'd3)) begin
+        gen_inner_reg <= 4'd0;
+        gen_outer_reg <= gen_outer_reg + 1'b1;
+      end else begin
+        gen_inner_reg <= gen_inner_reg + 1'b1;
+      end
+    end
+  end
+
+  // Issue one op per cycle
+  reg op_ainv_buf;
+  reg op_pass_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid <= 1'b0;
+    end else begin
+      op_valid <= gen_active_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    op_type <= gen_type_reg;
+    op_hreg <= gen_hreg_reg;
+    op_antennas <= gen_antennas_reg;
+    op_ainv_buf <= gen_ainv_buf_reg;
+    op_shift <= gen_shift_reg;
+    op_pass_last <= gen_last;
+    op_gram_index <= gen_entry_reg;
+    op_re <= gen_outer_reg;
+    op_first <= (gen_inner_reg == 4'd0);
+    op_write <= gen_filter && filter_write;
+    if (gen_gram) begin
+      op_row <= gram_row;
+      op_col <= gram_col;
+      op_wslot <= 2'd0;
+      op_lane_mask <= gram_mask;
+      op_group_last <= gram_last;
+    end else if (gen_filter) begin
+      op_row <= {4{gen_inner_reg}};
+      op_col <= {4{gen_inner_reg}};
+      op_wslot <= gen_outer_reg[1:0];
+      op_lane_mask <= 4'b1111;
+      op_group_last <= filter_last;
+    end else begin
+      op_row <= 16'd0;
+      op_col <= 16'd0;
+      op_wslot <= gen_inner_reg[1:0];
+      op_lane_mask <= re_mask;
+      op_group_last <= group_last;
+    end
+  end
+
+  assign ainv_rd_valid = op_valid && (op_type == `VMD_PASS_FILTER);
+  assign ainv_rd_buf   = op_ainv_buf;
+  assign ainv_rd_index = {op_wslot, op_row[3:0]};
+
+  // Sample pops of RE passes
+  reg        pop_active_reg;
+  reg  [5:0] pop_count_reg;
+  reg  [2:0] pop_skip_reg;
+
+  // Beats per RE: antennas / 16 rounded up
+  wire [2:0] pass_beats = pass_antennas[6:4] + {2'b00, pass_antennas[3:0] != 4'd0};
+  wire [2:0] pop_position = {1'b0, pop_count_reg[1:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pop_active_reg <= 1'b0;
+      pop_count_reg <= 6'd0;
+      pop_skip_reg <= 3'd0;
+      lane_pop <= 1'b0;
+      lane_pop_tag <= 3'd0;
+    end else begin
+      if (accept && (pass_type == `VMD_PASS_RE)) begin
+        pop_active_reg <= 1'b1;
+        pop_count_reg  <= 6'd0;
+        pop_skip_reg   <= 3'd4 - pass_beats;
+      end else if (pop_active_reg) begin
+        pop_count_reg <= pop_count_reg + 1'b1;
+        if (pop_count_reg == RE_PASS_CYCLES - 1) begin
+          pop_active_reg <= 1'b0;
+        end
+      end
+      lane_pop <= pop_active_reg && (pop_position >= pop_skip_reg);
+      lane_pop_tag <= {pop_count_reg[1:0] == 2'd3, pop_count_reg[1:0] - pop_skip_reg[1:0]};
+    end
+  end
+
+  // Report a pass once its last op has read its operands
+  wire                   done_valid;
+  wire [`VMD_PASS_W-1:0] done_type;
+  wire                   done_hreg;
+
+  vmd_array_pipe #(
+      .WIDTH(`VMD_PASS_W + 2),
+      .DEPTH(OP_READ_DELAY)
+  ) u_done_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_data({op_valid && op_pass_last, op_type, op_hreg}),
+      .out_data({done_valid, done_type, done_hreg})
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_done_valid <= 1'b0;
+      pass_done_type  <= `VMD_PASS_GRAM;
+      pass_done_hreg  <= 1'b0;
+    end else begin
+      pass_done_valid <= done_valid;
+      pass_done_type  <= done_type;
+      pass_done_hreg  <= done_hreg;
+    end
+  end
+
+  // Count passes that hold each H register
+  wire accept_h = accept && (pass_type != `VMD_PASS_RE);
+  wire done_h = pass_done_valid && (pass_done_type != `VMD_PASS_RE);
+  genvar reg_index;
+  generate
+    for (reg_index = 0; reg_index < 2; reg_index = reg_index + 1) begin : g_hreg
+      reg  [3:0] users_reg;
+      wire       add = accept_h && (pass_hreg == reg_index);
+      wire       sub = done_h && (pass_done_hreg == reg_index);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          users_reg <= 4'd0;
+        end else if (add && !sub) begin
+          users_reg <= users_reg + 1'b1;
+        end else if (sub && !add) begin
+          users_reg <= users_reg - 1'b1;
+        end
+      end
+
+      assign hreg_busy[reg_index] = (users_reg != 4'd0);
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/vmd_chan_buf.v
+rtl/vmd_chan_peak.v
+rtl/vmd_chan_noise.v
+rtl/vmd_data_lane.v
+rtl/vmd_chan_cond.v

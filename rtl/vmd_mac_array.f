@@ -1,0 +1,5 @@
+rtl/vmd_array_pipe.v
+rtl/vmd_adder_tree.v
+rtl/vmd_array_ctrl.v
+rtl/vmd_mac_pe.v
+rtl/vmd_mac_array.v
