@@ -1,0 +1,2 @@
+dv/checkers/vmd_sinr_report_checker.sv
+dv/checkers/vmd_sinr_report_bind.sv

@@ -1,0 +1,1 @@
+rtl/vmd_sinr_report.v
