@@ -335,9 +335,10 @@ Byte offset Field        Bits  Meaning
 6           FLAGS        8     Bit 0: at least one item was pivot-flagged
 8           DESC_INDEX   16    Descriptor ring index of the job
 12          PIVOT_BLOCKS 32    Pivot-flagged items of the job
-16          ERROR_ADDR   64    READ_ERROR and WRITE_ERROR: 64-byte aligned
-                               address of the first failing beat; zero
-                               otherwise
+16          ERROR_ADDR   64    READ_ERROR: 64-byte aligned address of the
+                               first failing beat; WRITE_ERROR: address of
+                               the first data byte of the first failing
+                               burst; zero otherwise
 24          LLR_BYTES    32    LLR bytes written for the job
 28          CYCLES       32    Cycles from the descriptor fetch request to
                                the last data write response
@@ -354,9 +355,8 @@ Code Status       Meaning
 ==== ============ ==========================================================
 
 The stream codes in DETAIL are 0 descriptor, 1 channel, 2 data (samples)
-and 3 write. For a write error, ERROR_ADDR is the AWADDR of the first burst
-whose response failed. LLR_BYTES counts the LLR bytes sent with their
-strobes set, whatever their write response. For a job that completes OK it
+and 3 write. LLR_BYTES counts the LLR bytes of the job's bursts that were
+answered OKAY. For a job that completes OK it
 equals the sum over its UEs of ``12 * layers_u * Qm_u * PRB_COUNT * D``,
 where D is the number of set bits in SYMBOL_MASK. For a job that writes no
 data (DESC_INVALID, or ABORTED before its first write), CYCLES runs to the

@@ -1,0 +1,343 @@
+// Write engine
+
+`include "vmd_defs.vh"
+
+module vmd_wr_engine #(
+    parameter BURST_BEATS = 16,
+    parameter MAX_OUTSTANDING = 32
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input  wire [                       3:0] awcache,
+    input  wire [                       2:0] awprot,
+    // Abort, named by the unit contracts
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                              abort,
+    /* verilator lint_on SYMRSVDWORD */
+    input  wire                              flush,
+    output wire                              wr_quiet,
+    // LLR words from the demapper
+    input  wire                              llr_valid,
+    output wire                              llr_ready,
+    input  wire [           `VMD_SLOT_W-1:0] llr_slot,
+    input  wire [            `VMD_PRB_W-1:0] llr_prb_index,
+    input  wire [            `VMD_SYM_W-1:0] llr_symbol_index,
+    // Words arrive in RE order, so the RE index is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             `VMD_RE_W-1:0] llr_re,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                       3:0] llr_layer0,
+    input  wire [                       3:0] llr_layers,
+    input  wire [       `VMD_AXI_DATA_W-1:0] llr_data,
+    input  wire                              llr_group_last,
+    input  wire                              llr_job_end,
+    // SINR records
+    input  wire                              sinr_valid,
+    output wire                              sinr_ready,
+    input  wire [           `VMD_SLOT_W-1:0] sinr_slot,
+    input  wire [            `VMD_PRB_W-1:0] sinr_block_index,
+    input  wire [                     255:0] sinr_data,
+    // Completion records
+    input  wire                              cpl_valid,
+    output wire                              cpl_ready,
+    input  wire [       `VMD_AXI_ADDR_W-1:0] cpl_addr,
+    input  wire [       `VMD_AXI_DATA_W-1:0] cpl_data,
+    output wire                              cpl_done_valid,
+    output wire                              cpl_done_err,
+    // Job ends
+    output wire                              wr_job_done_valid,
+    output wire [           `VMD_SLOT_W-1:0] wr_job_done_slot,
+    output wire                              wr_job_done_err,
+    output wire [                       1:0] wr_job_err_resp,
+    output wire [       `VMD_AXI_ADDR_W-1:0] wr_job_err_addr,
+    output wire [                      31:0] wr_job_llr_bytes,
+    // AXI4 write master
+    output wire [         `VMD_AXI_ID_W-1:0] m_axi_awid,
+    output wire [       `VMD_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [        `VMD_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [                       2:0] m_axi_awsize,
+    output wire [                       1:0] m_axi_awburst,
+    output wire                              m_axi_awlock,
+    output wire [                       3:0] m_axi_awcache,
+    output wire [                       2:0] m_axi_awprot,
+    output wire                              m_axi_awvalid,
+    input  wire                              m_axi_awready,
+    output wire [       `VMD_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [       `VMD_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                              m_axi_wlast,
+    output wire                              m_axi_wvalid,
+    input  wire                              m_axi_wready,
+    input  wire [         `VMD_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                       1:0] m_axi_bresp,
+    input  wire                              m_axi_bvalid,
+    output wire                              m_axi_bready
+);
+
+  localparam UE_BYTES_W = 11;
+  localparam STAGE_AW = 6;
+  localparam STAGE_DEPTH = 64;
+  localparam CMD_W = 2 + `VMD_SLOT_W + 64 + 52 + UE_BYTES_W + STAGE_AW;
+  localparam SINR_W = `VMD_SLOT_W + `VMD_PRB_W;
+
+  // Hold the ports closed in reset and in the cycle it is released
+  reg ports_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) ports_ready_reg <= 1'b0;
+    else ports_ready_reg <= 1'b1;
+  end
+
+  // Layout tables, one per job slot
+  wire [           3*64-1:0] table_layer_ue;
+  wire [           3*64-1:0] table_layer_end;
+  wire [           3*64-1:0] table_layer_qm;
+  wire [            3*5-1:0] table_ue_count;
+  wire [3*16*UE_BYTES_W-1:0] table_ue_bytes;
+  wire [           3*80-1:0] table_ue_offset;
+  wire [            3*6-1:0] table_group_beats;
+  wire [   3*`VMD_PRB_W-1:0] table_prb_count;
+
+  genvar g;
+  generate
+    for (g = 0; g < `VMD_SLOTS; g = g + 1) begin : g_table
+      vmd_wr_job_table #(
+          .UE_BYTES_W(UE_BYTES_W)
+      ) u_table (
+          .clk        (clk),
+          .desc       (job_desc[`VMD_DESC_W*g+:`VMD_DESC_W]),
+          .layer_ue   (table_layer_ue[64*g+:64]),
+          .layer_end  (table_layer_end[64*g+:64]),
+          .layer_qm   (table_layer_qm[64*g+:64]),
+          .ue_count   (table_ue_count[5*g+:5]),
+          .ue_bytes   (table_ue_bytes[16*UE_BYTES_W*g+:16*UE_BYTES_W]),
+          .ue_offset  (table_ue_offset[80*g+:80]),
+          .group_beats(table_group_beats[6*g+:6]),
+          .prb_count  (table_prb_count[`VMD_PRB_W*g+:`VMD_PRB_W])
+      );
+    end
+  endgenerate
+
+  // LLR staging
+  wire                       stage_wr_en;
+  wire [       STAGE_AW-1:0] stage_wr_addr;
+  wire [`VMD_AXI_DATA_W-1:0] stage_wr_data;
+  wire                       stage_rd_en;
+  wire [       STAGE_AW-1:0] stage_rd_addr;
+  wire [`VMD_AXI_DATA_W-1:0] stage_rd_data;
+  wire                       release_valid;
+  wire [                4:0] release_beats;
+  wire                       group_valid;
+  wire                       group_ready;
+  wire [    `VMD_SLOT_W-1:0] group_slot;
+  wire [       STAGE_AW-1:0] group_base;
+  wire [     `VMD_SYM_W-1:0] group_symbol;
+  wire [     `VMD_PRB_W-1:0] group_prb;
+  wire                       group_job_end;
+  wire                       stage_idle;
+
+  vmd_wr_stage #(
+      .UE_BYTES_W(UE_BYTES_W),
+      .STAGE_AW  (STAGE_AW)
+  ) u_stage (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .abort            (abort),
+      .ports_ready      (ports_ready_reg),
+      .llr_valid        (llr_valid),
+      .llr_ready        (llr_ready),
+      .llr_slot         (llr_slot),
+      .llr_prb_index    (llr_prb_index),
+      .llr_symbol_index (llr_symbol_index),
+      .llr_layer0       (llr_layer0),
+      .llr_layers       (llr_layers),
+      .llr_data         (llr_data),
+      .llr_group_last   (llr_group_last),
+      .llr_job_end      (llr_job_end),
+      .table_layer_ue   (table_layer_ue),
+      .table_layer_end  (table_layer_end),
+      .table_layer_qm   (table_layer_qm),
+      .table_ue_bytes   (table_ue_bytes),
+      .table_ue_offset  (table_ue_offset),
+      .table_group_beats(table_group_beats),
+      .stage_wr_en      (stage_wr_en),
+      .stage_wr_addr    (stage_wr_addr),
+      .stage_wr_data    (stage_wr_data),
+      .release_valid    (release_valid),
+      .release_beats    (release_beats),
+      .group_valid      (group_valid),
+      .group_ready      (group_ready),
+      .group_slot       (group_slot),
+      .group_base       (group_base),
+      .group_symbol     (group_symbol),
+      .group_prb        (group_prb),
+      .group_job_end    (group_job_end),
+      .idle             (stage_idle)
+  );
+
+  vmd_ram_1r1w #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH(`VMD_AXI_DATA_W)
+  ) u_stage_ram (
+      .clk    (clk),
+      .wr_en  (stage_wr_en),
+      .wr_addr(stage_wr_addr),
+      .wr_data(stage_wr_data),
+      .rd_en  (stage_rd_en),
+      .rd_addr(stage_rd_addr),
+      .rd_data(stage_rd_data)
+  );
+
+  // SINR intake: command and payload queues pushed together
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] unused_sinr_cmd_count;
+  wire [2:0] unused_payload_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sinr_cmd_in_ready;
+  wire sinr_payload_in_ready;
+  wire                   sinr_push = sinr_valid && ports_ready_reg && !abort && sinr_cmd_in_ready &&
+      sinr_payload_in_ready;
+  wire sinr_cmd_valid;
+  wire sinr_cmd_ready;
+  wire [SINR_W-1:0] sinr_cmd_data;
+  wire payload_valid;
+  wire [255:0] payload_data;
+  wire payload_pop;
+
+  assign sinr_ready = ports_ready_reg && (abort || (sinr_cmd_in_ready && sinr_payload_in_ready));
+
+  vmd_fifo #(
+      .WIDTH(SINR_W),
+      .DEPTH(2)
+  ) u_sinr_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (sinr_push),
+      .in_ready (sinr_cmd_in_ready),
+      .in_data  ({sinr_slot, sinr_block_index}),
+      .out_valid(sinr_cmd_valid),
+      .out_ready(sinr_cmd_ready),
+      .out_data (sinr_cmd_data),
+      .count    (unused_sinr_cmd_count)
+  );
+
+  vmd_fifo #(
+      .WIDTH(256),
+      .DEPTH(4)
+  ) u_sinr_payload_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (sinr_push),
+      .in_ready (sinr_payload_in_ready),
+      .in_data  (sinr_data),
+      .out_valid(payload_valid),
+      .out_ready(payload_pop),
+      .out_data (payload_data),
+      .count    (unused_payload_count)
+  );
+
+  // Chunk addresses
+  wire             cmd_valid;
+  wire             cmd_ready;
+  wire [CMD_W-1:0] cmd_data;
+  wire             addr_idle;
+
+  vmd_wr_addr #(
+      .UE_BYTES_W(UE_BYTES_W),
+      .STAGE_AW  (STAGE_AW),
+      .CMD_W     (CMD_W)
+  ) u_addr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .job_desc       (job_desc),
+      .table_ue_count (table_ue_count),
+      .table_ue_bytes (table_ue_bytes),
+      .table_ue_offset(table_ue_offset),
+      .table_prb_count(table_prb_count),
+      .group_valid    (group_valid),
+      .group_ready    (group_ready),
+      .group_slot     (group_slot),
+      .group_base     (group_base),
+      .group_symbol   (group_symbol),
+      .group_prb      (group_prb),
+      .group_job_end  (group_job_end),
+      .sinr_cmd_valid (sinr_cmd_valid),
+      .sinr_cmd_ready (sinr_cmd_ready),
+      .sinr_cmd_slot  (sinr_cmd_data[SINR_W-1-:`VMD_SLOT_W]),
+      .sinr_cmd_block (sinr_cmd_data[`VMD_PRB_W-1:0]),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .cmd_data       (cmd_data),
+      .idle           (addr_idle)
+  );
+
+  // AXI4 write channels
+  wire axi_idle;
+
+  vmd_wr_axi #(
+      .BURST_BEATS    (BURST_BEATS),
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .UE_BYTES_W     (UE_BYTES_W),
+      .STAGE_AW       (STAGE_AW),
+      .CMD_W          (CMD_W)
+  ) u_axi (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .abort            (abort),
+      .ports_ready      (ports_ready_reg),
+      .awcache          (awcache),
+      .awprot           (awprot),
+      .cmd_valid        (cmd_valid),
+      .cmd_ready        (cmd_ready),
+      .cmd_data         (cmd_data),
+      .payload_data     (payload_data),
+      .payload_pop      (payload_pop),
+      .stage_rd_en      (stage_rd_en),
+      .stage_rd_addr    (stage_rd_addr),
+      .stage_rd_data    (stage_rd_data),
+      .release_valid    (release_valid),
+      .release_beats    (release_beats),
+      .cpl_valid        (cpl_valid),
+      .cpl_ready        (cpl_ready),
+      .cpl_addr         (cpl_addr),
+      .cpl_data         (cpl_data),
+      .cpl_done_valid   (cpl_done_valid),
+      .cpl_done_err     (cpl_done_err),
+      .wr_job_done_valid(wr_job_done_valid),
+      .wr_job_done_slot (wr_job_done_slot),
+      .wr_job_done_err  (wr_job_done_err),
+      .wr_job_err_resp  (wr_job_err_resp),
+      .wr_job_err_addr  (wr_job_err_addr),
+      .wr_job_llr_bytes (wr_job_llr_bytes),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .idle             (axi_idle)
+  );
+
+  // Quiet once nothing issued is left to finish
+  assign wr_quiet = abort && stage_idle && !group_valid && addr_idle && axi_idle &&
+      !sinr_cmd_valid && !payload_valid;
+
+endmodule
