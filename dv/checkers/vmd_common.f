@@ -1,0 +1,2 @@
+dv/checkers/vmd_fifo_checker.sv
+dv/checkers/vmd_common_bind.sv
