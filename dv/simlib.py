@@ -16,21 +16,23 @@ WARN_OFF = [
 ]
 
 
-def read_filelist(path):
-    """Expand a .f file list into source paths relative to the repository."""
+def read_filelist(path, options=None):
+    """Expand a .f file list into source paths; collect +define options."""
     files = []
-    base = ROOT
     with open(os.path.join(ROOT, path)) as handle:
         for line in handle:
             line = line.split("//")[0].strip()
             if not line:
                 continue
             if line.startswith("-f "):
-                files += read_filelist(line[3:].strip())
+                files += read_filelist(line[3:].strip(), options)
+            elif line.startswith("+define+"):
+                if options is not None:
+                    options.append(line)
             elif line.startswith("+") or line.startswith("-"):
                 continue
             else:
-                files.append(os.path.join(base, line))
+                files.append(os.path.join(ROOT, line))
     return files
 
 
@@ -41,15 +43,18 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
     os.makedirs(mdir, exist_ok=True)
     binary = os.path.join(mdir, "V" + top)
     expanded = []
+    options = []
     for src in sources:
-        expanded += read_filelist(src) if src.endswith(".f") else [os.path.join(ROOT, src)]
+        expanded += read_filelist(src, options) if src.endswith(".f") else [os.path.join(ROOT, src)]
+    seen = set()
+    expanded = [f for f in expanded if not (f in seen or seen.add(f))]
     watch = expanded + [os.path.join(ROOT, "rtl", "vmd_defs.vh")]
     watch += [os.path.join(ROOT, "dv", "checkers", f)
               for f in os.listdir(os.path.join(ROOT, "dv", "checkers"))]
     with open(os.path.join(mdir, ".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = os.path.join(mdir, "stamp")
-        key = repr((top, expanded, sorted(defines.items()), flags, coverage))
+        key = repr((top, expanded, options, sorted(defines.items()), flags, coverage))
         fresh = os.path.exists(binary) and os.path.exists(stamp)
         if fresh:
             with open(stamp) as handle:
@@ -67,11 +72,12 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
             if coverage:
                 cmd += ["--coverage-line", "--coverage-user"]
             cmd += [f"+define+{k}={v}" for k, v in defines.items()]
+            cmd += options
             cmd += flags or []
             cmd += expanded
             log = os.path.join(mdir, "build.log")
             with open(log, "w") as handle:
-                result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT)
+                result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
             if result.returncode != 0:
                 with open(log) as handle:
                     sys.stdout.write("".join(handle.readlines()[-40:]))
