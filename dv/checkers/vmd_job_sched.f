@@ -1,0 +1,2 @@
+dv/checkers/vmd_job_sched_checker.sv
+dv/checkers/vmd_job_sched_bind.sv

@@ -1,0 +1,208 @@
+// Job scheduler checker
+
+`include "vmd_defs.vh"
+
+module vmd_job_sched_checker (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         ctrl_enable,
+    input logic [                  3:0] desc_size,
+    input logic [                  3:0] cpl_size,
+    input logic [                 15:0] cpl_prod,
+    input logic [                 15:0] cpl_cons,
+    input logic                         sched_idle,
+    input logic                         desc_cons_inc,
+    input logic                         desc_req_valid,
+    input logic                         desc_req_ready,
+    input logic [                 63:0] desc_req_addr,
+    input logic [                 15:0] desc_req_len,
+    input logic [                  1:0] desc_req_slot,
+    input logic                         desc_beat_valid,
+    input logic                         job_start_valid,
+    input logic                         job_start_ready,
+    input logic [                  1:0] job_start_slot,
+    input logic [                  2:0] job_fail,
+    input logic                         pivot_valid,
+    input logic [                  1:0] pivot_slot,
+    input logic                         wr_job_done_valid,
+    input logic [                  1:0] wr_job_done_slot,
+    input logic                         cpl_valid,
+    input logic                         cpl_ready,
+    input logic [                 63:0] cpl_addr,
+    input logic [                511:0] cpl_data,
+    input logic                         cpl_done_valid,
+    input logic                         abort,
+    input logic                         flush,
+    input logic                         rd_quiet,
+    input logic                         seq_quiet,
+    input logic                         dem_quiet,
+    input logic                         wr_quiet,
+    input logic [                  8:0] slot_state_flat,
+    input logic [                 47:0] slot_index_flat,
+    input logic [                  1:0] alloc_ptr,
+    input logic [                  1:0] head_ptr,
+    input logic [                  2:0] fetch_state
+);
+
+  localparam logic [2:0] SLOT_FREE = 3'd0;
+  localparam logic [2:0] SLOT_FETCH = 3'd1;
+  localparam logic [2:0] SLOT_READY = 3'd2;
+  localparam logic [2:0] SLOT_RUN = 3'd3;
+  localparam logic [2:0] SLOT_INVALID = 3'd4;
+  localparam logic [2:0] SLOT_DONE = 3'd5;
+  localparam logic [2:0] FETCH_IDLE = 3'd0;
+  localparam logic [2:0] FETCH_BEATS = 3'd4;
+  localparam logic [2:0] FETCH_CHECK = 3'd5;
+
+  function automatic logic [2:0] state_of(input logic [1:0] slot);
+    return slot_state_flat[3*slot+:3];
+  endfunction
+
+  function automatic logic [1:0] slot_after(input logic [1:0] slot, input int steps);
+    return 2'((int'(slot) + steps) % 3);
+  endfunction
+
+  wire [15:0] cpl_mask = 16'((32'd1 << cpl_size) - 1);
+  wire [15:0] desc_mask = 16'((32'd1 << desc_size) - 1);
+
+  // Occupied entries run from head to alloc in ring order
+  logic [2:0] occupied;
+  logic [2:0] occupied_now;
+  logic [1:0] alloc_prev;
+  logic [1:0] head_prev;
+  logic       record_pending;
+  int         consumed;
+  int         completed;
+  logic       chain_valid;
+  logic [15:0] last_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_prev     <= 2'd0;
+      head_prev      <= 2'd0;
+      record_pending <= 1'b0;
+      chain_valid    <= 1'b0;
+      consumed       <= 0;
+      completed      <= 0;
+    end else begin
+      consumed  <= consumed + int'(desc_cons_inc);
+      completed <= completed + int'(cpl_valid && cpl_ready);
+      alloc_prev <= alloc_ptr;
+      head_prev  <= head_ptr;
+      if (cpl_valid && cpl_ready) record_pending <= 1'b1;
+      else if (cpl_done_valid) record_pending <= 1'b0;
+      if (cpl_valid && cpl_ready) begin
+        chain_valid <= 1'b1;
+        last_index  <= cpl_data[`VMD_C_DESC_INDEX];
+      end else if (!ctrl_enable && sched_idle) begin
+        chain_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Entries counted from the pointer moves seen so far
+  always_comb begin
+    occupied_now = occupied + ((alloc_ptr != alloc_prev) ? 3'd1 : 3'd0) -
+                   ((head_ptr != head_prev) ? 3'd1 : 3'd0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) occupied <= 3'd0;
+    else occupied <= occupied_now;
+  end
+
+  // Handshakes hold their payload until accepted
+  a_desc_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid && !desc_req_ready && !flush |=> desc_req_valid && $stable(desc_req_addr) &&
+    $stable(desc_req_len) && $stable(desc_req_slot));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && !cpl_ready |=> cpl_valid && $stable(cpl_addr) && $stable(cpl_data));
+  a_job_start_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start_valid && !job_start_ready && !flush |=> job_start_valid && $stable(job_start_slot));
+  a_no_x :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({desc_req_valid, job_start_valid, cpl_valid, abort, flush, job_fail}));
+
+  // One completion record in flight, never into a full ring
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cpl_valid && record_pending));
+  a_ring_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid |-> ((cpl_prod + 16'd1) & cpl_mask) != cpl_cons);
+
+  // Records only for finished jobs, at the head, freed once answered
+  a_record_finished :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid |-> state_of(head_ptr) == SLOT_DONE || state_of(head_ptr) == SLOT_INVALID);
+  a_record_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid |-> cpl_data[`VMD_C_DESC_INDEX] == slot_index_flat[16*head_ptr+:16]);
+  a_record_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_pending && cpl_done_valid |=> state_of($past(head_ptr)) == SLOT_FREE &&
+    head_ptr == slot_after($past(head_ptr), 1));
+
+  // No record without a consumed descriptor, and at most three jobs held
+  a_completed_le_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    completed <= consumed && consumed - completed <= 3);
+
+  // Successive records carry successive ring indices
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl_ready && chain_valid |->
+    cpl_data[`VMD_C_DESC_INDEX] == ((last_index + 16'd1) & desc_mask));
+
+  // Occupancy matches the pointers; the fetch slot sits at alloc
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) occupied_now <= 3'd3);
+  for (genvar k = 0; k < 3; k++) begin : gen_occupancy
+    a_occupied :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (k < occupied_now) |-> state_of(slot_after(head_ptr, k)) inside
+        {SLOT_READY, SLOT_RUN, SLOT_INVALID, SLOT_DONE} ||
+        (state_of(slot_after(head_ptr, k)) == SLOT_FETCH && fetch_state == FETCH_CHECK));
+    a_vacant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (k >= occupied_now) |-> state_of(slot_after(head_ptr, k)) inside {SLOT_FREE, SLOT_FETCH});
+    a_fetch_at_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state_of(2'(k)) == SLOT_FETCH |-> fetch_state != FETCH_IDLE &&
+        (fetch_state == FETCH_CHECK ? slot_after(2'(k), 1) == alloc_ptr : alloc_ptr == 2'(k)));
+    a_fail_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_fail[k] |-> state_of(2'(k)) == SLOT_RUN || state_of(2'(k)) == SLOT_DONE);
+  end
+
+  // Dispatch and requests name slots in the right state
+  a_dispatch_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start_valid |-> state_of(job_start_slot) == SLOT_READY);
+  a_fetch_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid |-> state_of(desc_req_slot) == SLOT_FETCH);
+
+  // Contract of the neighbours: events name a running job, beats only while expected
+  a_wr_done_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_job_done_valid |-> state_of(wr_job_done_slot) == SLOT_RUN);
+  a_pivot_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pivot_valid |-> state_of(pivot_slot) == SLOT_RUN);
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_beat_valid |-> fetch_state == FETCH_BEATS);
+
+  // Abort holds until a flush, and a flush follows quiet units
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush |-> $past(rd_quiet && seq_quiet && dem_quiet && wr_quiet));
+  a_abort_until_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(abort) |-> flush);
+  a_flush_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
+
+endmodule

@@ -1,0 +1,2 @@
+dv/checkers/vmd_axil_checker.sv
+dv/checkers/vmd_regs_bind.sv

@@ -1,0 +1,1087 @@
+// Job scheduler testbench
+
+`timescale 1ns / 1ps
+`include "vmd_defs.vh"
+
+module tb_job_sched;
+
+  localparam int SLOTS = `VMD_SLOTS;
+  localparam int DESC_W = `VMD_DESC_W;
+  localparam logic [31:0] TAG_BASE = 32'h7A00_0000;
+  localparam logic [63:0] DESC_BASE = 64'h0000_0012_3400_0000;
+  localparam logic [63:0] CPL_BASE = 64'h0000_0045_6700_0000;
+
+  // Scenario knobs
+  string       scenario;
+  int          seed;
+  int          job_total;
+  int          desc_log2;
+  int          cpl_log2;
+  int          invalid_pct;
+  int          rd_err_pct;
+  int          wr_err_pct;
+  int          pivot_pct;
+  int          stall_pct;
+  int          desc_err_job;
+  int          cpl_err_job;
+  int          abort_count;
+  int          hold_permille;
+  longint      watchdog;
+
+  logic        clk;
+  logic        rst_n;
+
+  // AXI4-Lite
+  logic [11:0] s_axil_awaddr;
+  logic [ 2:0] s_axil_awprot;
+  logic        s_axil_awvalid;
+  logic        s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [ 3:0] s_axil_wstrb;
+  logic        s_axil_wvalid;
+  logic        s_axil_wready;
+  logic [ 1:0] s_axil_bresp;
+  logic        s_axil_bvalid;
+  logic        s_axil_bready;
+  logic [11:0] s_axil_araddr;
+  logic [ 2:0] s_axil_arprot;
+  logic        s_axil_arvalid;
+  logic        s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [ 1:0] s_axil_rresp;
+  logic        s_axil_rvalid;
+  logic        s_axil_rready;
+  logic        irq;
+
+  // Register file to scheduler
+  logic ctrl_enable, ctrl_abort;
+  logic [63:0] desc_base, cpl_base;
+  logic [3:0] desc_size, cpl_size;
+  logic [15:0] desc_prod, desc_cons, cpl_prod, cpl_cons;
+  logic [31:0] axi_attr;
+  logic sched_idle, sched_busy, desc_cons_inc, cpl_event_valid;
+  logic [31:0] cpl_event_tag, cpl_event_pivot_blocks;
+  logic [7:0] cpl_event_status, cpl_event_detail;
+  logic abort_done, fatal_valid;
+  logic [1:0] fatal_cause;
+  logic [15:0] fatal_index;
+
+  // Scheduler environment
+  logic desc_req_valid, desc_req_ready;
+  logic [63:0] desc_req_addr;
+  logic [15:0] desc_req_len;
+  logic [1:0] desc_req_slot;
+  logic desc_beat_valid, desc_beat_last, desc_beat_err;
+  logic [511:0] desc_beat_data;
+  logic [1:0] desc_beat_slot;
+  logic rd_err_valid;
+  logic [1:0] rd_err_slot, rd_err_stream, rd_err_resp;
+  logic [63:0] rd_err_addr;
+  logic [SLOTS*DESC_W-1:0] job_desc;
+  logic job_start_valid, job_start_ready;
+  logic [1:0] job_start_slot;
+  logic [SLOTS-1:0] job_fail;
+  logic fetch_hint, pivot_valid;
+  logic [1:0] pivot_slot;
+  logic wr_job_done_valid, wr_job_done_err;
+  logic [1:0] wr_job_done_slot, wr_job_err_resp;
+  logic [63:0] wr_job_err_addr;
+  logic [31:0] wr_job_llr_bytes;
+  logic cpl_valid, cpl_ready;
+  logic [63:0] cpl_addr;
+  logic [511:0] cpl_data;
+  logic cpl_done_valid, cpl_done_err;
+  logic abort, rd_quiet, seq_quiet, dem_quiet, wr_quiet, flush;
+
+  vmd_regs u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awprot         (s_axil_awprot),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arprot         (s_axil_arprot),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .irq                   (irq),
+      .ctrl_enable           (ctrl_enable),
+      .ctrl_abort            (ctrl_abort),
+      .desc_base             (desc_base),
+      .desc_size             (desc_size),
+      .desc_prod             (desc_prod),
+      .desc_cons             (desc_cons),
+      .cpl_base              (cpl_base),
+      .cpl_size              (cpl_size),
+      .cpl_prod              (cpl_prod),
+      .cpl_cons              (cpl_cons),
+      .axi_attr              (axi_attr),
+      .sched_idle            (sched_idle),
+      .sched_busy            (sched_busy),
+      .desc_cons_inc         (desc_cons_inc),
+      .cpl_event_valid       (cpl_event_valid),
+      .cpl_event_tag         (cpl_event_tag),
+      .cpl_event_status      (cpl_event_status),
+      .cpl_event_detail      (cpl_event_detail),
+      .cpl_event_pivot_blocks(cpl_event_pivot_blocks),
+      .abort_done            (abort_done),
+      .fatal_valid           (fatal_valid),
+      .fatal_cause           (fatal_cause),
+      .fatal_index           (fatal_index)
+  );
+
+  vmd_job_sched u_sched (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_enable           (ctrl_enable),
+      .ctrl_abort            (ctrl_abort),
+      .desc_base             (desc_base),
+      .desc_size             (desc_size),
+      .desc_prod             (desc_prod),
+      .desc_cons             (desc_cons),
+      .cpl_base              (cpl_base),
+      .cpl_size              (cpl_size),
+      .cpl_prod              (cpl_prod),
+      .cpl_cons              (cpl_cons),
+      .sched_idle            (sched_idle),
+      .sched_busy            (sched_busy),
+      .desc_cons_inc         (desc_cons_inc),
+      .cpl_event_valid       (cpl_event_valid),
+      .cpl_event_tag         (cpl_event_tag),
+      .cpl_event_status      (cpl_event_status),
+      .cpl_event_detail      (cpl_event_detail),
+      .cpl_event_pivot_blocks(cpl_event_pivot_blocks),
+      .abort_done            (abort_done),
+      .fatal_valid           (fatal_valid),
+      .fatal_cause           (fatal_cause),
+      .fatal_index           (fatal_index),
+      .desc_req_valid        (desc_req_valid),
+      .desc_req_ready        (desc_req_ready),
+      .desc_req_addr         (desc_req_addr),
+      .desc_req_len          (desc_req_len),
+      .desc_req_slot         (desc_req_slot),
+      .desc_beat_valid       (desc_beat_valid),
+      .desc_beat_data        (desc_beat_data),
+      .desc_beat_last        (desc_beat_last),
+      .desc_beat_err         (desc_beat_err),
+      .desc_beat_slot        (desc_beat_slot),
+      .rd_err_valid          (rd_err_valid),
+      .rd_err_slot           (rd_err_slot),
+      .rd_err_stream         (rd_err_stream),
+      .rd_err_resp           (rd_err_resp),
+      .rd_err_addr           (rd_err_addr),
+      .job_desc              (job_desc),
+      .job_start_valid       (job_start_valid),
+      .job_start_ready       (job_start_ready),
+      .job_start_slot        (job_start_slot),
+      .job_fail              (job_fail),
+      .fetch_hint            (fetch_hint),
+      .pivot_valid           (pivot_valid),
+      .pivot_slot            (pivot_slot),
+      .wr_job_done_valid     (wr_job_done_valid),
+      .wr_job_done_slot      (wr_job_done_slot),
+      .wr_job_done_err       (wr_job_done_err),
+      .wr_job_err_resp       (wr_job_err_resp),
+      .wr_job_err_addr       (wr_job_err_addr),
+      .wr_job_llr_bytes      (wr_job_llr_bytes),
+      .cpl_valid             (cpl_valid),
+      .cpl_ready             (cpl_ready),
+      .cpl_addr              (cpl_addr),
+      .cpl_data              (cpl_data),
+      .cpl_done_valid        (cpl_done_valid),
+      .cpl_done_err          (cpl_done_err),
+      .abort                 (abort),
+      .rd_quiet              (rd_quiet),
+      .seq_quiet             (seq_quiet),
+      .dem_quiet             (dem_quiet),
+      .wr_quiet              (wr_quiet),
+      .flush                 (flush)
+  );
+
+  `include "vmd_axil_tasks.svh"
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  longint cycle;
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
+
+  int errors;
+
+  task automatic fail(input string message);
+    $display("FAIL: cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors > 10) $fatal(1, "FAIL: too many errors");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Descriptors and the reference validator
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [DESC_W-1:0] desc;
+    int   field;             // expected field code from the validator
+    int   ring_index;
+    bit   posted;
+    bit   consumed;
+    bit   dispatched;
+    bit   rd_err;
+    logic [3:0] rd_detail;
+    logic [63:0] rd_addr;
+    bit   wr_done;
+    bit   wr_err;
+    logic [1:0] wr_resp;
+    logic [63:0] wr_addr;
+    logic [31:0] llr_bytes;
+    int   pivots;
+    bit   completed;
+    // plan
+    bit   plan_rd_err;
+    bit   plan_wr_err;
+    int   plan_pivots;
+    bit   plan_desc_err;
+  } job_t;
+
+  job_t jobs[];
+
+  function automatic int field_of(input logic [DESC_W-1:0] d);
+    int mode, iters, block, time_mode, est, ant, layers, start, count, mask;
+    longint stride, span;
+    mode = d[`VMD_D_MODE];
+    iters = d[`VMD_D_ITERS];
+    block = d[`VMD_D_BLOCK];
+    time_mode = d[`VMD_D_TIME_MODE];
+    est = d[`VMD_D_EST_COUNT];
+    ant = d[`VMD_D_ANTENNAS];
+    layers = d[`VMD_D_LAYERS];
+    start = d[`VMD_D_PRB_START];
+    count = d[`VMD_D_PRB_COUNT];
+    mask = d[`VMD_D_SYMBOL_MASK];
+    stride = d[`VMD_D_SYMBOL_STRIDE];
+    if (mode > 1) return 1;
+    if (mode == 1 && (iters < 1 || iters > 4)) return 2;
+    if (block > 2) return 3;
+    if (time_mode == 1 && est != 2) return 4;
+    if (est < 1 || est > 4) return 5;
+    if (ant < 8 || ant > 64 || ant % 8 != 0) return 6;
+    if (layers < 1 || layers > 16 || layers > ant) return 7;
+    if (start > 272 || count < 1 || count > 273 || start + count > 273) return 8;
+    if (mask == 0) return 9;
+    for (int s = 0; s < 14; s++) begin
+      int cfg = d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16];
+      if (mask[s]) begin
+        if (time_mode == 0 && cfg >= est) return 10;
+        if (time_mode == 1 && cfg > 32768) return 10;
+      end
+    end
+    for (int l = 0; l < layers; l++) begin
+      int m = d[`VMD_D_LAYER_MOD_LSB+4*l+:4];
+      if (m < 1 || m > 4) return 11;
+    end
+    for (int l = 0; l < layers; l++) begin
+      int ue = d[`VMD_D_LAYER_UE_LSB+4*l+:4];
+      if (l == 0) begin
+        if (ue != 0) return 12;
+      end else begin
+        int prev = d[`VMD_D_LAYER_UE_LSB+4*(l-1)+:4];
+        int m = d[`VMD_D_LAYER_MOD_LSB+4*l+:4];
+        int prev_m = d[`VMD_D_LAYER_MOD_LSB+4*(l-1)+:4];
+        if (ue != prev && ue != prev + 1) return 12;
+        if (ue == prev && m != prev_m) return 12;
+      end
+    end
+    span = longint'(start + count) * 12 * ant * 4;
+    if (stride < span) return 13;
+    if (mode == 1 || time_mode == 1 || d[`VMD_D_WHITEN] || block != 0 || ant < 64) return 14;
+    return 0;
+  endfunction
+
+  // Random valid descriptor for this build
+  function automatic logic [DESC_W-1:0] make_valid(input int serial);
+    logic [DESC_W-1:0] d;
+    int est, layers, start, count, ue, mod_now;
+    for (int w = 0; w < DESC_W / 32; w++) d[32*w+:32] = $urandom;
+    d[`VMD_D_TAG] = TAG_BASE + serial;
+    d[`VMD_D_MODE] = 0;
+    d[`VMD_D_ITERS] = $urandom_range(0, 7);  // ignored in direct mode
+    d[`VMD_D_WHITEN] = 0;
+    d[`VMD_D_BLOCK] = 0;
+    d[`VMD_D_TIME_MODE] = 0;
+    est = $urandom_range(1, 4);
+    d[`VMD_D_EST_COUNT] = est;
+    d[`VMD_D_ANTENNAS] = 64;
+    layers = $urandom_range(1, 16);
+    d[`VMD_D_LAYERS] = layers;
+    start = $urandom_range(0, 272);
+    count = $urandom_range(1, 273 - start);
+    d[`VMD_D_PRB_START] = start;
+    d[`VMD_D_PRB_COUNT] = count;
+    d[`VMD_D_SYMBOL_MASK] = $urandom_range(1, 16383);
+    for (int s = 0; s < 14; s++) begin
+      if (d[`VMD_D_SYMBOL_MASK] >> s & 1) d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16] = $urandom_range(0, est - 1);
+    end
+    ue = 0;
+    mod_now = $urandom_range(1, 4);
+    for (int l = 0; l < layers; l++) begin
+      if (l > 0 && $urandom_range(0, 2) == 0 && ue < 15) begin
+        ue++;
+        mod_now = $urandom_range(1, 4);
+      end
+      d[`VMD_D_LAYER_UE_LSB+4*l+:4] = ue;
+      d[`VMD_D_LAYER_MOD_LSB+4*l+:4] = mod_now;
+    end
+    d[`VMD_D_SYMBOL_STRIDE] = (start + count) * 12 * 64 * 4 + $urandom_range(0, 3) * $urandom_range(0, 4096);
+    return d;
+  endfunction
+
+  // Break one rule; the validator gives the code that must be reported
+  function automatic logic [DESC_W-1:0] make_invalid(input int serial, input int code);
+    logic [DESC_W-1:0] d;
+    int layers, v;
+    d = make_valid(serial);
+    layers = d[`VMD_D_LAYERS];
+    case (code)
+      1: d[`VMD_D_MODE] = $urandom_range(2, 3);
+      2: begin
+        d[`VMD_D_MODE] = 1;
+        v = $urandom_range(0, 3);
+        d[`VMD_D_ITERS] = (v == 0) ? 0 : 4 + v;
+      end
+      3: d[`VMD_D_BLOCK] = 3;
+      4: begin
+        d[`VMD_D_TIME_MODE] = 1;
+        d[`VMD_D_EST_COUNT] = ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(3, 7);
+      end
+      5: d[`VMD_D_EST_COUNT] = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(5, 7);
+      6: begin
+        v = $urandom_range(0, 4);
+        d[`VMD_D_ANTENNAS] = (v == 0) ? 0 : (v == 1) ? 7 : (v == 2) ? 65 : (v == 3) ? 72 : 20;
+      end
+      7: begin
+        v = $urandom_range(0, 2);
+        if (v == 0) d[`VMD_D_LAYERS] = 0;
+        else if (v == 1) d[`VMD_D_LAYERS] = $urandom_range(17, 255);
+        else begin
+          d[`VMD_D_ANTENNAS] = 8;
+          d[`VMD_D_LAYERS] = $urandom_range(9, 16);
+        end
+      end
+      8: begin
+        v = $urandom_range(0, 3);
+        if (v == 0) d[`VMD_D_PRB_START] = $urandom_range(273, 511);
+        else if (v == 1) d[`VMD_D_PRB_COUNT] = 0;
+        else if (v == 2) d[`VMD_D_PRB_COUNT] = $urandom_range(274, 511);
+        else begin
+          d[`VMD_D_PRB_START] = $urandom_range(1, 272);
+          d[`VMD_D_PRB_COUNT] = 274 - d[`VMD_D_PRB_START] + $urandom_range(0, 5);
+        end
+      end
+      9: d[`VMD_D_SYMBOL_MASK] = 0;
+      10: begin
+        for (int s = 0; s < 14; s++) begin
+          if (d[`VMD_D_SYMBOL_MASK] >> s & 1) begin
+            d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16] = d[`VMD_D_EST_COUNT] + $urandom_range(0, 3);
+            break;
+          end
+        end
+      end
+      11: d[`VMD_D_LAYER_MOD_LSB+4*$urandom_range(0, layers-1)+:4] =
+          ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(5, 15);
+      12: begin
+        v = $urandom_range(0, layers - 1);
+        if (v == 0) d[`VMD_D_LAYER_UE_LSB+:4] = $urandom_range(1, 15);
+        else d[`VMD_D_LAYER_UE_LSB+4*v+:4] = d[`VMD_D_LAYER_UE_LSB+4*(v-1)+:4] + $urandom_range(2, 5);
+      end
+      13: d[`VMD_D_SYMBOL_STRIDE] = (d[`VMD_D_PRB_START] + d[`VMD_D_PRB_COUNT]) * 12 * 64 * 4 -
+          $urandom_range(1, 3000);
+      default: begin
+        v = $urandom_range(0, 4);
+        if (v == 0) begin
+          d[`VMD_D_MODE] = 1;
+          d[`VMD_D_ITERS] = $urandom_range(1, 4);
+        end else if (v == 1) begin
+          d[`VMD_D_TIME_MODE] = 1;
+          d[`VMD_D_EST_COUNT] = 2;
+          for (int s = 0; s < 14; s++) d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16] = $urandom_range(0, 32768);
+        end else if (v == 2) d[`VMD_D_WHITEN] = 1;
+        else if (v == 3) d[`VMD_D_BLOCK] = $urandom_range(1, 2);
+        else begin
+          d[`VMD_D_ANTENNAS] = 8 * $urandom_range(2, 7);
+          d[`VMD_D_SYMBOL_STRIDE] = 32'hFFFF_FFFF;
+        end
+      end
+    endcase
+    return d;
+  endfunction
+
+  int code_seen[15];
+
+  // ---------------------------------------------------------------------------
+  // Descriptor read port model
+  // ---------------------------------------------------------------------------
+
+  int cpl_expect_serial[$];   // consumed jobs in ring order
+  int ring_job[int];          // ring index -> job serial
+  int fetch_expect;           // next ring index the block must fetch
+  int fetch_queue[$];         // serials waiting for delivery
+  int fetch_slot_queue[$];
+  int beat_index;
+  int beat_gap;
+  bit sw_abort;
+  bit abort_seen;
+  bit desc_truncate;
+  bit desc_hold;
+  wire in_abort = sw_abort | abort_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_req_ready  <= 1'b0;
+      desc_beat_valid <= 1'b0;
+      fetch_queue.delete();
+      fetch_slot_queue.delete();
+      beat_index = 0;
+      beat_gap = 0;
+    end else begin
+      desc_beat_valid <= 1'b0;
+      // Flush empties the read engine, including a request taken in the same cycle
+      if (flush) begin
+        fetch_queue.delete();
+        fetch_slot_queue.delete();
+        beat_index = 0;
+      end
+      if (desc_req_valid && desc_req_ready && !flush) begin
+        int index;
+        index = int'((desc_req_addr - DESC_BASE) >> 9);
+        if (desc_req_addr[8:0] != 0 || desc_req_len != 512)
+          fail($sformatf("descriptor request addr %h len %0d", desc_req_addr, desc_req_len));
+        if (index != fetch_expect) fail($sformatf("fetched ring index %0d, expected %0d", index, fetch_expect));
+        if (!ring_job.exists(index)) fail($sformatf("fetched empty ring entry %0d", index));
+        else begin
+          fetch_queue.push_back(ring_job[index]);
+          fetch_slot_queue.push_back(desc_req_slot);
+        end
+        beat_gap = $urandom_range(0, 20);
+      end
+      if ($urandom_range(0, 999) < hold_permille) desc_hold = !desc_hold;
+      desc_req_ready <= ($urandom_range(0, 99) >= stall_pct) && !desc_hold &&
+                        !(in_abort && desc_truncate);
+
+      // Deliver beats; under abort the remainder may be dropped
+      if (fetch_queue.size() > 0) begin
+        if (beat_gap > 0) beat_gap--;
+        else if (in_abort && desc_truncate) begin
+          fetch_queue.delete();
+          fetch_slot_queue.delete();
+          beat_index = 0;
+        end else begin
+          int serial;
+          serial = fetch_queue[0];
+          desc_beat_valid <= 1'b1;
+          desc_beat_data  <= jobs[serial].desc[512*beat_index+:512];
+          desc_beat_last  <= beat_index == 7;
+          desc_beat_err   <= jobs[serial].plan_desc_err && beat_index == 5;
+          desc_beat_slot  <= fetch_slot_queue[0];
+          if ($urandom_range(0, 99) < stall_pct) beat_gap = $urandom_range(1, 3);
+          if (beat_index == 7) begin
+            beat_index = 0;
+            if (!jobs[serial].plan_desc_err) begin
+              jobs[serial].consumed = 1;
+              cpl_expect_serial.push_back(serial);
+              fetch_expect = (fetch_expect + 1) % (1 << desc_log2);
+            end
+            void'(fetch_queue.pop_front());
+            void'(fetch_slot_queue.pop_front());
+          end else beat_index++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer and write engine model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int serial;
+    int slot;
+    int hint_at;
+    int end_at;
+    int pivots_left;
+    bit rd_err_sent;
+  } active_t;
+
+  active_t seq_active[$];
+  active_t wr_queue[$];
+  int wr_wait;
+  bit seq_hold;
+  int slot_owner[SLOTS];
+
+  function automatic int serial_of_slot(int slot);
+    return int'(job_desc[DESC_W*slot+:32] - TAG_BASE);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_start_ready   <= 1'b0;
+      fetch_hint        <= 1'b0;
+      pivot_valid       <= 1'b0;
+      rd_err_valid      <= 1'b0;
+      wr_job_done_valid <= 1'b0;
+      seq_active.delete();
+      wr_queue.delete();
+      wr_wait = 0;
+    end else begin
+      fetch_hint        <= 1'b0;
+      pivot_valid       <= 1'b0;
+      rd_err_valid      <= 1'b0;
+      wr_job_done_valid <= 1'b0;
+
+      if (flush) begin
+        seq_active.delete();
+        wr_queue.delete();
+      end
+
+      // Accept jobs, at most two active
+      if (job_start_valid && job_start_ready) begin
+        active_t a;
+        a.serial = serial_of_slot(job_start_slot);
+        a.slot = job_start_slot;
+        if (a.serial < 0 || a.serial >= job_total || !jobs[a.serial].consumed)
+          fail($sformatf("dispatch of unknown job in slot %0d", job_start_slot));
+        else begin
+          if (jobs[a.serial].field != 0) fail($sformatf("invalid job %0d dispatched", a.serial));
+          if (jobs[a.serial].dispatched) fail($sformatf("job %0d dispatched twice", a.serial));
+          if (job_desc[DESC_W*a.slot+:DESC_W] != jobs[a.serial].desc)
+            fail($sformatf("job %0d descriptor differs in slot %0d", a.serial, a.slot));
+          jobs[a.serial].dispatched = 1;
+          a.hint_at = cycle + $urandom_range(5, 120);
+          a.end_at = a.hint_at + $urandom_range(0, 150);
+          a.pivots_left = jobs[a.serial].plan_pivots;
+          a.rd_err_sent = 0;
+          if (!in_abort) seq_active.push_back(a);
+        end
+      end
+      if ($urandom_range(0, 999) < hold_permille) seq_hold = !seq_hold;
+      job_start_ready <= seq_active.size() < 2 && !seq_hold && $urandom_range(0, 99) >= stall_pct;
+
+      if (!in_abort && seq_active.size() > 0) begin
+        active_t a;
+        a = seq_active[0];
+        if (cycle == a.hint_at) fetch_hint <= 1'b1;
+        if (a.pivots_left > 0 && $urandom_range(0, 7) == 0) begin
+          pivot_valid <= 1'b1;
+          pivot_slot  <= a.slot;
+          jobs[a.serial].pivots++;
+          seq_active[0].pivots_left--;
+        end else if (jobs[a.serial].plan_rd_err && $urandom_range(0, 15) == 0 &&
+                     (!a.rd_err_sent || $urandom_range(0, 3) == 0)) begin
+          logic [1:0] stream, resp;
+          logic [63:0] addr;
+          stream = $urandom_range(1, 2);
+          resp = $urandom_range(2, 3);
+          addr = {$urandom, $urandom};
+          rd_err_valid  <= 1'b1;
+          rd_err_slot   <= a.slot;
+          rd_err_stream <= stream;
+          rd_err_resp   <= resp;
+          rd_err_addr   <= addr;
+          if (!jobs[a.serial].rd_err) begin
+            jobs[a.serial].rd_err = 1;
+            jobs[a.serial].rd_detail = {stream, resp};
+            jobs[a.serial].rd_addr = addr;
+          end
+          seq_active[0].rd_err_sent = 1;
+        end else if (cycle >= a.end_at && a.pivots_left == 0 &&
+                     (a.rd_err_sent || !jobs[a.serial].plan_rd_err)) begin
+          wr_queue.push_back(a);
+          void'(seq_active.pop_front());
+          if (wr_queue.size() == 1) wr_wait = $urandom_range(1, 40);
+        end
+      end
+
+      // Report write completion in order
+      if (!in_abort && wr_queue.size() > 0 && !wr_job_done_valid) begin
+        if (wr_wait > 0) wr_wait--;
+        else begin
+          active_t a;
+          a = wr_queue.pop_front();
+          // job_fail marks exactly the jobs that saw a read error
+          if (job_fail[a.slot] !== jobs[a.serial].rd_err)
+            fail($sformatf("job %0d job_fail %b, read error %0d", a.serial, job_fail[a.slot],
+                           jobs[a.serial].rd_err));
+          wr_job_done_valid <= 1'b1;
+          wr_job_done_slot  <= a.slot;
+          wr_job_done_err   <= jobs[a.serial].plan_wr_err;
+          wr_job_err_resp   <= jobs[a.serial].plan_wr_err ? 2'($urandom_range(2, 3)) : 2'd0;
+          wr_job_err_addr   <= jobs[a.serial].plan_wr_err ? {$urandom, $urandom} : 64'd0;
+          wr_job_llr_bytes  <= $urandom;
+          wr_wait = $urandom_range(1, 40);
+        end
+      end
+      if (wr_job_done_valid) begin
+        int serial;
+        serial = serial_of_slot(wr_job_done_slot);
+        jobs[serial].wr_done = 1;
+        jobs[serial].wr_err = wr_job_done_err;
+        jobs[serial].wr_resp = wr_job_err_resp;
+        jobs[serial].wr_addr = wr_job_err_addr;
+        jobs[serial].llr_bytes = wr_job_llr_bytes;
+      end
+    end
+  end
+
+  // Quiet flags follow the models; each unit drains within a few cycles of abort
+  int quiet_delay;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_quiet  <= 1'b1;
+      seq_quiet <= 1'b1;
+      dem_quiet <= 1'b1;
+      wr_quiet  <= 1'b1;
+      quiet_delay = 0;
+    end else if (abort) begin
+      if (quiet_delay > 0) quiet_delay--;
+      rd_quiet  <= fetch_queue.size() == 0 && quiet_delay == 0;
+      seq_quiet <= quiet_delay < 3;
+      dem_quiet <= quiet_delay < 5;
+      wr_quiet  <= quiet_delay == 0;
+    end else begin
+      quiet_delay = $urandom_range(0, 60);
+      rd_quiet  <= 1'b0;
+      seq_quiet <= 1'b0;
+      dem_quiet <= 1'b0;
+      wr_quiet  <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion record port and scoreboard
+  // ---------------------------------------------------------------------------
+
+  int cpl_index;              // completion ring producer as the testbench tracks it
+  int cpl_sw_cons;
+  int cpl_resp_wait;
+  bit cpl_pending;
+  bit cpl_pending_err;
+  int records;
+  int records_by_status[8];
+  int pivot_total;
+  logic [31:0] last_tag;
+  logic [16:0] last_status;
+  int fatal_expected_index;
+  int fatal_expected_cause;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_ready      <= 1'b0;
+      cpl_done_valid <= 1'b0;
+      cpl_pending = 0;
+    end else begin
+      cpl_done_valid <= 1'b0;
+      cpl_ready <= $urandom_range(0, 99) >= stall_pct;
+      if (cpl_valid && cpl_ready) begin
+        int serial;
+        int exp_status, exp_detail;
+        logic [63:0] exp_addr;
+        if (cpl_pending) fail("second completion record before the response");
+        if (((cpl_index + 1) % (1 << cpl_log2)) == cpl_sw_cons)
+          fail("completion record written into a full ring");
+        if (cpl_addr != CPL_BASE + 64 * cpl_index)
+          fail($sformatf("record address %h, expected %h", cpl_addr, CPL_BASE + 64 * cpl_index));
+        if (cpl_expect_serial.size() == 0) begin
+          fail("completion record with no job outstanding");
+          serial = 0;
+        end else serial = cpl_expect_serial.pop_front();
+
+        // Expected status from the events of the job, in priority order
+        exp_detail = 0;
+        exp_addr = 0;
+        if (jobs[serial].field != 0) begin
+          exp_status = `VMD_ST_DESC_INVALID;
+          exp_detail = jobs[serial].field;
+        end else if (jobs[serial].rd_err) begin
+          exp_status = `VMD_ST_READ_ERROR;
+          exp_detail = jobs[serial].rd_detail;
+          exp_addr = jobs[serial].rd_addr;
+        end else if (jobs[serial].wr_done && jobs[serial].wr_err) begin
+          exp_status = `VMD_ST_WRITE_ERROR;
+          exp_detail = {2'd3, jobs[serial].wr_resp};
+          exp_addr = jobs[serial].wr_addr;
+        end else if (!jobs[serial].wr_done) begin
+          exp_status = `VMD_ST_ABORTED;
+        end else exp_status = `VMD_ST_OK;
+
+        if (cpl_data[`VMD_C_TAG] != TAG_BASE + serial)
+          fail($sformatf("record tag %h, expected %h", cpl_data[`VMD_C_TAG], TAG_BASE + serial));
+        if (cpl_data[`VMD_C_STATUS] != exp_status)
+          fail($sformatf("job %0d status %0d, expected %0d", serial, cpl_data[`VMD_C_STATUS], exp_status));
+        if (cpl_data[`VMD_C_DETAIL] != exp_detail)
+          fail($sformatf("job %0d detail %0d, expected %0d", serial, cpl_data[`VMD_C_DETAIL], exp_detail));
+        if (cpl_data[`VMD_C_ERROR_ADDR] != exp_addr)
+          fail($sformatf("job %0d error address %h, expected %h", serial, cpl_data[`VMD_C_ERROR_ADDR], exp_addr));
+        if (cpl_data[`VMD_C_DESC_INDEX] != jobs[serial].ring_index)
+          fail($sformatf("job %0d ring index %0d, expected %0d", serial, cpl_data[`VMD_C_DESC_INDEX], jobs[serial].ring_index));
+        if (cpl_data[`VMD_C_PIVOT_BLOCKS] != jobs[serial].pivots)
+          fail($sformatf("job %0d pivots %0d, expected %0d", serial, cpl_data[`VMD_C_PIVOT_BLOCKS], jobs[serial].pivots));
+        if (cpl_data[`VMD_C_FLAGS] != (jobs[serial].pivots != 0))
+          fail($sformatf("job %0d flags %0d", serial, cpl_data[`VMD_C_FLAGS]));
+        if (cpl_data[`VMD_C_LLR_BYTES] != (jobs[serial].wr_done ? jobs[serial].llr_bytes : 0))
+          fail($sformatf("job %0d llr bytes %0d", serial, cpl_data[`VMD_C_LLR_BYTES]));
+        if (cpl_data[`VMD_C_CYCLES] == 0) fail($sformatf("job %0d cycles zero", serial));
+        if (cpl_data[511:256] != 0 || cpl_data[95:80] != 0 || cpl_data[63:56] != 0)
+          fail($sformatf("job %0d reserved record bytes not zero", serial));
+        if (jobs[serial].completed) fail($sformatf("job %0d completed twice", serial));
+        jobs[serial].completed = 1;
+
+        cpl_pending = 1;
+        cpl_pending_err = serial == cpl_err_job;
+        cpl_resp_wait = $urandom_range(0, 30);
+        if (cpl_pending_err) begin
+          fatal_expected_cause = `VMD_FATAL_CPL_WRITE;
+          fatal_expected_index = jobs[serial].ring_index;
+        end else begin
+          records++;
+          records_by_status[exp_status]++;
+          pivot_total += jobs[serial].pivots;
+          last_tag = TAG_BASE + serial;
+          last_status = {jobs[serial].pivots != 0, 8'(exp_detail), 8'(exp_status)};
+          cpl_index = (cpl_index + 1) % (1 << cpl_log2);
+        end
+      end else if (cpl_pending) begin
+        if (cpl_resp_wait > 0) cpl_resp_wait--;
+        else begin
+          cpl_done_valid <= 1'b1;
+          cpl_done_err   <= cpl_pending_err;
+          cpl_pending = 0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job table observation for abort coverage
+  // ---------------------------------------------------------------------------
+
+  int abort_state_seen[6];
+
+  task automatic note_abort_states();
+    int state;
+    state = u_sched.gen_slot[0].state_reg;
+    abort_state_seen[state]++;
+    state = u_sched.gen_slot[1].state_reg;
+    abort_state_seen[state]++;
+    state = u_sched.gen_slot[2].state_reg;
+    abort_state_seen[state]++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Software
+  // ---------------------------------------------------------------------------
+
+  int posted;
+  int sw_prod;
+
+  task automatic reg_write(input logic [11:0] address, input logic [31:0] data);
+    logic [1:0] resp;
+    axil_write(address, data, 4'hF, resp);
+    if (resp != `VMD_RESP_OKAY) fail($sformatf("write %h got response %0d", address, resp));
+  endtask
+
+  task automatic reg_read(input logic [11:0] address, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(address, data, resp);
+    if (resp != `VMD_RESP_OKAY) fail($sformatf("read %h got response %0d", address, resp));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] address, input logic [31:0] value, input string name);
+    logic [31:0] data;
+    reg_read(address, data);
+    if (data !== value) fail($sformatf("%s reads %h, expected %h", name, data, value));
+  endtask
+
+  // Post as many descriptors as the ring has room for
+  task automatic post_descriptors();
+    logic [31:0] cons;
+    int room;
+    reg_read(`VMD_REG_DESC_CONS, cons);
+    room = ((1 << desc_log2) - 1) - ((sw_prod - int'(cons) + (1 << desc_log2)) % (1 << desc_log2));
+    if (room > 0 && posted < job_total) begin
+      int burst;
+      burst = $urandom_range(1, room);
+      for (int i = 0; i < burst && posted < job_total; i++) begin
+        jobs[posted].ring_index = sw_prod;
+        jobs[posted].posted = 1;
+        ring_job[sw_prod] = posted;
+        posted++;
+        sw_prod = (sw_prod + 1) % (1 << desc_log2);
+      end
+      reg_write(`VMD_REG_DESC_PROD, sw_prod);
+    end
+  endtask
+
+  // Consume completion records some time after they appear
+  task automatic consume_records();
+    logic [31:0] prod;
+    reg_read(`VMD_REG_CPL_PROD, prod);
+    if (int'(prod) != cpl_sw_cons && $urandom_range(0, 3) != 0) begin
+      cpl_sw_cons = $urandom_range(0, 1) ? int'(prod) : (cpl_sw_cons + 1) % (1 << cpl_log2);
+      reg_write(`VMD_REG_CPL_CONS, cpl_sw_cons);
+    end
+  endtask
+
+  task automatic run_abort();
+    logic [31:0] data;
+    longint start;
+    note_abort_states();
+    reg_write(`VMD_REG_CTRL, 32'h3);
+    start = cycle;
+    do begin
+      consume_records();
+      reg_read(`VMD_REG_CTRL, data);
+      if (cycle - start > 20000) begin
+        fail("abort did not complete");
+        break;
+      end
+    end while (data[`VMD_CTRL_ABORT]);
+    if (data[`VMD_CTRL_ENABLE]) fail("ENABLE still set after abort");
+    reg_read(`VMD_REG_STATUS, data);
+    if (!data[`VMD_STATUS_ABORT_DONE]) fail("STATUS.ABORT_DONE not set after abort");
+    if (!data[`VMD_STATUS_IDLE] || data[`VMD_STATUS_BUSY]) fail($sformatf("STATUS %h after abort", data));
+    reg_read(`VMD_REG_IRQ_STATUS, data);
+    if (!data[`VMD_IRQ_ABORT_DONE]) fail("IRQ ABORT_DONE not set after abort");
+    if (!irq) fail("irq low with ABORT_DONE enabled");
+    reg_write(`VMD_REG_IRQ_STATUS, 32'h4);
+    sw_abort = 0;
+    reg_write(`VMD_REG_CTRL, 32'h1);
+    reg_read(`VMD_REG_STATUS, data);
+    if (data[`VMD_STATUS_ABORT_DONE]) fail("ABORT_DONE not cleared by ENABLE");
+  endtask
+
+  // Count flushes that withdraw a descriptor request the read engine refused
+  int withdrawn;
+  always @(posedge clk) begin
+    if (rst_n && flush && desc_req_valid) withdrawn <= withdrawn + 1;
+  end
+
+  // Models hold still from abort until flush
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      abort_seen <= 1'b0;
+    end else if (abort && !abort_seen) begin
+      abort_seen    <= 1'b1;
+      desc_truncate <= $urandom_range(0, 1);
+    end
+  end
+
+  initial begin
+    logic [31:0] data;
+    longint next_abort;
+    int aborts_done;
+    bit fatal_seen;
+    int invalid_code;
+
+    // Testbench state starts from known values; only the design starts random
+    errors = 0;
+    withdrawn = 0;
+    fetch_expect = 0;
+    cpl_index = 0;
+    cpl_sw_cons = 0;
+    records = 0;
+    pivot_total = 0;
+    posted = 0;
+    sw_prod = 0;
+    sw_abort = 0;
+    foreach (records_by_status[i]) records_by_status[i] = 0;
+    foreach (code_seen[i]) code_seen[i] = 0;
+    foreach (abort_state_seen[i]) abort_state_seen[i] = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
+    void'($urandom(seed));
+    job_total = 60;
+    desc_log2 = 3;
+    cpl_log2 = 2;
+    invalid_pct = 25;
+    rd_err_pct = 10;
+    wr_err_pct = 10;
+    pivot_pct = 30;
+    stall_pct = 30;
+    desc_err_job = -1;
+    cpl_err_job = -1;
+    abort_count = 0;
+    hold_permille = 0;
+    watchdog = 400000;
+    fatal_expected_cause = 0;
+    if (scenario == "desc_err") desc_err_job = $urandom_range(5, 40);
+    if (scenario == "cpl_err") cpl_err_job = $urandom_range(5, 40);
+    if (scenario == "abort") begin
+      abort_count = 16;
+      job_total = 120;
+      hold_permille = 20;
+    end
+    if (scenario == "full") begin
+      cpl_log2 = 1;
+      desc_log2 = 1;
+      stall_pct = 50;
+    end
+    $display("scenario %s seed %0d jobs %0d", scenario, seed, job_total);
+
+    // Plan every job, breaking each rule in turn
+    invalid_code = $urandom_range(1, 14);
+    jobs = new[job_total];
+    for (int i = 0; i < job_total; i++) begin
+      if ($urandom_range(0, 99) < invalid_pct) begin
+        jobs[i].desc = make_invalid(i, invalid_code);
+        invalid_code = invalid_code % 14 + 1;
+      end
+      else jobs[i].desc = make_valid(i);
+      jobs[i].field = field_of(jobs[i].desc);
+      code_seen[jobs[i].field]++;
+      jobs[i].plan_rd_err = $urandom_range(0, 99) < rd_err_pct;
+      jobs[i].plan_wr_err = $urandom_range(0, 99) < wr_err_pct;
+      jobs[i].plan_pivots = ($urandom_range(0, 99) < pivot_pct) ? $urandom_range(1, 6) : 0;
+      jobs[i].plan_desc_err = i == desc_err_job;
+    end
+
+    // Reset with random traffic-free state
+    rst_n = 1'b0;
+    axil_idle();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    reg_write(`VMD_REG_DESC_BASE_LO, DESC_BASE[31:0]);
+    reg_write(`VMD_REG_DESC_BASE_HI, DESC_BASE[63:32]);
+    reg_write(`VMD_REG_DESC_SIZE, desc_log2);
+    reg_write(`VMD_REG_CPL_BASE_LO, CPL_BASE[31:0]);
+    reg_write(`VMD_REG_CPL_BASE_HI, CPL_BASE[63:32]);
+    reg_write(`VMD_REG_CPL_SIZE, cpl_log2);
+    reg_write(`VMD_REG_IRQ_ENABLE, 32'hF);
+
+    // An abort while idle completes at once
+    if (scenario == "abort") begin
+      sw_abort = 1;
+      run_abort();
+    end
+    reg_write(`VMD_REG_CTRL, 32'h1);
+
+    next_abort = cycle + $urandom_range(200, 3000);
+    aborts_done = 0;
+    fatal_seen = 0;
+    while (1) begin
+      post_descriptors();
+      consume_records();
+      if (aborts_done < abort_count && cycle >= next_abort) begin
+        sw_abort = 1;
+        run_abort();
+        aborts_done++;
+        next_abort = cycle + $urandom_range(100, 4000);
+      end
+      reg_read(`VMD_REG_STATUS, data);
+      if (data[`VMD_STATUS_HALTED]) begin
+        fatal_seen = 1;
+        if (desc_err_job < 0 && cpl_err_job < 0) fail($sformatf("unexpected halt, STATUS %h", data));
+        if (desc_err_job >= 0) begin
+          // Halt only after the jobs ahead of the failing descriptor have completed
+          if (cpl_expect_serial.size() != 0) fail("halted with jobs still outstanding");
+          if (data[`VMD_STATUS_FATAL_MSB:`VMD_STATUS_FATAL_LSB] != `VMD_FATAL_DESC_READ)
+            fail($sformatf("fatal cause %0d", data[5:4]));
+          if (data[31:16] != jobs[desc_err_job].ring_index)
+            fail($sformatf("fatal index %0d, expected %0d", data[31:16], jobs[desc_err_job].ring_index));
+          reg_expect(`VMD_REG_DESC_CONS, jobs[desc_err_job].ring_index, "DESC_CONS after fetch error");
+          for (int i = desc_err_job; i < job_total; i++)
+            if (jobs[i].completed) fail($sformatf("job %0d completed after the failed fetch", i));
+        end else begin
+          if (data[5:4] != `VMD_FATAL_CPL_WRITE) fail($sformatf("fatal cause %0d", data[5:4]));
+          if (data[31:16] != fatal_expected_index)
+            fail($sformatf("fatal index %0d, expected %0d", data[31:16], fatal_expected_index));
+        end
+        if (data[`VMD_STATUS_IDLE] == 0 && desc_err_job >= 0) fail("not idle after the fetch halt");
+        reg_read(`VMD_REG_IRQ_STATUS, data);
+        if (!data[`VMD_IRQ_FATAL]) fail("IRQ FATAL not set");
+        reg_read(`VMD_REG_CTRL, data);
+        if (data[`VMD_CTRL_ENABLE]) fail("ENABLE still set after halt");
+        break;
+      end
+      if (posted == job_total && cpl_expect_serial.size() == 0 && fetch_queue.size() == 0) begin
+        bit all_done;
+        all_done = 1;
+        for (int i = 0; i < job_total; i++) if (!jobs[i].completed) all_done = 0;
+        if (all_done) break;
+      end
+      if (cycle > watchdog) begin
+        fail($sformatf("watchdog: %0d of %0d jobs posted, %0d records, %0d outstanding", posted,
+                       job_total, records, cpl_expect_serial.size()));
+        $display("  slots %0d %0d %0d fetch %0d cpl %0d abort %0d head %0d dispatch %0d alloc %0d",
+                 u_sched.gen_slot[0].state_reg, u_sched.gen_slot[1].state_reg,
+                 u_sched.gen_slot[2].state_reg, u_sched.fetch_state_reg, u_sched.cpl_state_reg,
+                 u_sched.abort_state_reg, u_sched.head_ptr_reg, u_sched.dispatch_ptr_reg,
+                 u_sched.alloc_ptr_reg);
+        $display("  seq %0d wr %0d fetch queue %0d cpl_prod %0d cpl_cons %0d sw %0d full %0d", seq_active.size(), wr_queue.size(), fetch_queue.size(), cpl_prod, cpl_cons, cpl_sw_cons, u_sched.cpl_full_reg);
+        break;
+      end
+    end
+
+    // Cpl write error: the block keeps completing the jobs in the table while halted
+    if (cpl_err_job >= 0) begin
+      longint start;
+      start = cycle;
+      // A fetch already under way when the halt landed still completes
+      do begin
+        consume_records();
+        reg_read(`VMD_REG_STATUS, data);
+      end while ((cpl_expect_serial.size() != 0 || !data[`VMD_STATUS_IDLE]) && cycle - start < 50000);
+      while (cpl_pending) @(posedge clk);
+      repeat (4) @(posedge clk);
+      if (cpl_expect_serial.size() != 0) fail("jobs left in the table after the record error");
+      reg_expect(`VMD_REG_CPL_PROD, cpl_index, "CPL_PROD after record error");
+    end
+
+    // Final register state once the last response has landed
+    while (cpl_pending) @(posedge clk);
+    repeat (20) @(posedge clk);
+    reg_expect(`VMD_REG_CNT_JOBS, records, "CNT_JOBS");
+    reg_expect(`VMD_REG_CNT_DESC_INV, records_by_status[`VMD_ST_DESC_INVALID], "CNT_DESC_INV");
+    reg_expect(`VMD_REG_CNT_READ_ERR, records_by_status[`VMD_ST_READ_ERROR], "CNT_READ_ERR");
+    reg_expect(`VMD_REG_CNT_WRITE_ERR, records_by_status[`VMD_ST_WRITE_ERROR], "CNT_WRITE_ERR");
+    reg_expect(`VMD_REG_CNT_ABORTED, records_by_status[`VMD_ST_ABORTED], "CNT_ABORTED");
+    reg_expect(`VMD_REG_CNT_PIVOT, pivot_total, "CNT_PIVOT");
+    if (records > 0) begin
+      reg_expect(`VMD_REG_LAST_TAG, last_tag, "LAST_TAG");
+      reg_expect(`VMD_REG_LAST_STATUS, {15'd0, last_status}, "LAST_STATUS");
+    end
+    reg_expect(`VMD_REG_CPL_PROD, cpl_index, "CPL_PROD");
+    reg_read(`VMD_REG_STATUS, data);
+    if (!data[`VMD_STATUS_IDLE] || data[`VMD_STATUS_BUSY]) fail($sformatf("STATUS %h at the end", data));
+    if ((desc_err_job >= 0 || cpl_err_job >= 0) && !fatal_seen) fail("fatal halt never seen");
+
+    $display("records %0d: ok %0d invalid %0d read_err %0d write_err %0d aborted %0d, pivots %0d, cycles %0d",
+             records, records_by_status[0], records_by_status[1], records_by_status[2],
+             records_by_status[3], records_by_status[4], pivot_total, cycle);
+    $write("field codes planned:");
+    for (int c = 0; c < 15; c++) $write(" %0d:%0d", c, code_seen[c]);
+    $display("");
+    if (scenario == "abort") begin
+      for (int st = 1; st < 6; st++)
+        if (abort_state_seen[st] == 0) $display("note: no abort met a slot in state %0d", st);
+      $display("descriptor requests withdrawn by flush: %0d", withdrawn);
+      $display("slot states at abort: free %0d fetch %0d ready %0d run %0d invalid %0d done %0d",
+               abort_state_seen[0], abort_state_seen[1], abort_state_seen[2], abort_state_seen[3],
+               abort_state_seen[4], abort_state_seen[5]);
+    end
+    if (errors == 0) $display("PASS: job_sched %s seed %0d", scenario, seed);
+    else $fatal(1, "FAIL: job_sched %s seed %0d, %0d errors", scenario, seed, errors);
+    $finish;
+  end
+
+endmodule

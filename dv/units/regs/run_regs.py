@@ -1,0 +1,33 @@
+#!/usr/bin/env python3
+"""Build and run the register file testbench on a list of seeds."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+import simlib  # noqa: E402
+
+SOURCES = ["rtl/vmd_regs.f", "dv/checkers/vmd_regs.f", "dv/units/regs/tb_regs.sv"]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cycles", type=int, default=100000)
+    parser.add_argument("seeds", nargs="+", type=int)
+    args = parser.parse_args()
+    binary = simlib.build("regs", "tb_regs", SOURCES)
+    failed = 0
+    for seed in args.seeds:
+        print(f"regs seed {seed}", flush=True)
+        if simlib.run(binary, [f"+cycles={args.cycles}"], seed=seed) != 0:
+            failed += 1
+    if failed:
+        print(f"FAIL: {failed} of {len(args.seeds)} regs runs")
+        return 1
+    print(f"PASS: regs, {len(args.seeds)} seeds")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+rtl/vmd_regs.v
