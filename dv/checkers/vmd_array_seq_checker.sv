@@ -1,0 +1,159 @@
+// Array sequencer checker
+
+`include "vmd_defs.vh"
+
+module vmd_array_seq_checker #(
+    parameter SB_DEPTH = 1024
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         flush,
+    input logic                         job_start_valid,
+    input logic                         job_start_ready,
+    input logic                         chan_req_valid,
+    input logic                         chan_req_ready,
+    input logic [                 63:0] chan_req_addr,
+    input logic [                 15:0] chan_req_len,
+    input logic                         data_req_valid,
+    input logic                         data_req_ready,
+    input logic [                 63:0] data_req_addr,
+    input logic [                 15:0] data_req_len,
+    input logic                         hload_valid,
+    input logic                         hload_ready,
+    input logic [                 26:0] hload_payload,
+    input logic                         pass_valid,
+    input logic                         pass_ready,
+    input logic [                 23:0] pass_payload,
+    input logic [  `VMD_PASS_W-1:0]     pass_type,
+    input logic                         pass_done_valid,
+    input logic                         solve_valid,
+    input logic                         solve_ready,
+    input logic [                 48:0] solve_payload,
+    input logic                         grp_valid,
+    input logic                         grp_ready,
+    input logic [                 20:0] grp_payload,
+    input logic                         grp_job_end,
+    input logic                         ainv_release_valid,
+    input logic                         ainv_release_buf,
+    input logic [$clog2(SB_DEPTH+1)+6:0] reserved_beats,
+    input logic [$clog2(SB_DEPTH+1)+6:0] committed_beats,
+    input logic [                  1:0] block_slots_free,
+    input logic [                  4:0] flight_fill,
+    input logic [                  2:0] write_ptr,
+    input logic [                  2:0] re_ptr,
+    input logic                         load_start,
+    input logic                         next_hreg,
+    input logic [                  1:0] hreg_busy,
+    input logic [                  1:0] hreg_loaded,
+    input logic [                  1:0] buf_busy,
+    input logic [                  1:0] ainv_ready,
+    input logic [     `VMD_W_SLOTS-1:0] w_busy,
+    input logic [     `VMD_W_SLOTS-1:0] w_need,
+    input logic                         take_gram,
+    input logic                         gram_hreg,
+    input logic                         take_re,
+    input logic                         filter_offer,
+    input logic                         group_offer,
+    input logic                         re_hreg,
+    input logic                         re_buf,
+    input logic                         re_present,
+    input logic                         gram_start,
+    input logic                         next_buf
+);
+
+  // Handshakes hold valid and payload until ready
+  a_chan_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      chan_req_valid && !chan_req_ready |=> chan_req_valid && $stable({chan_req_addr, chan_req_len}));
+  a_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      data_req_valid && !data_req_ready |=> data_req_valid && $stable({data_req_addr, data_req_len}));
+  a_hload_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      hload_valid && !hload_ready |=> hload_valid && $stable(hload_payload));
+  a_pass_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pass_valid && !pass_ready |=> pass_valid && $stable(pass_payload));
+  a_solve_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      solve_valid && !solve_ready |=> solve_valid && $stable(solve_payload));
+  a_grp_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      grp_valid && !grp_ready |=> grp_valid && $stable(grp_payload));
+
+  // Requests are at most 65,535 bytes and never empty
+  a_data_len :
+  assert property (@(posedge clk) disable iff (!rst_n) data_req_valid |-> data_req_len != 16'd0);
+  a_chan_len :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_req_valid |-> chan_req_len != 16'd0);
+
+  // Credit counters stay within their capacity
+  a_sample_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_beats <= SB_DEPTH);
+  a_sample_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) committed_beats <= reserved_beats);
+  a_block_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) block_slots_free <= 2'd2);
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_fill <= 5'd16);
+  a_flight_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_done_valid |-> flight_fill != 5'd0);
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(write_ptr - re_ptr) <= 3'd4);
+
+  // H registers: a load only into a free register, a Gram only on a loaded one
+  a_hload_free :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !hreg_busy[next_hreg]);
+  a_gram_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n) take_gram |-> hreg_loaded[gram_hreg]);
+
+  // A filter needs its H, its A^-1 and free W slots
+  a_filter_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_re && filter_offer |-> hreg_loaded[re_hreg] && ainv_ready[re_buf] &&
+                                  (w_busy & w_need) == '0);
+
+  // An RE pass needs its whole group of samples in the buffer
+  a_re_samples :
+  assert property (@(posedge clk) disable iff (!rst_n) take_re && group_offer |-> re_present);
+
+  // An A^-1 buffer is reserved by one solve and released once after its filter
+  logic [1:0] ainv_owned;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ainv_owned <= 2'b00;
+    end else begin
+      if (gram_start) ainv_owned[next_buf] <= 1'b1;
+      if (ainv_release_valid) ainv_owned[ainv_release_buf] <= 1'b0;
+    end
+  end
+  a_solve_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      gram_start |-> !ainv_owned[next_buf] && !buf_busy[next_buf]);
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      ainv_release_valid |-> ainv_owned[ainv_release_buf]);
+
+  // Passes are typed GRAM, FILTER or RE in direct mode
+  a_pass_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> pass_type == `VMD_PASS_GRAM || pass_type == `VMD_PASS_FILTER ||
+                     pass_type == `VMD_PASS_RE);
+
+  // One job end marker for every job taken
+  int jobs_open;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      jobs_open <= 0;
+    end else begin
+      jobs_open <= jobs_open + ((job_start_valid && job_start_ready) ? 1 : 0) -
+                   ((grp_valid && grp_ready && grp_job_end) ? 1 : 0);
+    end
+  end
+  a_job_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      grp_valid && grp_ready && grp_job_end |-> jobs_open > 0);
+  a_two_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) jobs_open <= 2);
+
+endmodule

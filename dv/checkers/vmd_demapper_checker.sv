@@ -1,0 +1,71 @@
+// Soft demapper checker
+
+`include "vmd_defs.vh"
+
+module vmd_demapper_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        flush,
+    input logic        grp_valid,
+    input logic        grp_ready,
+    input logic        grp_job_end,
+    input logic [19:0] grp_payload,
+    input logic        item_valid,
+    input logic        item_ready,
+    input logic [15:0] est_valid,
+    input logic        est_last,
+    input logic        llr_valid,
+    input logic        llr_ready,
+    input logic [31:0] llr_meta,
+    input logic [511:0] llr_data,
+    input logic [1:0]  group_full,
+    input logic        fill_buf,
+    input logic        drain_buf,
+    input logic        rd_en,
+    input logic        take_item,
+    input logic        head_item_first,
+    input logic        pipe_valid,
+    input logic        out_in_ready,
+    input logic [1:0]  reserved
+);
+
+  // Handshakes hold valid and payload until ready
+  a_grp_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      grp_valid && !grp_ready |=> grp_valid && $stable(grp_payload));
+  a_llr_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      llr_valid && !llr_ready |=> llr_valid && $stable({llr_meta, llr_data}));
+
+  // Estimates land only in a reserved group that is still filling
+  int est_groups;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      est_groups <= 0;
+    end else begin
+      est_groups <= est_groups + ((grp_valid && grp_ready && !grp_job_end) ? 1 : 0) -
+                    (est_last ? 1 : 0);
+    end
+  end
+  a_est_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (est_valid != '0 || est_last) |-> est_groups > 0 && !group_full[fill_buf]);
+  a_est_last_data :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) est_last |-> est_valid != '0);
+  a_reserved_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) reserved <= 2'd2);
+
+  // Reads only from a complete group
+  a_read_full :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rd_en |-> group_full[drain_buf]);
+
+  // Item parameters are taken by a group that starts an item, and only when offered
+  a_item_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      item_ready |-> item_valid && take_item && head_item_first);
+
+  // The output FIFO always has room for the pipeline
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) pipe_valid |-> out_in_ready);
+
+endmodule

@@ -1,0 +1,33 @@
+[tasks]
+order
+bound
+
+[options]
+order: mode bmc
+order: depth 28
+bound: mode bmc
+bound: depth 70
+
+[engines]
+smtbmc yices
+
+[script]
+order: read_slang -I . -G BOUND=0 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+bound: read_slang -I . -G BOUND=60 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+hierarchy -top array_seq_formal
+flatten
+opt_clean -purge
+prep -top array_seq_formal
+opt -full
+opt_clean -purge
+stat
+
+[files]
+../../../rtl/vmd_defs.vh
+../../../rtl/vmd_seq_job_fields.v
+../../../rtl/vmd_seq_next_symbol.v
+../../../rtl/vmd_seq_data_req.v
+../../../rtl/vmd_seq_items.v
+../../../rtl/vmd_seq_issue.v
+../../../rtl/vmd_array_seq.v
+array_seq_formal.sv

@@ -1,0 +1,41 @@
+#!/usr/bin/env python3
+"""Build the sequencer testbench and run one mode on a list of seeds."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+import simlib  # noqa: E402
+
+MODES = {"random": 0, "rate": 1, "fail": 2, "abort": 3}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=sorted(MODES))
+    parser.add_argument("--seeds", default="1")
+    parser.add_argument("--jobs", type=int, default=12)
+    parser.add_argument("--stall", type=int, default=20)
+    parser.add_argument("--latency", type=int, default=60)
+    parser.add_argument("--solve", type=int, default=400)
+    args = parser.parse_args()
+
+    binary = simlib.build("array_seq", "tb_array_seq",
+                          ["rtl/vmd_array_seq.f", "dv/checkers/vmd_array_seq.f",
+                           "dv/units/array_seq/tb_array_seq.sv"])
+    failed = 0
+    for seed in [int(s) for s in args.seeds.split(",")]:
+        print(f"seed {seed}: mode {args.mode}", flush=True)
+        code = simlib.run(binary, [f"+mode={MODES[args.mode]}", f"+jobs={args.jobs}",
+                                   f"+stall={args.stall}", f"+latency={args.latency}",
+                                   f"+solve={args.solve}"], seed=seed)
+        failed += code != 0
+    if failed:
+        print(f"FAIL: {failed} runs of mode {args.mode} failed")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

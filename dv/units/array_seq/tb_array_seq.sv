@@ -1,0 +1,887 @@
+// Array sequencer testbench
+
+`timescale 1ns / 1ps
+`include "vmd_defs.vh"
+
+module tb_array_seq;
+
+  localparam SB_DEPTH = 1024;
+  localparam CREDIT_W = $clog2(SB_DEPTH + 1);
+  localparam MAX_JOBS = 64;
+  localparam MAX_GROUPS = 273 * 14;
+
+  // Test modes
+  localparam MODE_RANDOM = 0;
+  localparam MODE_RATE = 1;
+  localparam MODE_FAIL = 2;
+  localparam MODE_ABORT = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT ports
+  logic [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc;
+  logic job_start_valid, job_start_ready;
+  logic [`VMD_SLOT_W-1:0] job_start_slot;
+  logic [`VMD_SLOTS-1:0] job_fail;
+  logic fetch_hint, abort, flush, seq_quiet;
+  logic chan_req_valid, chan_req_ready;
+  logic [63:0] chan_req_addr;
+  logic [15:0] chan_req_len;
+  logic [1:0] chan_req_slot;
+  logic data_req_valid, data_req_ready;
+  logic [63:0] data_req_addr;
+  logic [15:0] data_req_len;
+  logic [1:0] data_req_slot;
+  logic [CREDIT_W-1:0] sb_count;
+  logic sb_rd_en;
+  logic hload_valid, hload_ready, hload_block_slot, hload_hreg, hload_release;
+  logic [1:0] hload_slot, hload_est0, hload_est1;
+  logic [15:0] hload_weight;
+  logic hload_done_valid, hload_done_hreg;
+  logic [3:0] hload_done_exp;
+  logic [39:0] hload_done_sigma2;
+  logic block_free_valid;
+  logic pass_valid, pass_ready, pass_hreg, pass_ainv_buf;
+  logic [2:0] pass_type;
+  logic [1:0] pass_slot;
+  logic [4:0] pass_layers;
+  logic [6:0] pass_antennas;
+  logic [5:0] pass_shift;
+  logic pass_done_valid;
+  logic [15:0] est_valid;
+  logic est_last;
+  logic solve_valid, solve_ready, solve_buf;
+  logic [1:0] solve_slot;
+  logic [4:0] solve_layers;
+  logic [39:0] solve_sigma2;
+  logic solve_done_valid, solve_done_buf, solve_done_pivot;
+  logic [5:0] solve_done_shift;
+  logic ainv_release_valid, ainv_release_buf;
+  logic grp_valid, grp_ready, grp_item_first, grp_drop, grp_job_end, grp_pivot;
+  logic [1:0] grp_slot;
+  logic [8:0] grp_prb_index;
+  logic [3:0] grp_symbol_index;
+
+  vmd_array_seq #(
+      .SB_DEPTH(SB_DEPTH)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_desc          (job_desc),
+      .job_start_valid   (job_start_valid),
+      .job_start_ready   (job_start_ready),
+      .job_start_slot    (job_start_slot),
+      .job_fail          (job_fail),
+      .fetch_hint        (fetch_hint),
+      .abort             (abort),
+      .flush             (flush),
+      .seq_quiet         (seq_quiet),
+      .chan_req_valid    (chan_req_valid),
+      .chan_req_ready    (chan_req_ready),
+      .chan_req_addr     (chan_req_addr),
+      .chan_req_len      (chan_req_len),
+      .chan_req_slot     (chan_req_slot),
+      .data_req_valid    (data_req_valid),
+      .data_req_ready    (data_req_ready),
+      .data_req_addr     (data_req_addr),
+      .data_req_len      (data_req_len),
+      .data_req_slot     (data_req_slot),
+      .sb_count          (sb_count),
+      .sb_rd_en          (sb_rd_en),
+      .hload_valid       (hload_valid),
+      .hload_ready       (hload_ready),
+      .hload_slot        (hload_slot),
+      .hload_block_slot  (hload_block_slot),
+      .hload_est0        (hload_est0),
+      .hload_est1        (hload_est1),
+      .hload_weight      (hload_weight),
+      .hload_hreg        (hload_hreg),
+      .hload_release     (hload_release),
+      .hload_done_valid  (hload_done_valid),
+      .hload_done_hreg   (hload_done_hreg),
+      .hload_done_exp    (hload_done_exp),
+      .hload_done_sigma2 (hload_done_sigma2),
+      .block_free_valid  (block_free_valid),
+      .pass_valid        (pass_valid),
+      .pass_ready        (pass_ready),
+      .pass_type         (pass_type),
+      .pass_slot         (pass_slot),
+      .pass_hreg         (pass_hreg),
+      .pass_layers       (pass_layers),
+      .pass_antennas     (pass_antennas),
+      .pass_ainv_buf     (pass_ainv_buf),
+      .pass_shift        (pass_shift),
+      .pass_done_valid   (pass_done_valid),
+      .est_valid         (est_valid),
+      .est_last          (est_last),
+      .solve_valid       (solve_valid),
+      .solve_ready       (solve_ready),
+      .solve_buf         (solve_buf),
+      .solve_slot        (solve_slot),
+      .solve_layers      (solve_layers),
+      .solve_sigma2      (solve_sigma2),
+      .solve_done_valid  (solve_done_valid),
+      .solve_done_buf    (solve_done_buf),
+      .solve_done_pivot  (solve_done_pivot),
+      .solve_done_shift  (solve_done_shift),
+      .ainv_release_valid(ainv_release_valid),
+      .ainv_release_buf  (ainv_release_buf),
+      .grp_valid         (grp_valid),
+      .grp_ready         (grp_ready),
+      .grp_slot          (grp_slot),
+      .grp_prb_index     (grp_prb_index),
+      .grp_symbol_index  (grp_symbol_index),
+      .grp_item_first    (grp_item_first),
+      .grp_drop          (grp_drop),
+      .grp_job_end       (grp_job_end),
+      .grp_pivot         (grp_pivot)
+  );
+
+  // Settings
+  int mode;
+  int jobs_total;
+  int stall_pct;
+  int read_latency;
+  int solve_latency;
+  int errors = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail_check(input string text);
+    errors++;
+    $display("FAIL: cycle %0d: %s", cycle, text);
+    if (errors > 10) $finish;
+  endtask
+
+  function automatic bit stall();
+    return ($urandom % 100) < stall_pct;
+  endfunction
+
+  // Jobs and their expected walks
+  int     j_ant         [MAX_JOBS];
+  int     j_layers      [MAX_JOBS];
+  int     j_prb_start   [MAX_JOBS];
+  int     j_prb_count   [MAX_JOBS];
+  int     j_mask        [MAX_JOBS];
+  int     j_block       [MAX_JOBS];
+  int     j_time        [MAX_JOBS];
+  int     j_est_count   [MAX_JOBS];
+  int     j_cfg         [MAX_JOBS] [14];
+  longint j_stride      [MAX_JOBS];
+  longint j_sample_base [MAX_JOBS];
+  longint j_channel_base[MAX_JOBS];
+  int     j_groups      [MAX_JOBS];
+  int     j_blocks      [MAX_JOBS];
+  int     j_items       [MAX_JOBS];
+  int     g_prb         [MAX_JOBS] [$];
+  int     g_sym         [MAX_JOBS] [$];
+  int     g_dsym        [MAX_JOBS] [$];
+  bit     g_first       [MAX_JOBS] [$];
+
+  // Progress per job
+  int     seen_data     [MAX_JOBS];
+  int     seen_chan     [MAX_JOBS];
+  int     seen_groups   [MAX_JOBS];
+  int     seen_passes   [MAX_JOBS];
+  int     seen_solves   [MAX_JOBS];
+  int     seen_firsts   [MAX_JOBS];
+  int     seen_hints    [MAX_JOBS];
+  bit     job_ended     [MAX_JOBS];
+  bit     job_failed    [MAX_JOBS];
+  longint fail_cycle    [MAX_JOBS];
+  longint start_cycle   [MAX_JOBS];
+  longint end_cycle     [MAX_JOBS];
+
+  // Walk a job the way the specification orders it
+  task automatic plan_job(input int j);
+    int bp, b, p, n, s, d, prev_cfg, first_of_item, groups;
+    bp = (j_block[j] == 2) ? 4 : (j_block[j] == 1) ? 2 : 1;
+    g_prb[j].delete();
+    g_sym[j].delete();
+    g_dsym[j].delete();
+    g_first[j].delete();
+    j_items[j] = 0;
+    j_blocks[j] = (j_prb_count[j] + bp - 1) / bp;
+    for (b = 0; b < j_blocks[j]; b++) begin
+      n = (j_prb_count[j] - b * bp < bp) ? j_prb_count[j] - b * bp : bp;
+      d = 0;
+      prev_cfg = -1;
+      for (s = 0; s < 14; s++) begin
+        if (j_mask[j] & (1 << s)) begin
+          first_of_item = (j_time[j] == 1) || (j_cfg[j][s] != prev_cfg);
+          if (first_of_item) j_items[j]++;
+          prev_cfg = j_cfg[j][s];
+          for (p = 0; p < n; p++) begin
+            g_prb[j].push_back(b * bp + p);
+            g_sym[j].push_back(s);
+            g_dsym[j].push_back(d);
+            g_first[j].push_back(first_of_item && (p == 0));
+          end
+          d++;
+        end
+      end
+    end
+    j_groups[j] = g_prb[j].size();
+  endtask
+
+  task automatic make_job(input int j);
+    int s, span;
+    if (mode == MODE_RATE) begin
+      j_ant[j] = 64;
+      j_layers[j] = 16;
+      j_prb_start[j] = 0;
+      j_prb_count[j] = 273;
+      j_mask[j] = 14'h3FFF & ~14'h0004;
+      j_block[j] = 0;
+      j_time[j] = 0;
+      j_est_count[j] = 1;
+    end else begin
+      j_ant[j] = 8 * (1 + $urandom % 8);
+      j_layers[j] = 1 + $urandom % ((j_ant[j] < 16) ? j_ant[j] : 16);
+      j_prb_count[j] = 1 + (($urandom % 4 == 0) ? $urandom % 40 : $urandom % 6);
+      j_prb_start[j] = $urandom % (274 - j_prb_count[j]);
+      j_mask[j] = $urandom % 16384;
+      if (j_mask[j] == 0) j_mask[j] = 1 << ($urandom % 14);
+      j_block[j] = $urandom % 3;
+      j_time[j] = $urandom % 4 == 0;
+      j_est_count[j] = j_time[j] ? 2 : 1 + $urandom % 4;
+    end
+    for (s = 0; s < 14; s++) begin
+      if (j_time[j]) j_cfg[j][s] = $urandom % 32769;
+      else if (mode == MODE_RATE) j_cfg[j][s] = 0;
+      else if (s > 0 && $urandom % 3 != 0) j_cfg[j][s] = j_cfg[j][s-1];
+      else j_cfg[j][s] = $urandom % j_est_count[j];
+    end
+    span = (j_prb_start[j] + j_prb_count[j]) * 12 * j_ant[j] * 4;
+    j_stride[j] = span + (($urandom % 2) ? 0 : $urandom % 5000);
+    j_sample_base[j] = {$urandom, $urandom} >> ($urandom % 40);
+    j_channel_base[j] = {$urandom, $urandom} >> ($urandom % 40);
+    plan_job(j);
+  endtask
+
+  function automatic logic [`VMD_DESC_W-1:0] pack_job(input int j);
+    logic [`VMD_DESC_W-1:0] desc;
+    int s;
+    desc = '0;
+    desc[`VMD_D_TAG] = 32'h1000 + j;
+    desc[`VMD_D_MODE] = `VMD_MODE_DIRECT;
+    desc[`VMD_D_BLOCK] = j_block[j][1:0];
+    desc[`VMD_D_TIME_MODE] = j_time[j][0];
+    desc[`VMD_D_EST_COUNT] = j_est_count[j][2:0];
+    desc[`VMD_D_ANTENNAS] = j_ant[j][7:0];
+    desc[`VMD_D_LAYERS] = j_layers[j][7:0];
+    desc[`VMD_D_PRB_START] = j_prb_start[j][8:0];
+    desc[`VMD_D_PRB_COUNT] = j_prb_count[j][8:0];
+    desc[`VMD_D_SYMBOL_MASK] = j_mask[j][13:0];
+    desc[`VMD_D_SYMBOL_STRIDE] = j_stride[j][31:0];
+    desc[`VMD_D_SAMPLE_BASE] = j_sample_base[j];
+    desc[`VMD_D_CHANNEL_BASE] = j_channel_base[j];
+    for (s = 0; s < 14; s++) begin
+      desc[`VMD_D_SYMBOL_CFG_LSB+16*s+:16] = j_cfg[j][s][15:0];
+    end
+    return desc;
+  endfunction
+
+  // Scheduler model
+  int slot_job[3] = '{-1, -1, -1};
+  int next_job = 0;
+  int jobs_done = 0;
+  int next_slot = 0;
+  longint slot_free_at[3] = '{0, 0, 0};
+
+  function automatic int job_of(input logic [1:0] slot);
+    if (slot > 2 || slot_job[slot] < 0) return 0;
+    return slot_job[slot];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      job_start_valid <= 1'b0;
+    end else begin
+      if (job_start_valid && job_start_ready) begin
+        start_cycle[slot_job[job_start_slot]] = cycle;
+        job_start_valid <= 1'b0;
+      end else if (!job_start_valid && !abort && next_job < jobs_total &&
+                   slot_job[next_slot] < 0 && cycle >= slot_free_at[next_slot] && !stall()) begin
+        slot_job[next_slot] = next_job;
+        job_desc[next_slot*`VMD_DESC_W+:`VMD_DESC_W] <= pack_job(next_job);
+        job_start_slot <= next_slot[1:0];
+        job_start_valid <= 1'b1;
+        next_job++;
+        next_slot = (next_slot + 1) % 3;
+      end
+    end
+  end
+
+  // Read engine model: in-order delivery after a fixed latency, one beat per cycle
+  typedef struct {
+    bit     chan;
+    int     job;
+    int     beats;
+    longint due;
+  } read_t;
+  read_t reads[$];
+  int beat_in_read = 0;
+  int blocks_arrived[$];
+  int sb_beats = 0;
+
+  // Random stalls drawn once per cycle
+  logic [4:0] go;
+  always @(posedge clk) go <= {!stall(), !stall(), !stall(), !stall(), !stall()};
+
+  assign data_req_ready = rst_n && go[0];
+  assign chan_req_ready = rst_n && go[1];
+
+  always @(posedge clk) begin
+    read_t r;
+    int j;
+    if (rst_n && data_req_valid && data_req_ready) begin
+      j = job_of(data_req_slot);
+      if (seen_data[j] >= j_groups[j]) begin
+        fail_check($sformatf("job %0d: extra data request", j));
+      end else begin
+        longint expect_addr;
+        int g;
+        g = seen_data[j];
+        expect_addr = j_sample_base[j] + longint'(g_sym[j][g]) * j_stride[j] +
+            longint'(j_prb_start[j] + g_prb[j][g]) * 12 * j_ant[j] * 4;
+        if (data_req_addr != expect_addr || data_req_len != 12 * j_ant[j] * 4) begin
+          fail_check($sformatf("job %0d group %0d: data request %h/%0d, expected %h/%0d", j, g,
+                               data_req_addr, data_req_len, expect_addr, 12 * j_ant[j] * 4));
+        end
+      end
+      if (job_failed[j] && cycle > fail_cycle[j] + 4) begin
+        fail_check($sformatf("job %0d: data request after its failure", j));
+      end
+      seen_data[j]++;
+      r.chan = 0;
+      r.job = j;
+      r.beats = (data_req_len + 63) / 64;
+      r.due = cycle + read_latency;
+      reads.push_back(r);
+    end
+    if (rst_n && chan_req_valid && chan_req_ready) begin
+      longint expect_addr;
+      int len;
+      j = job_of(chan_req_slot);
+      len = j_est_count[j] * j_ant[j] * 64;
+      expect_addr = j_channel_base[j] + longint'(seen_chan[j]) * len;
+      if (seen_chan[j] >= j_blocks[j]) fail_check($sformatf("job %0d: extra channel request", j));
+      else if (chan_req_addr != expect_addr || chan_req_len != len) begin
+        fail_check($sformatf("job %0d block %0d: channel request %h/%0d, expected %h/%0d", j,
+                             seen_chan[j], chan_req_addr, chan_req_len, expect_addr, len));
+      end
+      seen_chan[j]++;
+      r.chan = 1;
+      r.job = j;
+      r.beats = (len + 63) / 64;
+      r.due = cycle + read_latency;
+      reads.push_back(r);
+    end
+  end
+
+  // Sample buffer and channel buffer fill
+  logic deliver_chan_done;
+  int   pops_pending = 0;
+
+  always @(posedge clk) begin
+    deliver_chan_done <= 1'b0;
+    if (!rst_n || flush) begin
+      beat_in_read = 0;
+    end else if (reads.size() > 0 && reads[0].due <= cycle) begin
+      if (!reads[0].chan) sb_beats++;
+      beat_in_read++;
+      if (beat_in_read == reads[0].beats) begin
+        if (reads[0].chan) blocks_arrived.push_back(reads[0].job);
+        void'(reads.pop_front());
+        beat_in_read = 0;
+      end
+    end
+    if (rst_n && sb_rd_en) begin
+      if (sb_beats == 0) fail_check("pop of an empty sample buffer");
+      else sb_beats--;
+    end
+    if (flush) begin
+      sb_beats = 0;
+      reads.delete();
+    end
+  end
+
+  always @(posedge clk) sb_count <= sb_beats[CREDIT_W-1:0];
+
+  // Conditioner model
+  int     cslot_job   [2] = '{-1, -1};
+  bit     cslot_ready [2];
+  int     chan_fill = 0;
+  int     chan_arrive = 0;
+  bit     cond_busy = 0;
+  longint cond_done_at;
+  bit     cond_hreg, cond_release, cond_bslot;
+  int     hreg_state  [2];  // 0 free, 1 loading, 2 loaded, 3 Gram done
+  int     hreg_job    [2];
+  int     hreg_exp    [2];
+  int     buf_t       [2];
+  int     expect_re_shift;
+  bit     expect_pivot;
+
+  always @(posedge clk) begin
+    hload_done_valid <= 1'b0;
+    block_free_valid <= 1'b0;
+    if (!rst_n || flush) begin
+      cslot_job = '{-1, -1};
+      cslot_ready = '{0, 0};
+      chan_fill = 0;
+      chan_arrive = 0;
+      cond_busy = 0;
+      hreg_state = '{0, 0};
+      blocks_arrived.delete();
+    end else begin
+      if (chan_req_valid && chan_req_ready) begin
+        if (cslot_job[chan_fill] >= 0) fail_check("channel request without a free block slot");
+        cslot_job[chan_fill] = job_of(chan_req_slot);
+        cslot_ready[chan_fill] = 0;
+        chan_fill ^= 1;
+      end
+      if (blocks_arrived.size() > 0) begin
+        cslot_ready[chan_arrive] = 1;
+        chan_arrive ^= 1;
+        void'(blocks_arrived.pop_front());
+      end
+      if (hload_valid && hload_ready) begin
+        if (cslot_job[hload_block_slot] != job_of(hload_slot)) begin
+          fail_check($sformatf("H load from block slot %0d of job %0d for job %0d",
+                               hload_block_slot, cslot_job[hload_block_slot], job_of(hload_slot)));
+        end
+        if (hreg_state[hload_hreg] != 0 && !job_failed[hreg_job[hload_hreg]]) begin
+          fail_check($sformatf("H load into register %0d in use", hload_hreg));
+        end
+        hreg_state[hload_hreg] = 1;
+        hreg_job[hload_hreg] = job_of(hload_slot);
+        cond_busy = 1;
+        cond_hreg = hload_hreg;
+        cond_release = hload_release;
+        cond_bslot = hload_block_slot;
+        cond_done_at = cycle + j_ant[job_of(hload_slot)] + 6;
+      end else if (cond_busy && cycle >= cond_done_at) begin
+        cond_busy = 0;
+        hreg_state[cond_hreg] = 2;
+        hload_done_valid <= 1'b1;
+        hload_done_hreg <= cond_hreg;
+        hreg_exp[cond_hreg] = $urandom % 16;
+        hload_done_exp <= 4'(hreg_exp[cond_hreg]);
+        hload_done_sigma2 <= 40'($urandom);
+        if (cond_release) begin
+          cslot_job[cond_bslot] = -1;
+          cslot_ready[cond_bslot] = 0;
+          block_free_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign hload_ready = rst_n && !cond_busy && cslot_ready[hload_block_slot] && go[2];
+
+  // Solver model
+  int     input_state = 0;  // 0 free, 1 reserved, 2 filled
+  int     input_job;
+  bit     input_buf;
+  int     buf_state   [2];  // 0 free, 1 solving, 2 ready
+  int     buf_job     [2];
+  bit     solving = 0;
+  bit     solving_buf;
+  longint solve_end_at;
+  int     item_queue  [$];
+
+  assign solve_ready = rst_n && input_state == 0 && go[3];
+
+  always @(posedge clk) begin
+    solve_done_valid <= 1'b0;
+    if (!rst_n || flush) begin
+      input_state = 0;
+      buf_state = '{0, 0};
+      solving = 0;
+      item_queue.delete();
+    end else begin
+      if (solve_valid && solve_ready) begin
+        if (buf_state[solve_buf] != 0) fail_check($sformatf("solve into busy A^-1 buffer %0d", solve_buf));
+        input_state = 1;
+        input_job = job_of(solve_slot);
+        input_buf = solve_buf;
+        buf_state[solve_buf] = 1;
+        buf_job[solve_buf] = input_job;
+        seen_solves[input_job]++;
+        if (solve_layers != j_layers[input_job]) fail_check("solve layers");
+      end
+      if (!solving && input_state == 2) begin
+        solving = 1;
+        solving_buf = input_buf;
+        solve_end_at = cycle + ((mode == MODE_RATE) ? solve_latency : 50 + $urandom % solve_latency);
+        input_state = 0;
+      end else if (solving && cycle >= solve_end_at) begin
+        solving = 0;
+        buf_state[solving_buf] = 2;
+        solve_done_valid <= 1'b1;
+        solve_done_buf <= solving_buf;
+        solve_done_pivot <= 1'b0;
+        buf_t[solving_buf] = ($urandom % 4 == 0) ? $urandom % 64 : 14 + $urandom % 30;
+        solve_done_shift <= 6'(buf_t[solving_buf]);
+        item_queue.push_back(buf_job[solving_buf]);
+      end
+      if (ainv_release_valid) begin
+        if (buf_state[ainv_release_buf] != 2) fail_check("release of an A^-1 buffer not ready");
+        buf_state[ainv_release_buf] = 0;
+      end
+    end
+  end
+
+  // Array model
+  typedef struct {
+    int     kind;
+    int     job;
+    bit     hreg;
+    bit     abuf;
+    longint done_at;
+  } pass_t;
+  pass_t  flight[$];
+  int     book = 0;
+  int     pop_left = 0;
+  longint pop_from;
+  int     est_due[$];
+  int     filters_done = 0;
+  int     passes_total = 0;
+  longint filter_at[$];
+
+  assign pass_ready = rst_n && book == 0;
+
+  function automatic int pass_cycles(input int kind, input int layers, input int ant);
+    if (kind == `VMD_PASS_GRAM) return (layers * (layers + 1) / 2 + 3) / 4;
+    if (kind == `VMD_PASS_FILTER) return ((layers + 3) / 4) * layers + 4;
+    return 48;
+  endfunction
+
+  // Demapper model state, used by the array checks
+  typedef struct {
+    int job;
+    bit drop;
+    bit has_pass;
+    bit pivot;
+  } resv_t;
+  resv_t resv[$];
+  int     draining = 0;
+  longint drain_done[$];
+
+  always @(posedge clk) begin
+    pass_t p;
+    int j;
+    pass_done_valid <= 1'b0;
+    est_valid <= '0;
+    est_last <= 1'b0;
+    sb_rd_en <= 1'b0;
+    if (!rst_n || flush) begin
+      book = 0;
+      pop_left = 0;
+      flight.delete();
+      est_due.delete();
+    end else begin
+      if (book > 0) book--;
+      if (pass_valid && pass_ready) begin
+        j = job_of(pass_slot);
+        seen_passes[j]++;
+        passes_total++;
+        p.kind = pass_type;
+        p.job = j;
+        p.hreg = pass_hreg;
+        p.abuf = pass_ainv_buf;
+        book = pass_cycles(pass_type, pass_layers, pass_antennas) - 1;
+        p.done_at = cycle + book + 8;
+        flight.push_back(p);
+        if (pass_layers != j_layers[j] || pass_antennas != j_ant[j]) fail_check("pass size");
+        case (pass_type)
+          `VMD_PASS_GRAM: begin
+            if (hreg_state[pass_hreg] != 2) fail_check("Gram without its H loaded");
+            if (input_state != 1 || input_job != j) fail_check("Gram without a solve reservation");
+            hreg_state[pass_hreg] = 3;
+            input_state = 2;
+          end
+          `VMD_PASS_FILTER: begin
+            if (hreg_state[pass_hreg] != 3) fail_check("filter without its Gram");
+            if (buf_state[pass_ainv_buf] != 2) fail_check("filter before its solve");
+            filter_at.push_back(cycle);
+            begin
+              int t, e, f, x;
+              t = buf_t[pass_ainv_buf];
+              e = hreg_exp[pass_hreg];
+              f = (t >= 14) ? (t - 14) / 2 : 0;
+              x = t - e - 12 - f;
+              expect_pivot = 0;
+              if (x < 0) begin
+                f = f + x;
+                x = 0;
+                if (f < 0) begin
+                  f = 0;
+                  expect_pivot = 1;
+                end
+              end
+              expect_re_shift = x;
+              if (pass_shift != f) fail_check($sformatf("filter shift %0d for t %0d e %0d, expected %0d",
+                                                        pass_shift, t, e, f));
+            end
+          end
+          `VMD_PASS_RE: begin
+            int k;
+            for (k = 0; k < resv.size(); k++) begin
+              if (!resv[k].has_pass) break;
+            end
+            if (k == resv.size()) fail_check("RE pass without a reserved group");
+            else begin
+              resv[k].has_pass = 1;
+              if (resv[k].job != j) fail_check("RE pass for another job's group");
+              if (!resv[k].drop && pass_shift != expect_re_shift) begin
+                fail_check($sformatf("RE shift %0d, expected %0d", pass_shift, expect_re_shift));
+              end
+              if (!resv[k].drop && resv[k].pivot != expect_pivot) fail_check("group pivot flag");
+            end
+            if (pop_left == 0) pop_from = cycle + 3;
+            pop_left += (12 * j_ant[j] * 4) / 64;
+          end
+          default: fail_check("unexpected pass type");
+        endcase
+      end
+      if (pop_left > 0 && cycle >= pop_from) begin
+        sb_rd_en <= 1'b1;
+        pop_left--;
+      end
+      if (flight.size() > 0 && cycle >= flight[0].done_at) begin
+        p = flight.pop_front();
+        pass_done_valid <= 1'b1;
+        if (p.kind == `VMD_PASS_FILTER) hreg_state[p.hreg] = 0;
+        if (p.kind == `VMD_PASS_RE) begin
+          est_valid <= 16'h000F;
+          est_last <= 1'b1;
+          drain_done.push_back(cycle + 1 + 24);
+        end
+      end
+    end
+  end
+
+  // Demapper model
+  assign grp_ready = rst_n && (resv.size() < 2) && go[4];
+
+  always @(posedge clk) begin
+    int j, g;
+    if (!rst_n || flush) begin
+      resv.delete();
+      drain_done.delete();
+    end else begin
+      if (drain_done.size() > 0 && cycle >= drain_done[0]) begin
+        void'(drain_done.pop_front());
+        void'(resv.pop_front());
+      end
+      if (grp_valid && grp_ready) begin
+        j = job_of(grp_slot);
+        if (grp_job_end) begin
+          if (job_ended[j]) fail_check($sformatf("job %0d: second end marker", j));
+          if (!job_failed[j] && seen_groups[j] != j_groups[j]) begin
+            fail_check($sformatf("job %0d: end after %0d of %0d groups", j, seen_groups[j],
+                                 j_groups[j]));
+          end
+          if (job_failed[j] && seen_groups[j] != seen_data[j]) begin
+            fail_check($sformatf("job %0d: failed job ran %0d of %0d requested groups", j,
+                                 seen_groups[j], seen_data[j]));
+          end
+          if (seen_firsts[j] != seen_solves[j]) begin
+            fail_check($sformatf("job %0d: %0d item parameters taken for %0d solves", j,
+                                 seen_firsts[j], seen_solves[j]));
+          end
+          if (!job_failed[j] && seen_solves[j] != j_items[j]) begin
+            fail_check($sformatf("job %0d: %0d solves for %0d items", j, seen_solves[j], j_items[j]));
+          end
+          job_ended[j] = 1;
+          end_cycle[j] = cycle;
+          jobs_done++;
+          slot_job[grp_slot] = -1;
+          slot_free_at[grp_slot] = cycle + 20 + $urandom % 100;
+        end else begin
+          resv_t r;
+          g = seen_groups[j];
+          if (g >= j_groups[j]) fail_check($sformatf("job %0d: extra group", j));
+          else if (grp_prb_index != g_prb[j][g] || grp_symbol_index != g_dsym[j][g] ||
+                   (grp_item_first && !g_first[j][g]) ||
+                   (!grp_drop && grp_item_first != g_first[j][g])) begin
+            fail_check($sformatf("job %0d group %0d: prb %0d dsym %0d first %0d, expected %0d %0d %0d",
+                                 j, g, grp_prb_index, grp_symbol_index, grp_item_first,
+                                 g_prb[j][g], g_dsym[j][g], g_first[j][g]));
+          end
+          if (grp_drop && !job_failed[j]) fail_check($sformatf("job %0d: group dropped", j));
+          if (grp_item_first) begin
+            seen_firsts[j]++;
+            if (item_queue.size() == 0) fail_check("item parameters not yet produced");
+            else if (item_queue.pop_front() != j) fail_check("item parameters of another job");
+          end
+          seen_groups[j]++;
+          r.job = j;
+          r.drop = grp_drop;
+          r.has_pass = 0;
+          r.pivot = grp_pivot;
+          resv.push_back(r);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && dut.item_valid && dut.item_ready)
+      $display("%0d item %h", cycle, dut.item_data);
+    if ($test$plusargs("trace") && grp_valid && grp_ready)
+      $display("%0d grp slot %0d prb %0d dsym %0d first %b drop %b end %b", cycle, grp_slot,
+               grp_prb_index, grp_symbol_index, grp_item_first, grp_drop, grp_job_end);
+    if ($test$plusargs("trace") && job_start_valid && job_start_ready)
+      $display("%0d job start slot %0d job %0d groups %0d items %0d blocks %0d", cycle, job_start_slot,
+               slot_job[job_start_slot], j_groups[slot_job[job_start_slot]],
+               j_items[slot_job[job_start_slot]], j_blocks[slot_job[job_start_slot]]);
+  end
+
+  // Fetch hints
+  int hint_base = 0;
+  always @(posedge clk) begin
+    if (rst_n && fetch_hint) begin
+      // The hint belongs to the oldest job whose hint is still missing
+      int k;
+      for (k = hint_base; k < next_job; k++) begin
+        if (seen_hints[k] == 0) break;
+      end
+      if (k < next_job) seen_hints[k]++;
+      else fail_check("fetch hint with no job waiting for one");
+    end
+  end
+
+  // Job failures
+  always @(posedge clk) begin
+    int s;
+    if (!rst_n || flush) begin
+      job_fail <= '0;
+    end else begin
+      for (s = 0; s < 3; s++) begin
+        if (slot_job[s] < 0) job_fail[s] <= 1'b0;
+        else if (mode == MODE_FAIL && !job_failed[slot_job[s]] && slot_job[s] % 2 == 1 &&
+                 !job_start_valid && $urandom % 600 == 0) begin
+          job_failed[slot_job[s]] = 1;
+          fail_cycle[slot_job[s]] = cycle;
+          job_fail[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stimulus
+  int abort_at;
+  int aborted_jobs;
+  initial begin
+    int j;
+    longint last_progress;
+    int last_done;
+    if (!$value$plusargs("mode=%d", mode)) mode = MODE_RANDOM;
+    if (!$value$plusargs("jobs=%d", jobs_total)) jobs_total = 12;
+    if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 20;
+    if (!$value$plusargs("latency=%d", read_latency)) read_latency = 60;
+    if (!$value$plusargs("solve=%d", solve_latency)) solve_latency = 400;
+    if (mode == MODE_RATE) stall_pct = 0;
+    $display("array_seq: mode %0d, %0d jobs, %0d%% stalls, read latency %0d", mode, jobs_total,
+             stall_pct, read_latency);
+    for (j = 0; j < jobs_total; j++) make_job(j);
+    abort = 1'b0;
+    flush = 1'b0;
+    job_desc = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Abort, drain, flush, then run the remaining jobs
+    if (mode == MODE_ABORT) begin
+      abort_at = 2000 + $urandom % 20000;
+      repeat (abort_at) @(posedge clk);
+      $display("abort at cycle %0d with %0d jobs started", cycle, next_job);
+      abort <= 1'b1;
+      j = 0;
+      while (!(seq_quiet && reads.size() == 0 && flight.size() == 0 && !solving)) begin
+        @(posedge clk);
+        if (++j > 100000) begin
+          fail_check("no quiet after abort");
+          break;
+        end
+      end
+      $display("quiet %0d cycles after abort", j);
+      repeat (3) @(posedge clk);
+      flush <= 1'b1;
+      @(posedge clk);
+      flush <= 1'b0;
+      abort <= 1'b0;
+      aborted_jobs = next_job;
+      hint_base = aborted_jobs;
+      for (j = 0; j < aborted_jobs; j++) job_ended[j] = 1;
+      jobs_done = aborted_jobs;
+      slot_job = '{-1, -1, -1};
+      @(posedge clk);
+    end
+
+    last_progress = cycle;
+    last_done = 0;
+    while (jobs_done < jobs_total && cycle - last_progress < 20000) begin
+      @(posedge clk);
+      if (passes_total != last_done) begin
+        last_done = passes_total;
+        last_progress = cycle;
+      end
+    end
+    if (jobs_done < jobs_total) begin
+      fail_check($sformatf("watchdog: %0d of %0d jobs ended", jobs_done, jobs_total));
+      $display("  passes in flight %0d, reservations %0d, sample beats %0d", flight.size(),
+               resv.size(), sb_beats);
+      $display("  ring write %0d load %0d gram %0d re %0d, gram state %0d, re state %0d",
+               dut.issue.write_ptr_reg, dut.issue.load_ptr_reg, dut.issue.gram_ptr_reg,
+               dut.issue.re_ptr_reg, dut.issue.gram_state_reg, dut.issue.re_state_reg);
+      $display("  hreg busy %b loaded %b, buf busy %b ready %b, w busy %b, flight %0d",
+               dut.issue.hreg_busy_reg, dut.issue.hreg_loaded_reg, dut.issue.buf_busy_reg,
+               dut.issue.ainv_ready_reg, dut.issue.w_busy_reg, dut.issue.flight_fill_reg);
+      $display("  re group %0d requested %h committed %0d, hload valid %b, cond slots %0d %0d ready %b%b",
+               dut.issue.re_group_reg, dut.requested_groups, dut.issue.committed_reg,
+               hload_valid, cslot_job[0], cslot_job[1], cslot_ready[0], cslot_ready[1]);
+    end
+    repeat (200) @(posedge clk);
+    if (sb_beats != 0 && mode != MODE_ABORT) fail_check($sformatf("%0d sample beats left", sb_beats));
+    for (j = (mode == MODE_ABORT) ? aborted_jobs : 0; j < jobs_total; j++) begin
+      if (seen_hints[j] != 1) fail_check($sformatf("job %0d: %0d fetch hints", j, seen_hints[j]));
+      if (!job_failed[j] && seen_data[j] != j_groups[j]) fail_check($sformatf("job %0d: data requests", j));
+      if (!job_failed[j] && seen_chan[j] != j_blocks[j]) fail_check($sformatf("job %0d: channel requests", j));
+    end
+    report();
+    if (errors == 0) $display("PASS: array_seq mode %0d, %0d jobs", mode, jobs_total);
+    $finish;
+  end
+
+  task automatic report();
+    int j, failed;
+    longint span;
+    failed = 0;
+    for (j = 0; j < jobs_total; j++) failed += job_failed[j];
+    $display("array_seq: %0d jobs ended, %0d failed, %0d cycles", jobs_done, failed, cycle);
+    if (mode == MODE_RATE) begin
+      longint period, array_bound;
+      for (j = 0; j < jobs_total; j++) begin
+        span = end_cycle[j] - ((j > 0 && end_cycle[j-1] > start_cycle[j]) ? end_cycle[j-1] : start_cycle[j]);
+        $display("job %0d: %0d PRBs, %0d groups, %0d cycles to its end marker, %0d per PRB", j,
+                 j_prb_count[j], j_groups[j], span, span / j_prb_count[j]);
+        if (span > 245760) fail_check($sformatf("job %0d takes more than a slot", j));
+      end
+      array_bound = 13 * pass_cycles(`VMD_PASS_RE, 16, 64) + pass_cycles(`VMD_PASS_GRAM, 16, 64) +
+                    pass_cycles(`VMD_PASS_FILTER, 16, 64);
+      period = (filter_at[filter_at.size()-10] - filter_at[10]) / (filter_at.size() - 20);
+      $display("steady PRB period %0d cycles over filters 10 to %0d; array passes alone %0d; budget 722",
+               period, filter_at.size() - 10, array_bound);
+      if (period > array_bound) fail_check("the schedule leaves the array idle in steady state");
+    end
+  endtask
+
+endmodule
