@@ -2,4 +2,42 @@
 
 // The unit contracts name the abort request "abort", which is also a C library
 // function; Verilator renames it in the generated model, so the name is safe.
-lint_off -rule SYMRSVDWORD -match "*abort*"
+lint_off -rule SYMRSVDWORD -file "*" -match "*abort*"
+
+// Unit outputs that the top level does not consume. The sequencer frees H
+// registers from pass_done_valid; hreg_busy, pass_done_type and pass_done_hreg
+// feed the array's bound checker. The solver and conditioner report quiet and
+// zero-block state that the abort and pivot paths get another way (flush
+// clears the solver, a zero block reports zero sigma^2).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'solver_quiet'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'pass_done_type'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'pass_done_hreg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'hreg_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'hload_done_zero'*"
+
+// The sample buffer is a plain beat FIFO; group boundaries and slots are
+// tracked by the sequencer, so the data stream's last and slot are unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'data_beat_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'data_beat_last'*"
+
+// AXI_ATTR holds 15 defined bits; the rest read as zero.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'axi_attr'*"
+
+// Inputs held for the features that follow: interpolation (second estimate
+// and weight) and the per-pass slot of the array. Read errors reach the
+// scheduler through rd_err, so the beat error flags are not used here.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_mac_array.v" -match "*'pass_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'hload_weight'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'hload_est1'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'chan_beat_err'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_data_lane.v" -match "*'sb_rd_err'*"
+
+// Bits dropped on purpose: the error address is beat aligned, and the
+// rounding and mean steps keep only their upper bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_job_sched.v" -match "*'rd_err_addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_noise.v" -match "*'rounded_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_noise.v" -match "*'product_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_noise.v" -match "*'mean_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_array_ctrl.v" -match "*'cmd_layers_less'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_array_ctrl.v" -match "*'first'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_array_ctrl.v" -match "*'base'*"

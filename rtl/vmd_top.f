@@ -8,4 +8,6 @@
 -f rtl/vmd_mac_array.f
 -f rtl/vmd_array_seq.f
 -f rtl/vmd_ldl_solver.f
+-f rtl/vmd_sinr_report.f
 -f rtl/vmd_demapper.f
+rtl/vmd_top.v

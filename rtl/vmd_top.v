@@ -1,0 +1,826 @@
+// Velletri-MUD top level
+
+`include "vmd_defs.vh"
+
+// Reduced builds set these from their file lists
+`ifndef VMD_TOP_PE_COUNT
+`define VMD_TOP_PE_COUNT 64
+`endif
+`ifndef VMD_TOP_BURST_BEATS
+`define VMD_TOP_BURST_BEATS 16
+`endif
+
+module vmd_top #(
+    parameter PE_COUNT        = `VMD_TOP_PE_COUNT,
+    parameter BURST_BEATS     = `VMD_TOP_BURST_BEATS,
+    parameter MAX_OUTSTANDING = 32,
+    parameter SB_DEPTH        = 1024,
+    parameter [4:0] FEATURES  = 5'b00000
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-Lite register slave
+    input  wire [`VMD_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                 2:0] s_axil_awprot,
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [`VMD_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [`VMD_AXIL_STRB_W-1:0] s_axil_wstrb,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    output wire [                 1:0] s_axil_bresp,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    input  wire [`VMD_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                 2:0] s_axil_arprot,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    output wire [`VMD_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
+
+    // AXI4 master, read channels
+    output wire [  `VMD_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`VMD_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [ `VMD_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire                       m_axi_arlock,
+    output wire [                3:0] m_axi_arcache,
+    output wire [                2:0] m_axi_arprot,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    input  wire [  `VMD_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`VMD_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+
+    // AXI4 master, write channels
+    output wire [  `VMD_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`VMD_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [ `VMD_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_awlock,
+    output wire [                3:0] m_axi_awcache,
+    output wire [                2:0] m_axi_awprot,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [`VMD_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`VMD_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    input  wire [  `VMD_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+
+    output wire irq
+);
+
+  localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
+
+  // Reset
+  wire rst_sync_n;
+
+  // Registers and scheduler
+  wire                         ctrl_enable;
+  wire                         ctrl_abort;
+  wire [  `VMD_AXI_ADDR_W-1:0] desc_base;
+  wire [ `VMD_RING_LOG2_W-1:0] desc_size;
+  wire [  `VMD_RING_IDX_W-1:0] desc_prod;
+  wire [  `VMD_RING_IDX_W-1:0] desc_cons;
+  wire [  `VMD_AXI_ADDR_W-1:0] cpl_base;
+  wire [ `VMD_RING_LOG2_W-1:0] cpl_size;
+  wire [  `VMD_RING_IDX_W-1:0] cpl_prod;
+  wire [  `VMD_RING_IDX_W-1:0] cpl_cons;
+  wire [                 31:0] axi_attr;
+  wire                         sched_idle;
+  wire                         sched_busy;
+  wire                         desc_cons_inc;
+  wire                         cpl_event_valid;
+  wire [                 31:0] cpl_event_tag;
+  wire [    `VMD_STATUS_W-1:0] cpl_event_status;
+  wire [     `VMD_FIELD_W-1:0] cpl_event_detail;
+  wire [                 31:0] cpl_event_pivot_blocks;
+  wire                         abort_done;
+  wire                         fatal_valid;
+  wire [     `VMD_FATAL_W-1:0] fatal_cause;
+  wire [  `VMD_RING_IDX_W-1:0] fatal_index;
+
+  // Job table and control
+  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc;
+  wire                              job_start_valid;
+  wire                              job_start_ready;
+  wire [           `VMD_SLOT_W-1:0] job_start_slot;
+  wire [            `VMD_SLOTS-1:0] job_fail;
+  wire                              fetch_hint;
+  wire                              abort_req;
+  wire                              flush;
+  wire                              rd_quiet;
+  wire                              seq_quiet;
+  wire                              dem_quiet;
+  wire                              wr_quiet;
+  wire                              solver_quiet;
+  wire                              pivot_valid;
+  wire [           `VMD_SLOT_W-1:0] pivot_slot;
+
+  // Read requests and delivery
+  wire                       desc_req_valid;
+  wire                       desc_req_ready;
+  wire [`VMD_AXI_ADDR_W-1:0] desc_req_addr;
+  wire [ `VMD_REQ_LEN_W-1:0] desc_req_len;
+  wire [    `VMD_SLOT_W-1:0] desc_req_slot;
+  wire                       chan_req_valid;
+  wire                       chan_req_ready;
+  wire [`VMD_AXI_ADDR_W-1:0] chan_req_addr;
+  wire [ `VMD_REQ_LEN_W-1:0] chan_req_len;
+  wire [    `VMD_SLOT_W-1:0] chan_req_slot;
+  wire                       data_req_valid;
+  wire                       data_req_ready;
+  wire [`VMD_AXI_ADDR_W-1:0] data_req_addr;
+  wire [ `VMD_REQ_LEN_W-1:0] data_req_len;
+  wire [    `VMD_SLOT_W-1:0] data_req_slot;
+  wire                       desc_beat_valid;
+  wire [`VMD_AXI_DATA_W-1:0] desc_beat_data;
+  wire                       desc_beat_last;
+  wire                       desc_beat_err;
+  wire [    `VMD_SLOT_W-1:0] desc_beat_slot;
+  wire                       chan_beat_valid;
+  wire [`VMD_AXI_DATA_W-1:0] chan_beat_data;
+  wire                       chan_beat_last;
+  wire                       chan_beat_err;
+  wire [    `VMD_SLOT_W-1:0] chan_beat_slot;
+  wire                       data_beat_valid;
+  wire [`VMD_AXI_DATA_W-1:0] data_beat_data;
+  wire                       data_beat_last;
+  wire                       data_beat_err;
+  wire [    `VMD_SLOT_W-1:0] data_beat_slot;
+  wire                       rd_err_valid;
+  wire [    `VMD_SLOT_W-1:0] rd_err_slot;
+  wire [  `VMD_STREAM_W-1:0] rd_err_stream;
+  wire [                1:0] rd_err_resp;
+  wire [`VMD_AXI_ADDR_W-1:0] rd_err_addr;
+
+  // Sample buffer
+  wire                       sb_rd_en;
+  wire [`VMD_AXI_DATA_W-1:0] sb_rd_data;
+  wire                       sb_rd_err;
+  wire [     SB_COUNT_W-1:0] sb_count;
+
+  // Conditioner
+  wire                       hload_valid;
+  wire                       hload_ready;
+  wire [    `VMD_SLOT_W-1:0] hload_slot;
+  wire                       hload_block_slot;
+  wire [                1:0] hload_est0;
+  wire [                1:0] hload_est1;
+  wire [               15:0] hload_weight;
+  wire                       hload_hreg;
+  wire                       hload_release;
+  wire                       hload_done_valid;
+  wire                       hload_done_hreg;
+  wire [     `VMD_EXP_W-1:0] hload_done_exp;
+  wire [  `VMD_SIGMA2_W-1:0] hload_done_sigma2;
+  wire                       hload_done_zero;
+  wire                       block_free_valid;
+  wire                       h_row_valid;
+  wire                       h_row_hreg;
+  wire [                5:0] h_row_index;
+  wire [              511:0] h_row_data;
+  wire                       lane_pop;
+  wire [                2:0] lane_pop_tag;
+  wire                       lane_valid;
+  wire [                2:0] lane_tag;
+  wire [              511:0] lane_data;
+
+  // Array passes
+  wire                                  pass_valid;
+  wire                                  pass_ready;
+  wire [               `VMD_PASS_W-1:0] pass_type;
+  wire [               `VMD_SLOT_W-1:0] pass_slot;
+  wire                                  pass_hreg;
+  wire [              `VMD_LAYER_W-1:0] pass_layers;
+  wire [                `VMD_ANT_W-1:0] pass_antennas;
+  wire                                  pass_ainv_buf;
+  wire [              `VMD_SHIFT_W-1:0] pass_shift;
+  wire                                  pass_done_valid;
+  wire [               `VMD_PASS_W-1:0] pass_done_type;
+  wire                                  pass_done_hreg;
+  wire [                           1:0] hreg_busy;
+  wire                                  gram_valid;
+  wire [                           7:0] gram_index;
+  wire [                `VMD_LANES-1:0] gram_mask;
+  wire [ `VMD_LANES*2*`VMD_GRAM_W-1:0]  gram_data;
+  wire                                  gram_last;
+  wire                                  ainv_rd_valid;
+  wire                                  ainv_rd_buf;
+  wire [                           5:0] ainv_rd_index;
+  wire [ `VMD_LANES*2*`VMD_AINV_W-1:0]  ainv_rd_data;
+  wire [            `VMD_EST_PORTS-1:0] est_valid;
+  wire [  `VMD_EST_PORTS*`VMD_RE_W-1:0] est_re;
+  wire [             `VMD_EST_PORTS*4-1:0] est_layer;
+  wire [`VMD_EST_PORTS*`VMD_CPLX_W-1:0] est_data;
+  wire                                  est_last;
+
+  // Solver
+  wire                                      solve_valid;
+  wire                                      solve_ready;
+  wire                                      solve_buf;
+  wire [                   `VMD_SLOT_W-1:0] solve_slot;
+  wire [                  `VMD_LAYER_W-1:0] solve_layers;
+  wire [                 `VMD_SIGMA2_W-1:0] solve_sigma2;
+  wire                                      solve_done_valid;
+  wire                                      solve_done_buf;
+  wire                                      solve_done_pivot;
+  wire [                   `VMD_SLOT_W-1:0] solve_done_slot;
+  wire [               `VMD_AINV_EXP_W-1:0] solve_done_shift;
+  wire                                      ainv_release_valid;
+  wire                                      ainv_release_buf;
+  wire                                      item_valid;
+  wire                                      item_ready;
+  wire [  `VMD_MAX_LAYERS*`VMD_UNBIAS_W-1:0] item_unbias;
+  wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] item_llr_scale;
+  wire [              `VMD_MAX_LAYERS*32-1:0] item_sinr;
+  wire                                      item_pivot;
+
+  // Demapper
+  wire                       grp_valid;
+  wire                       grp_ready;
+  wire [    `VMD_SLOT_W-1:0] grp_slot;
+  wire [     `VMD_PRB_W-1:0] grp_prb_index;
+  wire [     `VMD_SYM_W-1:0] grp_symbol_index;
+  wire                       grp_item_first;
+  wire                       grp_drop;
+  wire                       grp_job_end;
+  wire                       grp_pivot;
+
+  // Write engine
+  wire                       llr_valid;
+  wire                       llr_ready;
+  wire [    `VMD_SLOT_W-1:0] llr_slot;
+  wire [     `VMD_PRB_W-1:0] llr_prb_index;
+  wire [     `VMD_SYM_W-1:0] llr_symbol_index;
+  wire [      `VMD_RE_W-1:0] llr_re;
+  wire [                3:0] llr_layer0;
+  wire [                3:0] llr_layers;
+  wire [`VMD_AXI_DATA_W-1:0] llr_data;
+  wire                       llr_group_last;
+  wire                       llr_job_end;
+  wire                       sinr_valid;
+  wire                       sinr_ready;
+  wire [    `VMD_SLOT_W-1:0] sinr_slot;
+  wire [     `VMD_PRB_W-1:0] sinr_block_index;
+  wire [              255:0] sinr_data;
+  wire                       cpl_valid;
+  wire                       cpl_ready;
+  wire [`VMD_AXI_ADDR_W-1:0] cpl_addr;
+  wire [`VMD_AXI_DATA_W-1:0] cpl_data;
+  wire                       cpl_done_valid;
+  wire                       cpl_done_err;
+  wire                       wr_job_done_valid;
+  wire [    `VMD_SLOT_W-1:0] wr_job_done_slot;
+  wire                       wr_job_done_err;
+  wire [                1:0] wr_job_err_resp;
+  wire [`VMD_AXI_ADDR_W-1:0] wr_job_err_addr;
+  wire [               31:0] wr_job_llr_bytes;
+
+  // Unit handshake outputs before the reset gate
+  wire s_axil_awready_unit;
+  wire s_axil_wready_unit;
+  wire s_axil_bvalid_unit;
+  wire s_axil_arready_unit;
+  wire s_axil_rvalid_unit;
+  wire m_axi_arvalid_unit;
+  wire m_axi_rready_unit;
+  wire m_axi_awvalid_unit;
+  wire m_axi_wvalid_unit;
+  wire m_axi_bready_unit;
+  wire irq_unit;
+
+  vmd_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
+  );
+
+  // Hold every handshake low while the synchronized reset is asserted, so no
+  // port accepts or offers a transfer before the first clock edge of reset.
+  assign s_axil_awready = s_axil_awready_unit & rst_sync_n;
+  assign s_axil_wready  = s_axil_wready_unit & rst_sync_n;
+  assign s_axil_bvalid  = s_axil_bvalid_unit & rst_sync_n;
+  assign s_axil_arready = s_axil_arready_unit & rst_sync_n;
+  assign s_axil_rvalid  = s_axil_rvalid_unit & rst_sync_n;
+  assign m_axi_arvalid  = m_axi_arvalid_unit & rst_sync_n;
+  assign m_axi_rready   = m_axi_rready_unit & rst_sync_n;
+  assign m_axi_awvalid  = m_axi_awvalid_unit & rst_sync_n;
+  assign m_axi_wvalid   = m_axi_wvalid_unit & rst_sync_n;
+  assign m_axi_bready   = m_axi_bready_unit & rst_sync_n;
+  assign irq            = irq_unit & rst_sync_n;
+
+  vmd_regs u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awprot         (s_axil_awprot),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready_unit),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready_unit),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_bvalid         (s_axil_bvalid_unit),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arprot         (s_axil_arprot),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready_unit),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .s_axil_rvalid         (s_axil_rvalid_unit),
+      .s_axil_rready         (s_axil_rready),
+      .irq                   (irq_unit),
+      .ctrl_enable           (ctrl_enable),
+      .ctrl_abort            (ctrl_abort),
+      .desc_base             (desc_base),
+      .desc_size             (desc_size),
+      .desc_prod             (desc_prod),
+      .desc_cons             (desc_cons),
+      .cpl_base              (cpl_base),
+      .cpl_size              (cpl_size),
+      .cpl_prod              (cpl_prod),
+      .cpl_cons              (cpl_cons),
+      .axi_attr              (axi_attr),
+      .sched_idle            (sched_idle),
+      .sched_busy            (sched_busy),
+      .desc_cons_inc         (desc_cons_inc),
+      .cpl_event_valid       (cpl_event_valid),
+      .cpl_event_tag         (cpl_event_tag),
+      .cpl_event_status      (cpl_event_status),
+      .cpl_event_detail      (cpl_event_detail),
+      .cpl_event_pivot_blocks(cpl_event_pivot_blocks),
+      .abort_done            (abort_done),
+      .fatal_valid           (fatal_valid),
+      .fatal_cause           (fatal_cause),
+      .fatal_index           (fatal_index)
+  );
+
+  vmd_job_sched #(
+      .FEATURES(FEATURES)
+  ) u_job_sched (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .ctrl_enable           (ctrl_enable),
+      .ctrl_abort            (ctrl_abort),
+      .desc_base             (desc_base),
+      .desc_size             (desc_size),
+      .desc_prod             (desc_prod),
+      .desc_cons             (desc_cons),
+      .cpl_base              (cpl_base),
+      .cpl_size              (cpl_size),
+      .cpl_prod              (cpl_prod),
+      .cpl_cons              (cpl_cons),
+      .sched_idle            (sched_idle),
+      .sched_busy            (sched_busy),
+      .desc_cons_inc         (desc_cons_inc),
+      .cpl_event_valid       (cpl_event_valid),
+      .cpl_event_tag         (cpl_event_tag),
+      .cpl_event_status      (cpl_event_status),
+      .cpl_event_detail      (cpl_event_detail),
+      .cpl_event_pivot_blocks(cpl_event_pivot_blocks),
+      .abort_done            (abort_done),
+      .fatal_valid           (fatal_valid),
+      .fatal_cause           (fatal_cause),
+      .fatal_index           (fatal_index),
+      .desc_req_valid        (desc_req_valid),
+      .desc_req_ready        (desc_req_ready),
+      .desc_req_addr         (desc_req_addr),
+      .desc_req_len          (desc_req_len),
+      .desc_req_slot         (desc_req_slot),
+      .desc_beat_valid       (desc_beat_valid),
+      .desc_beat_data        (desc_beat_data),
+      .desc_beat_last        (desc_beat_last),
+      .desc_beat_err         (desc_beat_err),
+      .desc_beat_slot        (desc_beat_slot),
+      .rd_err_valid          (rd_err_valid),
+      .rd_err_slot           (rd_err_slot),
+      .rd_err_stream         (rd_err_stream),
+      .rd_err_resp           (rd_err_resp),
+      .rd_err_addr           (rd_err_addr),
+      .job_desc              (job_desc),
+      .job_start_valid       (job_start_valid),
+      .job_start_ready       (job_start_ready),
+      .job_start_slot        (job_start_slot),
+      .job_fail              (job_fail),
+      .fetch_hint            (fetch_hint),
+      .pivot_valid           (pivot_valid),
+      .pivot_slot            (pivot_slot),
+      .wr_job_done_valid     (wr_job_done_valid),
+      .wr_job_done_slot      (wr_job_done_slot),
+      .wr_job_done_err       (wr_job_done_err),
+      .wr_job_err_resp       (wr_job_err_resp),
+      .wr_job_err_addr       (wr_job_err_addr),
+      .wr_job_llr_bytes      (wr_job_llr_bytes),
+      .cpl_valid             (cpl_valid),
+      .cpl_ready             (cpl_ready),
+      .cpl_addr              (cpl_addr),
+      .cpl_data              (cpl_data),
+      .cpl_done_valid        (cpl_done_valid),
+      .cpl_done_err          (cpl_done_err),
+      .abort                 (abort_req),
+      .rd_quiet              (rd_quiet),
+      .seq_quiet             (seq_quiet),
+      .dem_quiet             (dem_quiet),
+      .wr_quiet              (wr_quiet),
+      .flush                 (flush)
+  );
+
+  vmd_rd_engine #(
+      .BURST_BEATS    (BURST_BEATS),
+      .MAX_OUTSTANDING(MAX_OUTSTANDING)
+  ) u_rd_engine (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .flush          (flush),
+      .abort          (abort_req),
+      .arcache        (axi_attr[`VMD_ATTR_ARCACHE]),
+      .arprot         (axi_attr[`VMD_ATTR_ARPROT]),
+      .desc_req_valid (desc_req_valid),
+      .desc_req_ready (desc_req_ready),
+      .desc_req_addr  (desc_req_addr),
+      .desc_req_len   (desc_req_len),
+      .desc_req_slot  (desc_req_slot),
+      .chan_req_valid (chan_req_valid),
+      .chan_req_ready (chan_req_ready),
+      .chan_req_addr  (chan_req_addr),
+      .chan_req_len   (chan_req_len),
+      .chan_req_slot  (chan_req_slot),
+      .data_req_valid (data_req_valid),
+      .data_req_ready (data_req_ready),
+      .data_req_addr  (data_req_addr),
+      .data_req_len   (data_req_len),
+      .data_req_slot  (data_req_slot),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arvalid  (m_axi_arvalid_unit),
+      .m_axi_arready  (m_axi_arready & rst_sync_n),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid & rst_sync_n),
+      .m_axi_rready   (m_axi_rready_unit),
+      .desc_beat_valid(desc_beat_valid),
+      .desc_beat_data (desc_beat_data),
+      .desc_beat_last (desc_beat_last),
+      .desc_beat_err  (desc_beat_err),
+      .desc_beat_slot (desc_beat_slot),
+      .chan_beat_valid(chan_beat_valid),
+      .chan_beat_data (chan_beat_data),
+      .chan_beat_last (chan_beat_last),
+      .chan_beat_err  (chan_beat_err),
+      .chan_beat_slot (chan_beat_slot),
+      .data_beat_valid(data_beat_valid),
+      .data_beat_data (data_beat_data),
+      .data_beat_last (data_beat_last),
+      .data_beat_err  (data_beat_err),
+      .data_beat_slot (data_beat_slot),
+      .rd_err_valid   (rd_err_valid),
+      .rd_err_slot    (rd_err_slot),
+      .rd_err_stream  (rd_err_stream),
+      .rd_err_resp    (rd_err_resp),
+      .rd_err_addr    (rd_err_addr),
+      .rd_quiet       (rd_quiet)
+  );
+
+  vmd_sample_buf #(
+      .DEPTH(SB_DEPTH)
+  ) u_sample_buf (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .flush          (flush),
+      .data_beat_valid(data_beat_valid),
+      .data_beat_data (data_beat_data),
+      .data_beat_err  (data_beat_err),
+      .sb_rd_en       (sb_rd_en),
+      .sb_rd_data     (sb_rd_data),
+      .sb_rd_err      (sb_rd_err),
+      .sb_count       (sb_count)
+  );
+
+  vmd_array_seq #(
+      .SB_DEPTH(SB_DEPTH)
+  ) u_array_seq (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .job_desc          (job_desc),
+      .job_start_valid   (job_start_valid),
+      .job_start_ready   (job_start_ready),
+      .job_start_slot    (job_start_slot),
+      .job_fail          (job_fail),
+      .fetch_hint        (fetch_hint),
+      .abort             (abort_req),
+      .flush             (flush),
+      .seq_quiet         (seq_quiet),
+      .chan_req_valid    (chan_req_valid),
+      .chan_req_ready    (chan_req_ready),
+      .chan_req_addr     (chan_req_addr),
+      .chan_req_len      (chan_req_len),
+      .chan_req_slot     (chan_req_slot),
+      .data_req_valid    (data_req_valid),
+      .data_req_ready    (data_req_ready),
+      .data_req_addr     (data_req_addr),
+      .data_req_len      (data_req_len),
+      .data_req_slot     (data_req_slot),
+      .sb_count          (sb_count),
+      .sb_rd_en          (sb_rd_en),
+      .hload_valid       (hload_valid),
+      .hload_ready       (hload_ready),
+      .hload_slot        (hload_slot),
+      .hload_block_slot  (hload_block_slot),
+      .hload_est0        (hload_est0),
+      .hload_est1        (hload_est1),
+      .hload_weight      (hload_weight),
+      .hload_hreg        (hload_hreg),
+      .hload_release     (hload_release),
+      .hload_done_valid  (hload_done_valid),
+      .hload_done_hreg   (hload_done_hreg),
+      .hload_done_exp    (hload_done_exp),
+      .hload_done_sigma2 (hload_done_sigma2),
+      .block_free_valid  (block_free_valid),
+      .pass_valid        (pass_valid),
+      .pass_ready        (pass_ready),
+      .pass_type         (pass_type),
+      .pass_slot         (pass_slot),
+      .pass_hreg         (pass_hreg),
+      .pass_layers       (pass_layers),
+      .pass_antennas     (pass_antennas),
+      .pass_ainv_buf     (pass_ainv_buf),
+      .pass_shift        (pass_shift),
+      .pass_done_valid   (pass_done_valid),
+      .est_valid         (est_valid),
+      .est_last          (est_last),
+      .solve_valid       (solve_valid),
+      .solve_ready       (solve_ready),
+      .solve_buf         (solve_buf),
+      .solve_slot        (solve_slot),
+      .solve_layers      (solve_layers),
+      .solve_sigma2      (solve_sigma2),
+      .solve_done_valid  (solve_done_valid),
+      .solve_done_buf    (solve_done_buf),
+      .solve_done_pivot  (solve_done_pivot),
+      .solve_done_shift  (solve_done_shift),
+      .ainv_release_valid(ainv_release_valid),
+      .ainv_release_buf  (ainv_release_buf),
+      .grp_valid         (grp_valid),
+      .grp_ready         (grp_ready),
+      .grp_slot          (grp_slot),
+      .grp_prb_index     (grp_prb_index),
+      .grp_symbol_index  (grp_symbol_index),
+      .grp_item_first    (grp_item_first),
+      .grp_drop          (grp_drop),
+      .grp_job_end       (grp_job_end),
+      .grp_pivot         (grp_pivot)
+  );
+
+  vmd_chan_cond u_chan_cond (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .flush            (flush),
+      .job_desc         (job_desc),
+      .chan_beat_valid  (chan_beat_valid),
+      .chan_beat_data   (chan_beat_data),
+      .chan_beat_last   (chan_beat_last),
+      .chan_beat_err    (chan_beat_err),
+      .chan_beat_slot   (chan_beat_slot),
+      .hload_valid      (hload_valid),
+      .hload_ready      (hload_ready),
+      .hload_slot       (hload_slot),
+      .hload_block_slot (hload_block_slot),
+      .hload_est0       (hload_est0),
+      .hload_est1       (hload_est1),
+      .hload_weight     (hload_weight),
+      .hload_hreg       (hload_hreg),
+      .hload_release    (hload_release),
+      .hload_done_valid (hload_done_valid),
+      .hload_done_hreg  (hload_done_hreg),
+      .hload_done_exp   (hload_done_exp),
+      .hload_done_sigma2(hload_done_sigma2),
+      .hload_done_zero  (hload_done_zero),
+      .block_free_valid (block_free_valid),
+      .h_row_valid      (h_row_valid),
+      .h_row_hreg       (h_row_hreg),
+      .h_row_index      (h_row_index),
+      .h_row_data       (h_row_data),
+      .lane_pop         (lane_pop),
+      .lane_pop_tag     (lane_pop_tag),
+      .sb_rd_en         (sb_rd_en),
+      .sb_rd_data       (sb_rd_data),
+      .sb_rd_err        (sb_rd_err),
+      .lane_valid       (lane_valid),
+      .lane_tag         (lane_tag),
+      .lane_data        (lane_data)
+  );
+
+  vmd_mac_array #(
+      .PE_COUNT(PE_COUNT)
+  ) u_mac_array (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .pass_valid     (pass_valid),
+      .pass_ready     (pass_ready),
+      .pass_type      (pass_type),
+      .pass_slot      (pass_slot),
+      .pass_hreg      (pass_hreg),
+      .pass_layers    (pass_layers),
+      .pass_antennas  (pass_antennas),
+      .pass_ainv_buf  (pass_ainv_buf),
+      .pass_shift     (pass_shift),
+      .pass_done_valid(pass_done_valid),
+      .pass_done_type (pass_done_type),
+      .pass_done_hreg (pass_done_hreg),
+      .hreg_busy      (hreg_busy),
+      .h_row_valid    (h_row_valid),
+      .h_row_hreg     (h_row_hreg),
+      .h_row_index    (h_row_index),
+      .h_row_data     (h_row_data),
+      .ainv_rd_valid  (ainv_rd_valid),
+      .ainv_rd_buf    (ainv_rd_buf),
+      .ainv_rd_index  (ainv_rd_index),
+      .ainv_rd_data   (ainv_rd_data),
+      .lane_pop       (lane_pop),
+      .lane_pop_tag   (lane_pop_tag),
+      .lane_valid     (lane_valid),
+      .lane_tag       (lane_tag),
+      .lane_data      (lane_data),
+      .gram_valid     (gram_valid),
+      .gram_index     (gram_index),
+      .gram_mask      (gram_mask),
+      .gram_data      (gram_data),
+      .gram_last      (gram_last),
+      .est_valid      (est_valid),
+      .est_re         (est_re),
+      .est_layer      (est_layer),
+      .est_data       (est_data),
+      .est_last       (est_last)
+  );
+
+  vmd_ldl_solver u_ldl_solver (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .flush             (flush),
+      .job_desc          (job_desc),
+      .solve_valid       (solve_valid),
+      .solve_ready       (solve_ready),
+      .solve_buf         (solve_buf),
+      .solve_slot        (solve_slot),
+      .solve_layers      (solve_layers),
+      .solve_sigma2      (solve_sigma2),
+      .gram_valid        (gram_valid),
+      .gram_index        (gram_index),
+      .gram_mask         (gram_mask),
+      .gram_data         (gram_data),
+      .gram_last         (gram_last),
+      .solve_done_valid  (solve_done_valid),
+      .solve_done_buf    (solve_done_buf),
+      .solve_done_pivot  (solve_done_pivot),
+      .solve_done_slot   (solve_done_slot),
+      .solve_done_shift  (solve_done_shift),
+      .ainv_rd_valid     (ainv_rd_valid),
+      .ainv_rd_buf       (ainv_rd_buf),
+      .ainv_rd_index     (ainv_rd_index),
+      .ainv_rd_data      (ainv_rd_data),
+      .ainv_release_valid(ainv_release_valid),
+      .ainv_release_buf  (ainv_release_buf),
+      .item_valid        (item_valid),
+      .item_ready        (item_ready),
+      .item_unbias       (item_unbias),
+      .item_llr_scale    (item_llr_scale),
+      .item_sinr         (item_sinr),
+      .item_pivot        (item_pivot),
+      .solver_quiet      (solver_quiet)
+  );
+
+  // Pivot-flagged items are counted per job by the scheduler
+  assign pivot_valid = solve_done_valid & solve_done_pivot;
+  assign pivot_slot  = solve_done_slot;
+
+  vmd_demapper u_demapper (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .flush           (flush),
+      .abort           (abort_req),
+      .dem_quiet       (dem_quiet),
+      .job_desc        (job_desc),
+      .grp_valid       (grp_valid),
+      .grp_ready       (grp_ready),
+      .grp_slot        (grp_slot),
+      .grp_prb_index   (grp_prb_index),
+      .grp_symbol_index(grp_symbol_index),
+      .grp_item_first  (grp_item_first),
+      .grp_drop        (grp_drop),
+      .grp_job_end     (grp_job_end),
+      .grp_pivot       (grp_pivot),
+      .est_valid       (est_valid),
+      .est_re          (est_re),
+      .est_layer       (est_layer),
+      .est_data        (est_data),
+      .est_last        (est_last),
+      .item_valid      (item_valid),
+      .item_ready      (item_ready),
+      .item_unbias     (item_unbias),
+      .item_llr_scale  (item_llr_scale),
+      .item_sinr       (item_sinr),
+      .item_pivot      (item_pivot),
+      .llr_valid       (llr_valid),
+      .llr_ready       (llr_ready),
+      .llr_slot        (llr_slot),
+      .llr_prb_index   (llr_prb_index),
+      .llr_symbol_index(llr_symbol_index),
+      .llr_re          (llr_re),
+      .llr_layer0      (llr_layer0),
+      .llr_layers      (llr_layers),
+      .llr_data        (llr_data),
+      .llr_group_last  (llr_group_last),
+      .llr_job_end     (llr_job_end),
+      .sinr_valid      (sinr_valid),
+      .sinr_ready      (sinr_ready),
+      .sinr_slot       (sinr_slot),
+      .sinr_block_index(sinr_block_index),
+      .sinr_data       (sinr_data)
+  );
+
+  vmd_wr_engine #(
+      .BURST_BEATS    (BURST_BEATS),
+      .MAX_OUTSTANDING(MAX_OUTSTANDING)
+  ) u_wr_engine (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .job_desc         (job_desc),
+      .awcache          (axi_attr[`VMD_ATTR_AWCACHE]),
+      .awprot           (axi_attr[`VMD_ATTR_AWPROT]),
+      .abort            (abort_req),
+      .flush            (flush),
+      .wr_quiet         (wr_quiet),
+      .llr_valid        (llr_valid),
+      .llr_ready        (llr_ready),
+      .llr_slot         (llr_slot),
+      .llr_prb_index    (llr_prb_index),
+      .llr_symbol_index (llr_symbol_index),
+      .llr_re           (llr_re),
+      .llr_layer0       (llr_layer0),
+      .llr_layers       (llr_layers),
+      .llr_data         (llr_data),
+      .llr_group_last   (llr_group_last),
+      .llr_job_end      (llr_job_end),
+      .sinr_valid       (sinr_valid),
+      .sinr_ready       (sinr_ready),
+      .sinr_slot        (sinr_slot),
+      .sinr_block_index (sinr_block_index),
+      .sinr_data        (sinr_data),
+      .cpl_valid        (cpl_valid),
+      .cpl_ready        (cpl_ready),
+      .cpl_addr         (cpl_addr),
+      .cpl_data         (cpl_data),
+      .cpl_done_valid   (cpl_done_valid),
+      .cpl_done_err     (cpl_done_err),
+      .wr_job_done_valid(wr_job_done_valid),
+      .wr_job_done_slot (wr_job_done_slot),
+      .wr_job_done_err  (wr_job_done_err),
+      .wr_job_err_resp  (wr_job_err_resp),
+      .wr_job_err_addr  (wr_job_err_addr),
+      .wr_job_llr_bytes (wr_job_llr_bytes),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid_unit),
+      .m_axi_awready    (m_axi_awready & rst_sync_n),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid_unit),
+      .m_axi_wready     (m_axi_wready & rst_sync_n),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid & rst_sync_n),
+      .m_axi_bready     (m_axi_bready_unit)
+  );
+
+endmodule
