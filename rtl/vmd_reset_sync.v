@@ -20,6 +20,8 @@ module vmd_reset_sync (
     end
   end
 
-  assign rst_n_out = sync_reg;
+  // Gate with the input so that reset reaches the logic before the first clock
+  // edge, whatever state the synchronizer flops power up in
+  assign rst_n_out = sync_reg & rst_n_in;
 
 endmodule
