@@ -13,24 +13,31 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 
 
-def load(name):
-    if name.startswith("random:"):
+def load(name, unsupported=()):
+    if name.startswith(("random:", "built:")):
         fields = name.split(":")
         jobs = int(fields[2]) if len(fields) > 2 else None
-        return casegen.random_case(int(fields[1]), jobs)
+        avoid = unsupported if name.startswith("built:") else ()
+        return casegen.random_case(int(fields[1]), jobs, avoid)
     path = name if os.path.exists(name) else os.path.join(CASES, name + ".txt")
     return casegen.parse_case(path)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("names", nargs="+", help="case file name in dv/tests/cases, or random:<seed>[:<jobs>]")
+    parser.add_argument("names", nargs="+", help="case file name in dv/tests/cases, random:<seed>[:<jobs>], or built:<seed>[:<jobs>] "
+                        "for a random slot that draws only features the build supports")
+    parser.add_argument("--unsupported", default=None,
+                        help="comma-separated features the build rejects, replacing each case's list")
     parser.add_argument("--out", default=os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "cases"))
     args = parser.parse_args()
     for name in args.names:
         folder = os.path.join(args.out, name.replace(":", "_"))
         print(f"case {name} -> {os.path.relpath(folder, ROOT) if folder.startswith(ROOT) else folder}", flush=True)
-        casegen.generate(load(name), folder)
+        case = load(name, (args.unsupported or "").split(","))
+        if args.unsupported is not None:
+            case["unsupported"] = [f for f in args.unsupported.split(",") if f]
+        casegen.generate(case, folder)
     print(f"PASS: {len(args.names)} case folders written")
 
 

@@ -20,11 +20,17 @@ def top_sources():
             + ["dv/tb/vmd_regs_dpi.cpp", "dv/tb/vmd_tb_top.sv"])
 
 
+# Features that vmd_top reports as UNSUPPORTED with its default FEATURES
+# parameter; the model expects the same field code for them.
+BUILD_UNSUPPORTED = "iterative,whiten,interp,block,packing"
+
+
 def generate_case(name):
     """Write the case folder with the model's generator and return its path."""
     out = os.path.join(simlib.BUILD, "cases")
     result = subprocess.run([sys.executable, os.path.join(simlib.ROOT, "dv", "model", "gen_cases.py"),
-                             name, "--out", out], cwd=simlib.ROOT)
+                             name, "--out", out, "--unsupported", BUILD_UNSUPPORTED],
+                            cwd=simlib.ROOT)
     folder = os.path.join(out, name.replace(":", "_"))
     if result.returncode != 0 or not os.path.isdir(folder):
         print(f"FAIL: the case generator did not write {name}")

@@ -80,8 +80,8 @@ def parse_case(path):
     return case
 
 
-def random_case(seed, jobs=None):
-    """A mixed slot drawn from a seed."""
+def random_case(seed, jobs=None, avoid=()):
+    """A mixed slot drawn from a seed, drawing no job that uses a feature in avoid."""
     rng = np.random.default_rng([seed, 0x5EED])
     jobs = jobs or int(rng.integers(2, 6))
     case = {"seed": seed, "setup": [], "unsupported": ["iterative"], "jobs": []}
@@ -114,6 +114,15 @@ def random_case(seed, jobs=None):
             "channel": str(rng.choice(list(CHANNELS))), "level": float(rng.choice([0, -10, -40])),
             "unaligned": int(rng.integers(0, 2)),
         })
+        if "packing" in avoid:
+            params["antennas"] = 64
+        if "block" in avoid:
+            params["block"] = 1
+        if "interp" in avoid:
+            params["time"] = "hold"
+            params["est"] = min(params["est"], 4)
+        if "whiten" in avoid:
+            params["whiten"] = 0
         if rng.random() < 0.15:
             params["invalid"] = str(rng.choice(INVALID_FIELDS))
         case["jobs"].append(params)
