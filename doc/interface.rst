@@ -521,6 +521,9 @@ Counter cleared by CNT_CLEAR in the      The counter takes the increment (the ev
 cycle it increments                      counted after the clear)
 CTRL.ENABLE written 1 in the cycle a     The block halts and ENABLE, HALTED and the
 fatal error halts the block              fatal fields show the halt
+CTRL.ENABLE written 1 in the cycle an     The write has no effect, because the abort is
+abort completes                          still in progress. ABORT_DONE is set and ENABLE
+                                         ends 0
 CTRL written with ENABLE and ABORT both  The abort starts and ENABLE ends 0
 set
 AXI4-Lite read and write reaching one    The read returns the value before the write. A

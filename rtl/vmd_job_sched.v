@@ -159,7 +159,7 @@ module vmd_job_sched #(
   wire [31:0] slot_cycles[0:SLOTS-1];
   wire [IDX_W-1:0] slot_index[0:SLOTS-1];
   wire [SLOTS-1:0] slot_free_vec;
-  wire [SLOTS-1:0] slot_run_vec;
+  wire [SLOTS-1:0] slot_live_vec;
   // Slot state and index for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3*SLOTS-1:0] slot_state_flat;
@@ -176,6 +176,9 @@ module vmd_job_sched #(
   reg flush_reg;
   reg quiet_reg;
   reg abort_done_reg;
+  reg kill_reg;
+  wire purge;
+  wire cpl_failed;
   wire all_quiet = rd_quiet & seq_quiet & dem_quiet & wr_quiet;
 
   // ---------------------------------------------------------------------------
@@ -287,6 +290,12 @@ module vmd_job_sched #(
         stop_reg          <= 1'b0;
         stop_reported_reg <= 1'b0;
       end
+
+      // Drop a pending fetch halt under a record write halt; the failed descriptor was not counted
+      if (cpl_failed) begin
+        stop_reg          <= 1'b0;
+        stop_reported_reg <= 1'b0;
+      end
     end
   end
 
@@ -304,13 +313,17 @@ module vmd_job_sched #(
     end
   end
 
-  // Gate fetches on the sequencer's hint for the job in compute
+  // Gate fetches on the sequencer's hint for the job fetched last. The gate
+  // closes at the fetch itself, not at dispatch, so that a second descriptor
+  // is not fetched while the first is still being validated; that would put
+  // the whole first job into the second job's span. A job that never reaches
+  // compute (invalid, failed fetch) reopens it once nothing is live.
   always @(posedge clk) begin
     if (!rst_n) begin
       hint_ok_reg <= 1'b1;
-    end else if (job_start_valid && job_start_ready) begin
+    end else if (fetch_alloc) begin
       hint_ok_reg <= 1'b0;
-    end else if (fetch_hint || slot_run_vec == {SLOTS{1'b0}}) begin
+    end else if (fetch_hint || slot_live_vec == {SLOTS{1'b0}}) begin
       hint_ok_reg <= 1'b1;
     end
   end
@@ -402,17 +415,18 @@ module vmd_job_sched #(
   reg [31:0] rec_llr_bytes_reg;
   reg [31:0] rec_cycles_reg;
   reg [IDX_W-1:0] rec_index_reg;
+  reg [IDX_W-1:0] rec_cpl_index_reg;
   reg event_valid_reg;
   reg [`VMD_FATAL_W-1:0] fatal_cause_reg;
   reg [IDX_W-1:0] fatal_index_reg;
 
   wire [IDX_W-1:0] cpl_mask = ~({IDX_W{1'b1}} << cpl_size);
   wire [2:0] head_state = slot_state[head_ptr_reg];
-  wire cpl_start = cpl_state_reg == CPL_IDLE &&
+  wire cpl_start = cpl_state_reg == CPL_IDLE && !kill_reg &&
                    (head_state == SLOT_DONE ||
                     (head_state == SLOT_INVALID && slot_passed[head_ptr_reg]));
   wire cpl_retire = cpl_state_reg == CPL_RESP && cpl_done_valid;
-  wire cpl_failed = cpl_retire && cpl_done_err;
+  assign cpl_failed = cpl_retire && cpl_done_err;
 
   // Track a full completion ring one cycle behind the indices
   always @(posedge clk) begin
@@ -463,6 +477,11 @@ module vmd_job_sched #(
         end
         default: cpl_state_reg <= CPL_IDLE;
       endcase
+
+      // Purge empties the whole table, so the head restarts at the next allocation
+      if (purge) begin
+        head_ptr_reg <= alloc_ptr_reg;
+      end
     end
   end
 
@@ -470,9 +489,9 @@ module vmd_job_sched #(
   always @(posedge clk) begin
     if (cpl_state_reg == CPL_BUILD) begin
       cpl_addr_lo_reg   <= {1'b0, cpl_base[31:0]} + {11'd0, cpl_prod, 6'd0};
+      rec_cpl_index_reg <= cpl_prod;
       rec_tag_reg       <= slot_tag[head_ptr_reg];
       rec_pivots_reg    <= slot_pivots[head_ptr_reg];
-      rec_cycles_reg    <= slot_cycles[head_ptr_reg];
       rec_index_reg     <= slot_index[head_ptr_reg];
       rec_llr_bytes_reg <= slot_llr_bytes[head_ptr_reg];
       if (slot_invalid_code[head_ptr_reg]) begin
@@ -499,6 +518,11 @@ module vmd_job_sched #(
     end
     if (cpl_state_reg == CPL_ADDR_HI) begin
       cpl_addr_reg <= {cpl_base[ADDR_W-1:32] + cpl_addr_lo_reg[32], cpl_addr_lo_reg[31:0]};
+    end
+
+    // Take the cycle count as the record issues; a job that wrote no data counts until here
+    if (cpl_state_reg == CPL_SPACE && !cpl_full_reg) begin
+      rec_cycles_reg <= slot_cycles[head_ptr_reg];
     end
   end
 
@@ -544,7 +568,7 @@ module vmd_job_sched #(
       fatal_valid_reg <= cpl_failed || fatal_desc_fire;
       if (cpl_failed) begin
         fatal_cause_reg <= `VMD_FATAL_CPL_WRITE;
-        fatal_index_reg <= rec_index_reg;
+        fatal_index_reg <= rec_cpl_index_reg;
       end else if (fatal_desc_fire) begin
         fatal_cause_reg <= `VMD_FATAL_DESC_READ;
         fatal_index_reg <= stop_index_reg;
@@ -570,13 +594,18 @@ module vmd_job_sched #(
       flush_reg       <= 1'b0;
       quiet_reg       <= 1'b0;
       abort_done_reg  <= 1'b0;
+      kill_reg        <= 1'b0;
     end else begin
       flush_reg      <= 1'b0;
       abort_done_reg <= 1'b0;
       quiet_reg      <= all_quiet && fetch_settled;
+      if (cpl_failed) begin
+        kill_reg <= 1'b1;
+      end
       case (abort_state_reg)
         ABORT_IDLE: begin
-          if (ctrl_abort) begin
+          // A failed record write stops the jobs in flight the way an abort does
+          if (ctrl_abort || cpl_failed) begin
             abort_state_reg <= ABORT_WAIT;
             abort_reg       <= 1'b1;
           end
@@ -593,19 +622,22 @@ module vmd_job_sched #(
           abort_state_reg <= ABORT_DRAIN;
         end
         ABORT_DRAIN: begin
+          // Only a software abort reports done; a later one starts again from idle
           if (table_empty && cpl_state_reg == CPL_IDLE) begin
             abort_state_reg <= ABORT_DONE;
-            abort_done_reg  <= 1'b1;
+            abort_done_reg  <= ctrl_abort;
           end
         end
         ABORT_DONE: begin
           abort_state_reg <= ABORT_IDLE;
+          kill_reg        <= 1'b0;
         end
         default: abort_state_reg <= ABORT_IDLE;
       endcase
     end
   end
 
+  assign purge      = kill_reg && abort_state_reg == ABORT_DRAIN;
   assign abort      = abort_reg;
   assign flush      = flush_reg;
   assign abort_done = abort_done_reg;
@@ -641,6 +673,7 @@ module vmd_job_sched #(
       wire skipped = dispatch_skip && dispatch_ptr_reg == slot_g && !flush_reg;
       wire wr_done = wr_job_done_valid && wr_job_done_slot == slot_g && state_reg == SLOT_RUN;
       wire retired = cpl_retire && head_ptr_reg == slot_g;
+      wire purged = purge && state_reg != SLOT_FREE;
       wire read_failed = rd_err_valid && rd_err_slot == slot_g &&
                          rd_err_stream != `VMD_STREAM_DESC && state_reg == SLOT_RUN;
       wire flushed = flush_reg && !wr_done && (state_reg == SLOT_READY || state_reg == SLOT_RUN);
@@ -674,8 +707,7 @@ module vmd_job_sched #(
           if (checked) begin
             field_reg <= check_field;
             if (check_field != `VMD_FIELD_NONE) begin
-              state_reg    <= SLOT_INVALID;
-              counting_reg <= 1'b0;
+              state_reg <= SLOT_INVALID;
             end else begin
               state_reg <= SLOT_READY;
             end
@@ -696,13 +728,13 @@ module vmd_job_sched #(
             wr_err_reg   <= wr_job_done_err;
           end
           if (flushed) begin
-            state_reg    <= SLOT_DONE;
-            counting_reg <= 1'b0;
-            aborted_reg  <= 1'b1;
+            state_reg   <= SLOT_DONE;
+            aborted_reg <= 1'b1;
           end
-          if (retired) begin
-            state_reg  <= SLOT_FREE;
-            rd_err_reg <= 1'b0;
+          if (retired || purged) begin
+            state_reg    <= SLOT_FREE;
+            counting_reg <= 1'b0;
+            rd_err_reg   <= 1'b0;
           end
         end
       end
@@ -724,7 +756,7 @@ module vmd_job_sched #(
         end
         if (read_failed && !rd_err_reg) begin
           rd_detail_reg <= {rd_err_stream, rd_err_resp};
-          rd_addr_reg   <= rd_err_addr;
+          rd_addr_reg   <= {rd_err_addr[ADDR_W-1:`VMD_BEAT_SHIFT], {`VMD_BEAT_SHIFT{1'b0}}};
         end
         if (wr_done) begin
           wr_resp_reg   <= wr_job_err_resp;
@@ -749,7 +781,8 @@ module vmd_job_sched #(
       assign slot_cycles[slot_g] = cycles_reg;
       assign slot_index[slot_g] = index_reg;
       assign slot_free_vec[slot_g] = state_reg == SLOT_FREE;
-      assign slot_run_vec[slot_g] = state_reg == SLOT_RUN;
+      assign slot_live_vec[slot_g] = state_reg == SLOT_FETCH || state_reg == SLOT_READY ||
+                                     state_reg == SLOT_RUN;
       assign slot_state_flat[3*slot_g+:3] = state_reg;
       assign slot_index_flat[IDX_W*slot_g+:IDX_W] = index_reg;
       assign job_fail[slot_g] = rd_err_reg;
@@ -763,7 +796,8 @@ module vmd_job_sched #(
   // Inputs that carry no state here; delivery order already names the beat and slot
   wire unused_inputs = &{1'b0, desc_size, desc_beat_last, desc_beat_slot};
 
-  assign sched_busy = !table_empty || fetch_state_reg != FETCH_IDLE;
+  // Busy until CPL_PROD has taken the last record, so a ring write never meets the advance
+  assign sched_busy = !table_empty || fetch_state_reg != FETCH_IDLE || event_valid_reg;
   assign sched_idle = !sched_busy && abort_state_reg == ABORT_IDLE && cpl_state_reg == CPL_IDLE;
 
 endmodule

@@ -187,9 +187,16 @@ module vmd_regs (
   wire [DATA_W-1:0] write_image;
   wire [DATA_W-1:0] write_merged = merge(write_image, w_data_reg, w_strb_reg);
   wire ring_write_ok = ~enable_reg & ~sched_busy;
-  wire write_ctrl = write_fire && write_offset == `VMD_REG_CTRL;
-  wire enable_set = write_ctrl && write_merged[`VMD_CTRL_ENABLE];
+  wire size_zero = write_merged[LOG2_W-1:0] == {LOG2_W{1'b0}};
+  wire desc_size_write = write_fire && write_offset == `VMD_REG_DESC_SIZE && ring_write_ok &&
+                         !size_zero;
+  wire cpl_size_write = write_fire && write_offset == `VMD_REG_CPL_SIZE && ring_write_ok &&
+                        !size_zero;
+  // CTRL writes have no effect during an abort, and an abort request overrides ENABLE
+  wire write_ctrl = write_fire && write_offset == `VMD_REG_CTRL && !abort_reg;
   wire abort_set = write_ctrl && w_strb_reg[0] && w_data_reg[`VMD_CTRL_ABORT];
+  wire enable_write = write_ctrl && !abort_set;
+  wire enable_set = enable_write && write_merged[`VMD_CTRL_ENABLE];
   wire write_irq_status = write_fire && write_offset == `VMD_REG_IRQ_STATUS;
   wire write_cnt_clear = write_fire && write_offset == `VMD_REG_CNT_CLEAR;
   wire [DATA_W-1:0] strobed_word = merge(32'd0, w_data_reg, w_strb_reg);
@@ -205,11 +212,12 @@ module vmd_regs (
       fatal_cause_reg <= `VMD_FATAL_NONE;
       fatal_index_reg <= {IDX_W{1'b0}};
     end else begin
-      if (write_ctrl) begin
+      if (enable_write) begin
         enable_reg <= write_merged[`VMD_CTRL_ENABLE];
       end
       if (abort_set) begin
-        abort_reg <= 1'b1;
+        enable_reg <= 1'b0;
+        abort_reg  <= 1'b1;
       end
       if (enable_set) begin
         abort_done_reg  <= 1'b0;
@@ -249,16 +257,26 @@ module vmd_regs (
         case (write_offset)
           `VMD_REG_DESC_BASE_LO: if (ring_write_ok) desc_base_reg[25:0] <= write_merged[31:6];
           `VMD_REG_DESC_BASE_HI: if (ring_write_ok) desc_base_reg[BASE_KEEP-1:26] <= write_merged;
-          `VMD_REG_DESC_SIZE: if (ring_write_ok) desc_size_reg <= write_merged[LOG2_W-1:0];
+          `VMD_REG_DESC_SIZE: if (desc_size_write) desc_size_reg <= write_merged[LOG2_W-1:0];
           `VMD_REG_DESC_PROD: desc_prod_reg <= write_merged[IDX_W-1:0];
           `VMD_REG_DESC_CONS: if (ring_write_ok) desc_cons_reg <= write_merged[IDX_W-1:0];
           `VMD_REG_CPL_BASE_LO: if (ring_write_ok) cpl_base_reg[25:0] <= write_merged[31:6];
           `VMD_REG_CPL_BASE_HI: if (ring_write_ok) cpl_base_reg[BASE_KEEP-1:26] <= write_merged;
-          `VMD_REG_CPL_SIZE: if (ring_write_ok) cpl_size_reg <= write_merged[LOG2_W-1:0];
+          `VMD_REG_CPL_SIZE: if (cpl_size_write) cpl_size_reg <= write_merged[LOG2_W-1:0];
           `VMD_REG_CPL_PROD: if (ring_write_ok) cpl_prod_reg <= write_merged[IDX_W-1:0];
           `VMD_REG_CPL_CONS: cpl_cons_reg <= write_merged[IDX_W-1:0];
           default: ;
         endcase
+      end
+
+      // Clear both indices of a resized ring
+      if (desc_size_write) begin
+        desc_prod_reg <= {IDX_W{1'b0}};
+        desc_cons_reg <= {IDX_W{1'b0}};
+      end
+      if (cpl_size_write) begin
+        cpl_prod_reg <= {IDX_W{1'b0}};
+        cpl_cons_reg <= {IDX_W{1'b0}};
       end
 
       // Advance the indices owned by the scheduler

@@ -31,6 +31,7 @@ bind vmd_job_sched vmd_job_sched_checker u_job_sched_checker (
     .cpl_done_valid   (cpl_done_valid),
     .abort            (abort),
     .flush            (flush),
+    .purge            (purge),
     .rd_quiet         (rd_quiet),
     .seq_quiet        (seq_quiet),
     .dem_quiet        (dem_quiet),

@@ -33,6 +33,7 @@ module vmd_job_sched_checker (
     input logic                         cpl_done_valid,
     input logic                         abort,
     input logic                         flush,
+    input logic                         purge,
     input logic                         rd_quiet,
     input logic                         seq_quiet,
     input logic                         dem_quiet,
@@ -71,6 +72,7 @@ module vmd_job_sched_checker (
   logic [1:0] alloc_prev;
   logic [1:0] head_prev;
   logic       record_pending;
+  logic       purge_prev;
   int         consumed;
   int         completed;
   logic       chain_valid;
@@ -81,12 +83,15 @@ module vmd_job_sched_checker (
       alloc_prev     <= 2'd0;
       head_prev      <= 2'd0;
       record_pending <= 1'b0;
+      purge_prev     <= 1'b0;
       chain_valid    <= 1'b0;
       consumed       <= 0;
       completed      <= 0;
     end else begin
       consumed  <= consumed + int'(desc_cons_inc);
-      completed <= completed + int'(cpl_valid && cpl_ready);
+      // Jobs purged after a failed record write are resolved without a record
+      completed <= purge ? consumed : completed + int'(cpl_valid && cpl_ready);
+      purge_prev <= purge;
       alloc_prev <= alloc_ptr;
       head_prev  <= head_ptr;
       if (cpl_valid && cpl_ready) record_pending <= 1'b1;
@@ -94,7 +99,7 @@ module vmd_job_sched_checker (
       if (cpl_valid && cpl_ready) begin
         chain_valid <= 1'b1;
         last_index  <= cpl_data[`VMD_C_DESC_INDEX];
-      end else if (!ctrl_enable && sched_idle) begin
+      end else if ((!ctrl_enable && sched_idle) || purge) begin
         chain_valid <= 1'b0;
       end
     end
@@ -102,8 +107,10 @@ module vmd_job_sched_checker (
 
   // Entries counted from the pointer moves seen so far
   always_comb begin
-    occupied_now = occupied + ((alloc_ptr != alloc_prev) ? 3'd1 : 3'd0) -
-                   ((head_ptr != head_prev) ? 3'd1 : 3'd0);
+    if (purge_prev) occupied_now = 3'd0;
+    else
+      occupied_now = occupied + ((alloc_ptr != alloc_prev) ? 3'd1 : 3'd0) -
+                     ((head_ptr != head_prev) ? 3'd1 : 3'd0);
   end
 
   always_ff @(posedge clk) begin

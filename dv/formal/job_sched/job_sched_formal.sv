@@ -31,6 +31,8 @@ module job_sched_formal (
   // that must first see the eight beats of a fetch in flight, each up to
   // PATIENCE + 1 cycles apart, before it can flush.
   localparam integer BOUND = 64;
+  // Cycles between records while no abort or halt is under way
+  localparam integer CALM_BOUND = 40;
   localparam integer JOBS = 2;
 
   reg init_reg = 1'b1;
@@ -54,6 +56,7 @@ module job_sched_formal (
   wire cpl_event_valid;
   wire abort_done;
   wire fatal_valid;
+  wire sched_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -196,7 +199,7 @@ module job_sched_formal (
       .cpl_size              (4'd2),
       .cpl_prod              (cpl_prod_reg),
       .cpl_cons              (cpl_prod_reg),
-      .sched_idle            (),
+      .sched_idle            (sched_idle),
       .sched_busy            (),
       .desc_cons_inc         (desc_cons_inc),
       .cpl_event_valid       (cpl_event_valid),
@@ -259,18 +262,29 @@ module job_sched_formal (
   reg [2:0] consumed_reg;
   reg [2:0] completed_reg;
   reg [7:0] waiting_reg;
+  reg [7:0] calm_wait_reg;
+  reg killed_reg;
   wire record_fire = cpl_valid && cpl_ready;
+  wire record_failed = cpl_done_valid && env_cpl_err;
 
+  // A failed record write resolves every job in flight without a record until the block is idle
   always @(posedge clk) begin
     if (!rst_n) begin
       consumed_reg  <= 3'd0;
       completed_reg <= 3'd0;
       waiting_reg   <= 8'd0;
+      calm_wait_reg <= 8'd0;
+      killed_reg    <= 1'b0;
     end else begin
       consumed_reg  <= consumed_reg + (desc_cons_inc ? 3'd1 : 3'd0);
-      completed_reg <= completed_reg + (record_fire ? 3'd1 : 3'd0);
+      if (record_failed) killed_reg <= 1'b1;
+      else if (sched_idle) killed_reg <= 1'b0;
+      if (killed_reg || record_failed) completed_reg <= consumed_reg + (desc_cons_inc ? 3'd1 : 3'd0);
+      else completed_reg <= completed_reg + (record_fire ? 3'd1 : 3'd0);
       waiting_reg   <= record_fire || consumed_reg == completed_reg ? 8'd0 :
                        (waiting_reg == 8'hFF ? waiting_reg : waiting_reg + 8'd1);
+      calm_wait_reg <= record_fire || consumed_reg == completed_reg || abort || ctrl_abort_reg ?
+                       8'd0 : (calm_wait_reg == 8'hFF ? calm_wait_reg : calm_wait_reg + 8'd1);
     end
   end
 
@@ -282,8 +296,9 @@ module job_sched_formal (
       assert (completed_reg <= consumed_reg);
       assert (consumed_reg <= JOBS);
 `ifndef SAFETY_ONLY
-      // Every consumed job completes in bounded time
+      // Every consumed job completes in bounded time, and quickly outside an abort
       assert (waiting_reg < BOUND);
+      assert (calm_wait_reg < CALM_BOUND);
 `endif
     end
   end
@@ -294,6 +309,7 @@ module job_sched_formal (
       cover (completed_reg == 3'd2);
       cover (completed_reg == 3'd2 && abort_done);
       cover (fatal_valid && consumed_reg == 3'd1);
+      cover (killed_reg && consumed_reg == 3'd2 && sched_idle);
     end
   end
 

@@ -246,6 +246,8 @@ module tb_job_sched;
     logic [31:0] llr_bytes;
     int   pivots;
     bit   completed;
+    longint req_cycle;       // first cycle of the descriptor fetch request
+    longint wr_done_cycle;
     // plan
     bit   plan_rd_err;
     bit   plan_wr_err;
@@ -443,6 +445,8 @@ module tb_job_sched;
   bit desc_truncate;
   bit desc_hold;
   wire in_abort = sw_abort | abort_seen;
+  bit req_open;
+  longint req_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -452,6 +456,7 @@ module tb_job_sched;
       fetch_slot_queue.delete();
       beat_index = 0;
       beat_gap = 0;
+      req_open = 0;
     end else begin
       desc_beat_valid <= 1'b0;
       // Flush empties the read engine, including a request taken in the same cycle
@@ -460,9 +465,15 @@ module tb_job_sched;
         fetch_slot_queue.delete();
         beat_index = 0;
       end
+      if (desc_req_valid && !req_open) begin
+        req_open = 1;
+        req_start = cycle;
+      end
+      if ((desc_req_valid && desc_req_ready) || flush) req_open = 0;
       if (desc_req_valid && desc_req_ready && !flush) begin
         int index;
         index = int'((desc_req_addr - DESC_BASE) >> 9);
+        if (ring_job.exists(index)) jobs[ring_job[index]].req_cycle = req_start;
         if (desc_req_addr[8:0] != 0 || desc_req_len != 512)
           fail($sformatf("descriptor request addr %h len %0d", desc_req_addr, desc_req_len));
         if (index != fetch_expect) fail($sformatf("fetched ring index %0d, expected %0d", index, fetch_expect));
@@ -637,6 +648,7 @@ module tb_job_sched;
         jobs[serial].wr_resp = wr_job_err_resp;
         jobs[serial].wr_addr = wr_job_err_addr;
         jobs[serial].llr_bytes = wr_job_llr_bytes;
+        jobs[serial].wr_done_cycle = cycle;
       end
     end
   end
@@ -681,12 +693,27 @@ module tb_job_sched;
   logic [16:0] last_status;
   int fatal_expected_index;
   int fatal_expected_cause;
+  bit cpl_killed;             // a record write failed; no record may follow
+  longint cpl_err_cycle;
+  longint cpl_issue_cycle;    // first cycle of the pending record request
+  bit     cpl_valid_prev;
+  longint cycles_worst;
+
+  // Note when the record request rises
+  always @(posedge clk) begin
+    if (!rst_n) cpl_valid_prev <= 1'b0;
+    else begin
+      if (cpl_valid && !cpl_valid_prev) cpl_issue_cycle = cycle;
+      cpl_valid_prev <= cpl_valid && !cpl_ready;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cpl_ready      <= 1'b0;
       cpl_done_valid <= 1'b0;
       cpl_pending = 0;
+      cpl_killed = 0;
     end else begin
       cpl_done_valid <= 1'b0;
       cpl_ready <= $urandom_range(0, 99) >= stall_pct;
@@ -695,6 +722,7 @@ module tb_job_sched;
         int exp_status, exp_detail;
         logic [63:0] exp_addr;
         if (cpl_pending) fail("second completion record before the response");
+        if (cpl_killed) fail("completion record after a failed record write");
         if (((cpl_index + 1) % (1 << cpl_log2)) == cpl_sw_cons)
           fail("completion record written into a full ring");
         if (cpl_addr != CPL_BASE + 64 * cpl_index)
@@ -713,7 +741,7 @@ module tb_job_sched;
         end else if (jobs[serial].rd_err) begin
           exp_status = `VMD_ST_READ_ERROR;
           exp_detail = jobs[serial].rd_detail;
-          exp_addr = jobs[serial].rd_addr;
+          exp_addr = {jobs[serial].rd_addr[63:6], 6'd0};
         end else if (jobs[serial].wr_done && jobs[serial].wr_err) begin
           exp_status = `VMD_ST_WRITE_ERROR;
           exp_detail = {2'd3, jobs[serial].wr_resp};
@@ -739,6 +767,18 @@ module tb_job_sched;
         if (cpl_data[`VMD_C_LLR_BYTES] != (jobs[serial].wr_done ? jobs[serial].llr_bytes : 0))
           fail($sformatf("job %0d llr bytes %0d", serial, cpl_data[`VMD_C_LLR_BYTES]));
         if (cpl_data[`VMD_C_CYCLES] == 0) fail($sformatf("job %0d cycles zero", serial));
+        // CYCLES ends at the last data write response, or at the record for a job without data
+        begin
+          longint expected, delta;
+          expected = (jobs[serial].wr_done ? jobs[serial].wr_done_cycle : cpl_issue_cycle) -
+                     jobs[serial].req_cycle;
+          delta = longint'(cpl_data[`VMD_C_CYCLES]) - expected;
+          if (delta < 0) delta = -delta;
+          if (delta > cycles_worst) cycles_worst = delta;
+          if (delta > 1)
+            fail($sformatf("job %0d cycles %0d, expected %0d", serial, cpl_data[`VMD_C_CYCLES],
+                           expected));
+        end
         if (cpl_data[511:256] != 0 || cpl_data[95:80] != 0 || cpl_data[63:56] != 0)
           fail($sformatf("job %0d reserved record bytes not zero", serial));
         if (jobs[serial].completed) fail($sformatf("job %0d completed twice", serial));
@@ -748,8 +788,9 @@ module tb_job_sched;
         cpl_pending_err = serial == cpl_err_job;
         cpl_resp_wait = $urandom_range(0, 30);
         if (cpl_pending_err) begin
+          // FATAL_INDEX names the completion ring entry, which CPL_PROD still points at
           fatal_expected_cause = `VMD_FATAL_CPL_WRITE;
-          fatal_expected_index = jobs[serial].ring_index;
+          fatal_expected_index = cpl_index;
         end else begin
           records++;
           records_by_status[exp_status]++;
@@ -764,9 +805,22 @@ module tb_job_sched;
           cpl_done_valid <= 1'b1;
           cpl_done_err   <= cpl_pending_err;
           cpl_pending = 0;
+          if (cpl_pending_err) begin
+            cpl_killed = 1;
+            cpl_err_cycle = cycle;
+          end
         end
       end
     end
+  end
+
+  // A failed record write halts the block at once
+  always @(posedge clk) begin
+    if (rst_n && cpl_killed && fatal_valid && fatal_cause == `VMD_FATAL_CPL_WRITE &&
+        cycle - cpl_err_cycle > 2)
+      fail($sformatf("halt %0d cycles after the failed record write", cycle - cpl_err_cycle));
+    if (rst_n && cpl_killed && cycle - cpl_err_cycle == 3 && !u_regs.halted_reg)
+      fail("not halted two cycles after the failed record write");
   end
 
   // ---------------------------------------------------------------------------
@@ -884,16 +938,28 @@ module tb_job_sched;
     end
   end
 
-  initial begin
-    logic [31:0] data;
-    longint next_abort;
-    int aborts_done;
-    bit fatal_seen;
-    int invalid_code;
+  // Plan every job, breaking each rule in turn
+  int invalid_code;
 
-    // Testbench state starts from known values; only the design starts random
-    errors = 0;
-    withdrawn = 0;
+  task automatic plan_jobs();
+    jobs = new[job_total];
+    for (int i = 0; i < job_total; i++) begin
+      if ($urandom_range(0, 99) < invalid_pct) begin
+        jobs[i].desc = make_invalid(i, invalid_code);
+        invalid_code = invalid_code % 14 + 1;
+      end
+      else jobs[i].desc = make_valid(i);
+      jobs[i].field = field_of(jobs[i].desc);
+      code_seen[jobs[i].field]++;
+      jobs[i].plan_rd_err = $urandom_range(0, 99) < rd_err_pct;
+      jobs[i].plan_wr_err = $urandom_range(0, 99) < wr_err_pct;
+      jobs[i].plan_pivots = ($urandom_range(0, 99) < pivot_pct) ? $urandom_range(1, 6) : 0;
+      jobs[i].plan_desc_err = i == desc_err_job;
+    end
+  endtask
+
+  // Scoreboard of one run between resets
+  task automatic clear_scoreboard();
     fetch_expect = 0;
     cpl_index = 0;
     cpl_sw_cons = 0;
@@ -902,7 +968,74 @@ module tb_job_sched;
     posted = 0;
     sw_prod = 0;
     sw_abort = 0;
+    cpl_expect_serial.delete();
+    ring_job.delete();
     foreach (records_by_status[i]) records_by_status[i] = 0;
+  endtask
+
+  task automatic program_rings();
+    reg_write(`VMD_REG_DESC_BASE_LO, DESC_BASE[31:0]);
+    reg_write(`VMD_REG_DESC_BASE_HI, DESC_BASE[63:32]);
+    reg_write(`VMD_REG_DESC_SIZE, desc_log2);
+    reg_write(`VMD_REG_CPL_BASE_LO, CPL_BASE[31:0]);
+    reg_write(`VMD_REG_CPL_BASE_HI, CPL_BASE[63:32]);
+    reg_write(`VMD_REG_CPL_SIZE, cpl_log2);
+    reg_write(`VMD_REG_IRQ_ENABLE, 32'hF);
+  endtask
+
+  // Outputs that must stay low through reset and in the cycle it is released
+  task automatic check_reset_outputs(input string when);
+    if (desc_req_valid || job_start_valid || cpl_valid || flush || abort || desc_cons_inc ||
+        cpl_event_valid || abort_done || fatal_valid || s_axil_awready || s_axil_wready ||
+        s_axil_arready || s_axil_bvalid || s_axil_rvalid || irq)
+      fail($sformatf("request or ready high %s", when));
+  endtask
+
+  // Reset in mid-traffic, then check the reset values and start a fresh run
+  task automatic reset_mid_traffic();
+    int length;
+    length = $urandom_range(8, 20);
+    $display("reset at cycle %0d for %0d cycles: %0d posted, %0d records, slots %0d %0d %0d",
+             cycle, length, posted, records, u_sched.gen_slot[0].state_reg,
+             u_sched.gen_slot[1].state_reg, u_sched.gen_slot[2].state_reg);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    repeat (length) begin
+      @(posedge clk);
+      check_reset_outputs("during reset");
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check_reset_outputs("in the release cycle");
+    clear_scoreboard();
+    reg_expect(`VMD_REG_CTRL, 32'h0, "CTRL after reset");
+    reg_expect(`VMD_REG_STATUS, 32'h1, "STATUS after reset");
+    reg_expect(`VMD_REG_DESC_SIZE, 32'h1, "DESC_SIZE after reset");
+    reg_expect(`VMD_REG_CPL_SIZE, 32'h1, "CPL_SIZE after reset");
+    reg_expect(`VMD_REG_DESC_CONS, 32'h0, "DESC_CONS after reset");
+    reg_expect(`VMD_REG_CPL_PROD, 32'h0, "CPL_PROD after reset");
+    reg_expect(`VMD_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
+    reg_expect(`VMD_REG_CNT_JOBS, 32'h0, "CNT_JOBS after reset");
+    reg_expect(`VMD_REG_LAST_TAG, 32'h0, "LAST_TAG after reset");
+    if (u_sched.slot_free_vec != {SLOTS{1'b1}}) fail("job table not empty after reset");
+    plan_jobs();
+    program_rings();
+    reg_write(`VMD_REG_CTRL, 32'h1);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    longint next_abort;
+    int aborts_done;
+    bit fatal_seen;
+    int reset_count;
+    longint reset_at;
+
+    // Testbench state starts from known values; only the design starts random
+    errors = 0;
+    withdrawn = 0;
+    cycles_worst = 0;
+    clear_scoreboard();
     foreach (code_seen[i]) code_seen[i] = 0;
     foreach (abort_state_seen[i]) abort_state_seen[i] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -919,6 +1052,7 @@ module tb_job_sched;
     desc_err_job = -1;
     cpl_err_job = -1;
     abort_count = 0;
+    reset_count = 0;
     hold_permille = 0;
     watchdog = 400000;
     fatal_expected_cause = 0;
@@ -929,6 +1063,10 @@ module tb_job_sched;
       job_total = 120;
       hold_permille = 20;
     end
+    if (scenario == "reset") begin
+      reset_count = 3;
+      job_total = 50;
+    end
     if (scenario == "full") begin
       cpl_log2 = 1;
       desc_log2 = 1;
@@ -936,22 +1074,8 @@ module tb_job_sched;
     end
     $display("scenario %s seed %0d jobs %0d", scenario, seed, job_total);
 
-    // Plan every job, breaking each rule in turn
     invalid_code = $urandom_range(1, 14);
-    jobs = new[job_total];
-    for (int i = 0; i < job_total; i++) begin
-      if ($urandom_range(0, 99) < invalid_pct) begin
-        jobs[i].desc = make_invalid(i, invalid_code);
-        invalid_code = invalid_code % 14 + 1;
-      end
-      else jobs[i].desc = make_valid(i);
-      jobs[i].field = field_of(jobs[i].desc);
-      code_seen[jobs[i].field]++;
-      jobs[i].plan_rd_err = $urandom_range(0, 99) < rd_err_pct;
-      jobs[i].plan_wr_err = $urandom_range(0, 99) < wr_err_pct;
-      jobs[i].plan_pivots = ($urandom_range(0, 99) < pivot_pct) ? $urandom_range(1, 6) : 0;
-      jobs[i].plan_desc_err = i == desc_err_job;
-    end
+    plan_jobs();
 
     // Reset with random traffic-free state
     rst_n = 1'b0;
@@ -960,13 +1084,7 @@ module tb_job_sched;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    reg_write(`VMD_REG_DESC_BASE_LO, DESC_BASE[31:0]);
-    reg_write(`VMD_REG_DESC_BASE_HI, DESC_BASE[63:32]);
-    reg_write(`VMD_REG_DESC_SIZE, desc_log2);
-    reg_write(`VMD_REG_CPL_BASE_LO, CPL_BASE[31:0]);
-    reg_write(`VMD_REG_CPL_BASE_HI, CPL_BASE[63:32]);
-    reg_write(`VMD_REG_CPL_SIZE, cpl_log2);
-    reg_write(`VMD_REG_IRQ_ENABLE, 32'hF);
+    program_rings();
 
     // An abort while idle completes at once
     if (scenario == "abort") begin
@@ -978,9 +1096,16 @@ module tb_job_sched;
     next_abort = cycle + $urandom_range(200, 3000);
     aborts_done = 0;
     fatal_seen = 0;
+    reset_at = $urandom_range(300, 4000);
     while (1) begin
       post_descriptors();
       consume_records();
+      // Reset lands while jobs are in every stage; the cycle count restarts at 0
+      if (reset_count > 0 && cycle >= reset_at) begin
+        reset_mid_traffic();
+        reset_count--;
+        reset_at = $urandom_range(300, 4000);
+      end
       if (aborts_done < abort_count && cycle >= next_abort) begin
         sw_abort = 1;
         run_abort();
@@ -1032,19 +1157,21 @@ module tb_job_sched;
       end
     end
 
-    // Cpl write error: the block keeps completing the jobs in the table while halted
+    // Cpl write error: the jobs in flight drain as in an abort and get no record
     if (cpl_err_job >= 0) begin
       longint start;
       start = cycle;
-      // A fetch already under way when the halt landed still completes
       do begin
         consume_records();
         reg_read(`VMD_REG_STATUS, data);
-      end while ((cpl_expect_serial.size() != 0 || !data[`VMD_STATUS_IDLE]) && cycle - start < 50000);
-      while (cpl_pending) @(posedge clk);
-      repeat (4) @(posedge clk);
-      if (cpl_expect_serial.size() != 0) fail("jobs left in the table after the record error");
+      end while (!data[`VMD_STATUS_IDLE] && cycle - start < 50000);
+      if (!data[`VMD_STATUS_IDLE]) fail("block never idle after the record error");
+      repeat (20) @(posedge clk);
+      $display("jobs stopped without a record: %0d", cpl_expect_serial.size());
       reg_expect(`VMD_REG_CPL_PROD, cpl_index, "CPL_PROD after record error");
+      reg_expect(`VMD_REG_DESC_CONS, fetch_expect, "DESC_CONS after record error");
+      reg_expect(`VMD_REG_CTRL, 0, "CTRL after record error");
+      cpl_expect_serial.delete();
     end
 
     // Final register state once the last response has landed
@@ -1065,6 +1192,7 @@ module tb_job_sched;
     if (!data[`VMD_STATUS_IDLE] || data[`VMD_STATUS_BUSY]) fail($sformatf("STATUS %h at the end", data));
     if ((desc_err_job >= 0 || cpl_err_job >= 0) && !fatal_seen) fail("fatal halt never seen");
 
+    $display("largest CYCLES difference from the request and end cycles: %0d", cycles_worst);
     $display("records %0d: ok %0d invalid %0d read_err %0d write_err %0d aborted %0d, pivots %0d, cycles %0d",
              records, records_by_status[0], records_by_status[1], records_by_status[2],
              records_by_status[3], records_by_status[4], pivot_total, cycle);

@@ -215,23 +215,39 @@ module tb_regs;
     counter_cleared = 0;
     case (offset)
       `VMD_REG_CTRL: begin
-        m_enable = merged[0];
-        if (strobe[0] && data[1]) m_abort = 1;
-        if (merged[0]) begin
-          m_abort_done = 0;
-          m_halted = 0;
-          m_fatal_cause = 0;
-          m_fatal_index = 0;
+        // No effect during an abort; an abort request leaves ENABLE 0
+        if (m_abort) begin
+        end else if (strobe[0] && data[1]) begin
+          m_abort = 1;
+          m_enable = 0;
+        end else begin
+          m_enable = merged[0];
+          if (merged[0]) begin
+            m_abort_done = 0;
+            m_halted = 0;
+            m_fatal_cause = 0;
+            m_fatal_index = 0;
+          end
         end
       end
       `VMD_REG_DESC_BASE_LO: if (ring_ok) m_desc_base[31:6] = merged[31:6];
       `VMD_REG_DESC_BASE_HI: if (ring_ok) m_desc_base[63:32] = merged;
-      `VMD_REG_DESC_SIZE: if (ring_ok) m_desc_size = merged[3:0];
+      `VMD_REG_DESC_SIZE:
+      if (ring_ok && merged[3:0] != 0) begin
+        m_desc_size = merged[3:0];
+        m_desc_prod = 0;
+        m_desc_cons = 0;
+      end
       `VMD_REG_DESC_PROD: m_desc_prod = merged[15:0];
       `VMD_REG_DESC_CONS: if (ring_ok) m_desc_cons = merged[15:0];
       `VMD_REG_CPL_BASE_LO: if (ring_ok) m_cpl_base[31:6] = merged[31:6];
       `VMD_REG_CPL_BASE_HI: if (ring_ok) m_cpl_base[63:32] = merged;
-      `VMD_REG_CPL_SIZE: if (ring_ok) m_cpl_size = merged[3:0];
+      `VMD_REG_CPL_SIZE:
+      if (ring_ok && merged[3:0] != 0) begin
+        m_cpl_size = merged[3:0];
+        m_cpl_prod = 0;
+        m_cpl_cons = 0;
+      end
       `VMD_REG_CPL_PROD: if (ring_ok) m_cpl_prod = merged[15:0];
       `VMD_REG_CPL_CONS: m_cpl_cons = merged[15:0];
       `VMD_REG_IRQ_STATUS: m_irq_status &= ~(strobe[0] ? data[3:0] : 4'd0);
@@ -413,6 +429,7 @@ module tb_regs;
   longint      reads_checked, writes_checked;
   longint      hit_same_address, hit_irq_collision, hit_counter_collision, hit_first_cycle;
   longint      hit_ring_ignored, hit_slverr;
+  longint      hit_size_zero, hit_ctrl_in_abort, hit_enable_against_halt;
   logic [11:0] last_write_offset;
   bit          last_write_valid;
   longint      last_apply_cycle;
@@ -466,6 +483,14 @@ module tb_regs;
             hit_counter_collision++;
           if (pending_valid && pending_event.cpl_event && write_offset == `VMD_REG_IRQ_STATUS)
             hit_irq_collision++;
+          if (write_offset inside {`VMD_REG_DESC_SIZE, `VMD_REG_CPL_SIZE} && !m_enable &&
+              !busy_prev && merge(model_read(address, 0, 0), w_data_queue[0], w_strb_queue[0]) % 16 == 0)
+            hit_size_zero++;
+          if (write_offset == `VMD_REG_CTRL && m_abort) hit_ctrl_in_abort++;
+          if (write_offset == `VMD_REG_CTRL && pending_valid &&
+              (pending_event.fatal || pending_event.abort_done) && !m_abort &&
+              merge(model_read(address, 0, 0), w_data_queue[0], w_strb_queue[0]) % 2 == 1)
+            hit_enable_against_halt++;
           model_write(address, w_data_queue.pop_front(), w_strb_queue.pop_front(),
                       !m_enable && !busy_prev);
           b_expect.push_back(is_mapped(address) ? `VMD_RESP_OKAY : `VMD_RESP_SLVERR);
@@ -572,6 +597,9 @@ module tb_regs;
     hit_first_cycle = 0;
     hit_ring_ignored = 0;
     hit_slverr = 0;
+    hit_size_zero = 0;
+    hit_ctrl_in_abort = 0;
+    hit_enable_against_halt = 0;
     first_after_reset = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 100000;
@@ -607,10 +635,13 @@ module tb_regs;
              reads_checked, writes_checked, hit_same_address, hit_irq_collision);
     $display("counter clear against increment %0d, access in first cycle after reset %0d,",
              hit_counter_collision, hit_first_cycle);
-    $display("ring writes while enabled or busy %0d, unmapped writes %0d", hit_ring_ignored,
+    $display("ring writes while enabled or busy %0d, unmapped writes %0d,", hit_ring_ignored,
              hit_slverr);
+    $display("SIZE writes of 0 %0d, CTRL writes during abort %0d, ENABLE 1 against halt %0d",
+             hit_size_zero, hit_ctrl_in_abort, hit_enable_against_halt);
     if (hit_same_address == 0 || hit_irq_collision == 0 || hit_counter_collision == 0 ||
-        hit_first_cycle == 0 || hit_ring_ignored == 0 || hit_slverr == 0)
+        hit_first_cycle == 0 || hit_ring_ignored == 0 || hit_slverr == 0 || hit_size_zero == 0 ||
+        hit_ctrl_in_abort == 0 || hit_enable_against_halt == 0)
       fail("a collision case was never reached");
     if (errors == 0) $display("PASS: regs seed %0d", seed);
     else $fatal(1, "FAIL: regs seed %0d, %0d errors", seed, errors);
