@@ -35,7 +35,8 @@ Findings on the plan
        passes, reservation, iterative state and LLR chunks, whatever the
        block size.
      - planned: top_blocks_2prb_4prb (direct and iterative, 16 layers,
-       256QAM)
+       256QAM); the shipped build rejects 2- and 4-PRB blocks as
+       UNSUPPORTED
    * - 2
      - A direct 64 x 16 job fills all four W slots. The next iterative
        job's Gram runs before the last RE pass of the direct job and
@@ -43,8 +44,9 @@ Findings on the plan
      - High
      - W slots are a sequencer resource, and a pass waits until the
        slot's last user has finished.
-     - planned: top_direct_then_iterative and the reverse order; planned:
-       the sequencer proof of slot ownership
+     - array_seq_random with the sequencer checker's slot ownership
+       assertions for direct jobs; planned: top_direct_then_iterative and
+       the reverse order
    * - 3
      - At 24, 40, 48 or 56 antennas the RE copies do not line up with the
        adder-tree splits. At 24 antennas copies at PEs 0 and 24 straddle
@@ -53,8 +55,9 @@ Findings on the plan
      - Copies start at multiples of S = 2^ceil(log2 antennas), PEs past
        the antennas add zero, and the data lane scatters each RE to its
        copy.
-     - planned: top_random_1 to top_random_4, which draw antenna counts
-       from 8 to 64; a sweep that forces every count is not written yet
+     - model-sweep in the model; planned: a top-level sweep of every
+       antenna count once RE packing is built (the shipped build rejects
+       counts other than 64 as UNSUPPORTED)
    * - 4
      - Iterative SINR taken from diag(A) is the matched-filter SINR. At 64
        x 8 and 20 dB its mean is 64 P/sigma^2 against about 57 P/sigma^2
@@ -72,8 +75,9 @@ Findings on the plan
      - Medium
      - An estimate FIFO between the array and the demapper, reserved
        with the pass.
-     - planned: top_small_arrays (8 and 16 antennas, 256QAM); FIFO
-       overflow assertion in the demapper checker
+     - demapper_packed (16 estimates per cycle into the FIFO, with its
+       overflow assertion); planned: top_small_arrays (8 and 16
+       antennas, 256QAM)
    * - 6
      - Job 2's descriptor fetch returns SLVERR while jobs 0 and 1 are in
        flight. Neither gets a record, which breaks exactly-once
@@ -81,8 +85,8 @@ Findings on the plan
      - Medium
      - Fetching stops, the jobs already in the table complete in order,
        then the block halts FATAL with the failing ring index.
-     - planned: top_desc_read_error; planned: scheduler proof with
-       descriptor errors
+     - top_desc_read_error, job_sched_desc_read_error and the scheduler
+       proof job_sched_proof (formal suite)
    * - 7
      - At 16 x 16, rho = 2 sqrt(UB)/(B + U) = 1 and gamma = 2, so every
        error mode keeps magnitude 1 and the iteration never converges.
@@ -116,7 +120,8 @@ Findings on the plan
      - Medium
      - One store per vector with three rotating x buffers, A^-1 in
        registers, and no inferred memory over 4,096 bits.
-     - elab suite and make synth; planned: top_iter_k4
+     - elab suite (no inferred memory over 4,096 bits in the direct
+       path); planned: top_iter_k4
    * - 11
      - Direct mode with 1-PRB blocks over two hold intervals of 6
        symbols has a 288-cycle RE pass per item, so a 600-cycle solve
@@ -127,10 +132,14 @@ Findings on the plan
        period. The remaining limit for multi-interval 1-PRB blocks is
        stated in the specification's rate table. The throughput target's
        configuration is not affected.
-     - planned: rate-table entries from the throughput testbench
+     - planned: rate-table entries from the throughput testbench for
+       multi-interval 1-PRB blocks
 
 Second reading
 --------------
+
+The second reading was done on paper. Each case below held for the plan,
+and each fix is now in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -142,60 +151,69 @@ Second reading
      - Fix
      - Covered by
    * - 12
-     - A direct 64 x 16 job is followed by an iterative job. The direct
-       job's next item needs all four W slots, and a slot freed by its
-       previous item is taken first by the iterative job's Gram, which
-       comes later in item order. The direct item now waits for four free
-       slots, and the iterative passes wait behind it, so the array
-       deadlocks.
+     - A 16-layer direct job with 1-PRB blocks and one data symbol ends
+       with item n, and the next job's first item n+1 is iterative. All
+       four W slots fall free while A^-1 of n is still being solved, so
+       the Gram of n+1 takes one. Filter(n) then needs all four slots and
+       waits for the last pass of n+1, whose matched filter needs samples
+       queued behind those of n, which only RE(n) removes. The block
+       hangs.
      - High
-     - W slots are granted strictly in item order.
-     - planned: top_direct_then_iterative; planned: the sequencer proof
-       of progress within a bound
+     - W slots are granted strictly in item order: a pass may not take a
+       slot until every earlier item's filter has been given its slots.
+     - array_seq_random and the sequencer checker for direct jobs;
+       planned: top_direct_then_iterative and the same case in the
+       sequencer proof, once iterative passes exist
    * - 13
-     - At 64 x 8 with one layer 10 dB stronger than the other seven, the
-       mean diagonal is about a fifth of that layer's diagonal, so alpha
-       from the mean diagonal makes alpha lambda_max well above 2 and the
-       Richardson iteration diverges on that layer.
+     - 64 x 8, nearly orthogonal channels, K = 3, one UE 10 dB above the
+       other seven. The diagonal of A is 640 for that layer and 64 for
+       the rest, so alpha from the mean diagonal gives alpha lambda near
+       4.2 on the strong layer and its error grows by about 3.5 times a
+       step. The LLRs saturate with random signs.
      - High
-     - Each layer gets its own step from its own diagonal (Jacobi
-       scaling), alpha_l = 1/(A_ll (1 + U/B) - sigma^2 U/B), as the
-       numerics chapter specifies.
-     - planned: model check with unequal layer powers; planned:
+     - Each layer gets its own step from its own diagonal entry,
+       alpha_l = 1/(A_ll (1 + U/B) - sigma^2 U/B), with bounds that
+       depend only on the antenna and layer counts.
+     - model-convergence (long suite, strong-layer case at -60.1 dB
+       against +34.0 dB with one alpha); planned:
        top_iter_unequal_power
    * - 14
-     - One antenna reports zero noise variance while the other 63 report
-       10 dB SNR. Under the plan's whitening rule the smallest variance
-       is zero, so whitening is bypassed and sigma^2 is zero for the
-       whole job. The detector becomes zero-forcing with over-confident
-       LLRs, and a poorly conditioned block raises the pivot flag.
+     - Whitening is on, one of 64 antennas is muted with variance 0 and
+       the other 63 have variance 10,000. The smallest variance is zero,
+       so the plan bypasses whitening and sets sigma^2 to zero. The
+       channel has full rank, so no pivot flag is raised, and every LLR
+       saturates while SINR is reported at its maximum.
      - Medium
      - N_min is the smallest nonzero variance, a zero-variance antenna
-       keeps its full weight, and sigma^2 is zero only when every
-       variance of the job is zero.
-     - planned: top_whitening (case whitening, job with one zero
-       variance)
+       keeps weight 1, and sigma^2 is zero only when every variance of
+       the job is zero.
+     - model-convergence (long suite, 18.54 dB measured and 18.53 dB
+       reported, against 60.2 dB reported under the plan's rule);
+       planned: top_whitening with the feature built (the shipped build
+       rejects whitening as UNSUPPORTED)
    * - 15
-     - At 64 x 8 the condition number of A is about 4.4, so the
-       second-order Richardson error falls by about 0.35 per step. From
-       x_0 = 0, the step to x_1 and three iterations leave an error about
-       36 dB below the signal (0.35^4), while staying within 0.3 dB of an
-       MMSE SINR near 28.5 dB needs it about 40 dB below.
+     - At 64 x 8 and 20 dB, starting from x_0 = 0 and x_1 = alpha y_MF,
+       three iterations leave a residual polynomial of degree 4 with
+       p(0) = 1. Over the Marchenko-Pastur spectrum at U/B = 1/8 its mean
+       square is at least about 2.1e-4 whatever alpha and gamma are,
+       which adds about 15 percent to the MMSE error, a loss near 0.6 dB
+       against the 0.3 dB target.
      - High
-     - Start from the low-complexity initial solution (the first Neumann
-       term D^-1 y_MF) of the thesis on massive MIMO detection, section
-       3.2.2, which is worth about one iteration, and show the target in
-       the model before the iterative RTL is written.
-     - model-convergence (long suite), then planned: top_convergence
+     - x_0 = alpha y_MF (the low-complexity initial solution of the
+       thesis on massive MIMO detection, section 3.2.2), then x_1 = x_0 +
+       alpha (y_MF - A x_0), then ITERS second-order passes. The loss is
+       0.09 dB at ITERS 3, which costs four products A x per group.
+     - model-convergence (long suite); planned: top_convergence
    * - 16
-     - With an estimate FIFO of one group, the next RE pass can be
-       reserved only after the previous group has left the array and
-       drained through the demapper. Each group then costs its 48 issue
-       cycles plus the array latency and the drain, about 30 cycles more
-       (assuming an array latency near 30 cycles), so a 13-symbol PRB
-       takes about 1,100 cycles instead of 722 and 273 PRBs need about
-       300,000 cycles against a 245,760-cycle slot.
+     - With a one-group estimate FIFO, group g+1 can start only after the
+       last estimate of g has crossed the array and left the FIFO, about
+       16 cycles of pipeline, release and restart. Gram and filter hide
+       two of the 13 gaps per PRB, so the period becomes 722 + 11 x 16 =
+       898 cycles, and 273 PRBs take about 246,654 cycles against the
+       245,760-cycle slot.
      - High
-     - The estimate FIFO holds two groups, so one group can be reserved
-       while the previous one is still in the array or draining.
-     - planned: top_throughput (two back-to-back slots, long suite)
+     - The estimate FIFO holds two groups, so the next group can reserve
+       its space while the previous one is still in the array or
+       draining.
+     - array_seq_rate (726-cycle PRB period with modelled units);
+       top_throughput (long suite)
