@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+"""Apply one row of the mutant table to a copy of the repository and run its test."""
+
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+COPY_DIRS = ["rtl", "dv", "sw"]
+
+
+def load_row(mutant_id):
+    with open(TABLE) as handle:
+        lines = [l for l in handle.read().splitlines() if l and not l.startswith("#")]
+    header = lines[0].split("\t")
+    for line in lines[1:]:
+        row = dict(zip(header, line.split("\t")))
+        if row["id"] == mutant_id:
+            return row
+    raise SystemExit(f"FAIL: no mutant {mutant_id} in the table")
+
+
+def test_command(name):
+    for root, _, files in os.walk(os.path.join(ROOT, "dv")):
+        if "tests.txt" in files:
+            with open(os.path.join(root, "tests.txt")) as handle:
+                for line in handle:
+                    fields = line.strip().split(None, 2)
+                    if len(fields) == 3 and fields[0] == name:
+                        return fields[2]
+    raise SystemExit(f"FAIL: test {name} not in any manifest")
+
+
+def main():
+    row = load_row(sys.argv[1])
+    work = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in COPY_DIRS:
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                        ignore=shutil.ignore_patterns("__pycache__"))
+
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        print(f"FAIL: line {row['file']}:{number} no longer reads '{row['old']}'")
+        return 1
+    indent = re.match(r"\s*", lines[number - 1]).group(0)
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    print(f"mutant {row['id']}: {row['file']}:{number}: {row['old']}  ->  {row['new']}", flush=True)
+
+    env = dict(os.environ, VMD_BUILD=os.path.join(work, "build"))
+    command = test_command(row["test"])
+    try:
+        result = subprocess.run(command, shell=True, cwd=work, env=env, capture_output=True,
+                                text=True, timeout=1500)
+    except subprocess.TimeoutExpired:
+        print(f"FAIL: {row['test']} hit the wall-clock limit, which is no kill")
+        return 1
+    output = result.stdout + result.stderr
+    if "FAIL: build of" in output:
+        print(output[-2000:])
+        print(f"FAIL: mutant {row['id']} does not build, which is no kill")
+        return 1
+    passed = result.returncode == 0 and re.search(r"^PASS\b", output, re.M) \
+        and not re.search(r"^FAIL\b", output, re.M)
+    if passed:
+        print(output[-1500:])
+        print(f"FAIL: mutant {row['id']} survived {row['test']}")
+        return 1
+    reason = next((l for l in output.splitlines() if l.startswith(("FAIL", "%Error", "ERROR", "Error"))), "")
+    print(f"caught by {row['test']}: {reason[:200]}")
+    print(f"PASS: mutant {row['id']} killed")
+    shutil.rmtree(work, ignore_errors=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
