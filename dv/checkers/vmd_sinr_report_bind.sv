@@ -25,6 +25,8 @@ bind vmd_sinr_report vmd_sinr_report_checker u_sinr_report_checker (
     .grp_valid_reg   (grp_valid_reg),
     .grp_first_reg   (grp_first_reg),
     .grp_end_reg     (grp_end_reg),
+    .grp_drop_reg    (grp_drop_reg),
+    .open_drop_reg   (open_drop_reg),
     .open_valid_reg  (open_valid_reg),
     .out_push        (out_push),
     .out_in_ready    (out_in_ready),

@@ -27,6 +27,8 @@ module vmd_sinr_report_checker (
     input logic                   grp_valid_reg,
     input logic                   grp_first_reg,
     input logic                   grp_end_reg,
+    input logic                   grp_drop_reg,
+    input logic                   open_drop_reg,
     input logic                   open_valid_reg,
     input logic                   out_push,
     input logic                   out_in_ready,
@@ -62,13 +64,16 @@ module vmd_sinr_report_checker (
   a_record_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || flush) out_push |-> out_in_ready);
 
-  // Every group belongs to an item, and an item spans at most the slot's symbols
+  // Every kept group belongs to an item, and a kept item spans at most the
+  // slot's symbols. After a read error the sequencer drops the rest of the
+  // job's groups without opening their items, so dropped groups may arrive
+  // with no open item or add to an item that is dropped already.
   a_group_in_item :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      grp_valid_reg && !grp_end_reg && !grp_first_reg |-> open_valid_reg);
+      grp_valid_reg && !grp_end_reg && !grp_first_reg && !grp_drop_reg |-> open_valid_reg);
   a_item_symbols :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      tally_push && tally_has_item |-> tally_count <= 4'd14);
+      tally_push && tally_has_item && !open_drop_reg |-> tally_count <= 4'd14);
 
   // The hold bank is written only while claimed and read only when complete
   a_hold_claimed :
