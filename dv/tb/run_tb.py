@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import hashlib
 import os
 import subprocess
 import sys
@@ -25,9 +26,8 @@ def top_sources():
 BUILD_UNSUPPORTED = "iterative,whiten,interp,block,packing"
 
 
-def generate_case(name):
-    """Write the case folder with the model's generator and return its path."""
-    out = os.path.join(simlib.BUILD, "cases")
+def generate_case(name, out):
+    """Write the case folder with the model's generator into out and return its path."""
     result = subprocess.run([sys.executable, os.path.join(simlib.ROOT, "dv", "model", "gen_cases.py"),
                              name, "--out", out, "--unsupported", BUILD_UNSUPPORTED],
                             cwd=simlib.ROOT)
@@ -58,14 +58,21 @@ def main():
     parser.add_argument("--cpl-hold", type=int, default=0,
                         help="cycles to keep the completion ring full after each record")
     parser.add_argument("--dump", action="store_true", help="write the final memory image")
+    parser.add_argument("--est-dump", default="",
+                        help="write every estimate that the demapper reads to this file")
     args = parser.parse_args()
 
     name = args.case.replace(":", "_") or args.mode
-    out = os.path.join(simlib.BUILD, "tb", f"{name}_{args.seed}")
+    # Give every distinct command line its own folder, so that tests run in
+    # parallel on one case never write the same files
+    digest = hashlib.sha1(" ".join(sys.argv[1:]).encode()).hexdigest()[:8]
+    out = os.path.join(simlib.BUILD, "tb", f"{name}_{args.seed}_{digest}")
     os.makedirs(out, exist_ok=True)
     plusargs = [f"+out={out}", f"+backpressure={args.backpressure}"]
     if args.dump:
         plusargs.append("+dump")
+    if args.est_dump:
+        plusargs.append(f"+est_dump={os.path.abspath(args.est_dump)}")
 
     if args.mode == "selftest":
         binary = simlib.build("tb_selftest", "vmd_tb_selftest",
@@ -79,7 +86,7 @@ def main():
         if not args.case:
             print("FAIL: no case named")
             return 1
-        plusargs.append(f"+case={generate_case(args.case)}")
+        plusargs.append(f"+case={generate_case(args.case, os.path.join(out, 'cases'))}")
         if args.reset_traffic:
             plusargs.append("+reset_kind=traffic")
         for option, value in (("ring_start", args.ring_start), ("cpl_log2", args.cpl_log2),
