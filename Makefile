@@ -61,7 +61,7 @@ model:
 	$(PYTHON) dv/run_tests.py test -k model -j $(JOBS)
 
 accuracy:
-	$(PYTHON) dv/run_tests.py long -k accuracy -j $(JOBS)
+	$(PYTHON) dv/run_tests.py long,test -k accuracy -j $(JOBS)
 
 convergence:
 	$(PYTHON) dv/run_tests.py long -k convergence -j $(JOBS)
