@@ -140,8 +140,8 @@ removed) each made tb_selftest fail.
 Top level
 ~~~~~~~~~
 
-These need ``vmd_top`` and join ``dv/tb/tests.txt`` when it builds. Each
-line is a ``run_tb.py`` command. All run in direct mode at 64 antennas
+These run from ``dv/tb/tests.txt``. Each line is a ``run_tb.py``
+command unless it names another script. All run in direct mode at 64 antennas
 unless the case says otherwise.
 
 ======================== ================================================= ==========================================
@@ -180,7 +180,14 @@ top_slverr_chan          ``case tb_errors --inject chan:1:0x40``           SLVER
 top_decerr_llr           ``case tb_errors --inject llr:0:0x100:3``         DECERR on an LLR write
 top_desc_read_error      ``case tb_errors --inject desc:2:0x40``           Fatal halt after jobs 0 and 1 complete
 top_abort_outstanding    ``case tb_abort --abort-outstanding 32``          Abort with 32 reads outstanding
-top_random_1 to _4       ``case random:<seed> --backpressure 20``          Mixed slots drawn from seeds 1 to 4
+top_random_1 to _4       ``case random:<seed> --backpressure 20``          Mixed slots drawn from seeds 1 to 4, with
+                                                                           unbuilt features rejected as UNSUPPORTED
+top_built_1 to _4        ``case built:<seed>:6``                           Six-job slots drawn only from the built
+                                                                           features, with stalls on most
+top_pivot                ``case tb_pivot``                                 Rank-deficient and all-zero channels with
+                                                                           zero noise at 64 antennas
+top_accuracy             ``accuracy_rtl.py``                               The nine 64 x 16 accuracy points, estimates
+                                                                           bit for bit against the model
 top_ring_wrap            ``case tb_layers --ring-start 6``                 Both rings start at entry 6 of 8 and wrap
 top_cpl_full             ``case tb_back_to_back --cpl-log2 1               A two-entry completion ring kept full for
                          --cpl-hold 3000``                                 3,000 cycles after each record

@@ -86,7 +86,7 @@ targets:
 | Sequencer PRB period with modelled units, 64 x 16 | 726 cycles | 722 planned | `make test` (array_seq_rate) |
 | Read R-channel use, long stream, 300-cycle latency | 96.9 percent | 95 percent | `make test` (rd_engine_stream) |
 | Write port use, 16 layers 256QAM, 1 UE / 4 UEs / 16 UEs | 1.000 / 0.781 / 0.361 | | `make test` (wr_rate) |
-| Mutants killed | 19 of 30 | 30 (2 waivers) | `make mutants` |
+| Mutants killed | 19 of 30 | every one, at most 2 waived | `make mutants` |
 
 The RTL's accuracy against double-precision MMSE (64 x 16, 256QAM, 2,004
 REs per point, `make accuracy`). The estimates that the demapper reads
