@@ -54,11 +54,11 @@ module vmd_demapper #(
     output wire                       llr_job_end,
 
     // SINR records
-    output wire                                         sinr_valid,
-    input  wire                                         sinr_ready,
-    output wire [                     `VMD_SLOT_W-1:0]  sinr_slot,
-    output wire [                      `VMD_PRB_W-1:0]  sinr_block_index,
-    output wire [                               255:0]  sinr_data
+    output wire                   sinr_valid,
+    input  wire                   sinr_ready,
+    output wire [`VMD_SLOT_W-1:0] sinr_slot,
+    output wire [ `VMD_PRB_W-1:0] sinr_block_index,
+    output wire [          255:0] sinr_data
 );
 
   localparam CMD_W = `VMD_SLOT_W + `VMD_PRB_W + `VMD_SYM_W + 4;
@@ -138,8 +138,8 @@ module vmd_demapper #(
   integer                                       layer;
 
   // Block SINR records of the same group and item streams
-  reg  [            1:0] sinr_jobs_reg;
-  wire                   sinr_job_done;
+  reg     [                                1:0] sinr_jobs_reg;
+  wire                                          sinr_job_done;
 
 
   // Reserve one of the two groups per group command; markers need no space

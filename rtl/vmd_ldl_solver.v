@@ -27,7 +27,7 @@ module vmd_ldl_solver (
     output reg                       solve_done_valid,
     output reg                       solve_done_buf,
     output reg                       solve_done_pivot,
-    output reg [  `VMD_SLOT_W-1:0]   solve_done_slot,
+    output reg [    `VMD_SLOT_W-1:0] solve_done_slot,
     output reg [`VMD_AINV_EXP_W-1:0] solve_done_shift,
 
     // A^-1 read by the filter pass

@@ -11,11 +11,11 @@
 `endif
 
 module vmd_top #(
-    parameter PE_COUNT        = `VMD_TOP_PE_COUNT,
-    parameter BURST_BEATS     = `VMD_TOP_BURST_BEATS,
-    parameter MAX_OUTSTANDING = 32,
-    parameter SB_DEPTH        = 1024,
-    parameter [4:0] FEATURES  = 5'b00000
+    parameter       PE_COUNT        = `VMD_TOP_PE_COUNT,
+    parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
+    parameter       MAX_OUTSTANDING = 32,
+    parameter       SB_DEPTH        = 1024,
+    parameter [4:0] FEATURES        = 5'b00000
 ) (
     input wire clk,
     input wire rst_n,
@@ -86,222 +86,222 @@ module vmd_top #(
   localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
 
   // Reset
-  wire rst_sync_n;
+  wire                                       rst_sync_n;
 
   // Registers and scheduler
-  wire                         ctrl_enable;
-  wire                         ctrl_abort;
-  wire [  `VMD_AXI_ADDR_W-1:0] desc_base;
-  wire [ `VMD_RING_LOG2_W-1:0] desc_size;
-  wire [  `VMD_RING_IDX_W-1:0] desc_prod;
-  wire [  `VMD_RING_IDX_W-1:0] desc_cons;
-  wire [  `VMD_AXI_ADDR_W-1:0] cpl_base;
-  wire [ `VMD_RING_LOG2_W-1:0] cpl_size;
-  wire [  `VMD_RING_IDX_W-1:0] cpl_prod;
-  wire [  `VMD_RING_IDX_W-1:0] cpl_cons;
-  wire [                 31:0] axi_attr;
-  wire                         sched_idle;
-  wire                         sched_busy;
-  wire                         desc_cons_inc;
-  wire                         cpl_event_valid;
-  wire [                 31:0] cpl_event_tag;
-  wire [    `VMD_STATUS_W-1:0] cpl_event_status;
-  wire [     `VMD_FIELD_W-1:0] cpl_event_detail;
-  wire [                 31:0] cpl_event_pivot_blocks;
-  wire                         abort_done;
-  wire                         fatal_valid;
-  wire [     `VMD_FATAL_W-1:0] fatal_cause;
-  wire [  `VMD_RING_IDX_W-1:0] fatal_index;
+  wire                                       ctrl_enable;
+  wire                                       ctrl_abort;
+  wire [                `VMD_AXI_ADDR_W-1:0] desc_base;
+  wire [               `VMD_RING_LOG2_W-1:0] desc_size;
+  wire [                `VMD_RING_IDX_W-1:0] desc_prod;
+  wire [                `VMD_RING_IDX_W-1:0] desc_cons;
+  wire [                `VMD_AXI_ADDR_W-1:0] cpl_base;
+  wire [               `VMD_RING_LOG2_W-1:0] cpl_size;
+  wire [                `VMD_RING_IDX_W-1:0] cpl_prod;
+  wire [                `VMD_RING_IDX_W-1:0] cpl_cons;
+  wire [                               31:0] axi_attr;
+  wire                                       sched_idle;
+  wire                                       sched_busy;
+  wire                                       desc_cons_inc;
+  wire                                       cpl_event_valid;
+  wire [                               31:0] cpl_event_tag;
+  wire [                  `VMD_STATUS_W-1:0] cpl_event_status;
+  wire [                   `VMD_FIELD_W-1:0] cpl_event_detail;
+  wire [                               31:0] cpl_event_pivot_blocks;
+  wire                                       abort_done;
+  wire                                       fatal_valid;
+  wire [                   `VMD_FATAL_W-1:0] fatal_cause;
+  wire [                `VMD_RING_IDX_W-1:0] fatal_index;
 
   // Job table and control
-  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc;
-  wire                              job_start_valid;
-  wire                              job_start_ready;
-  wire [           `VMD_SLOT_W-1:0] job_start_slot;
-  wire [            `VMD_SLOTS-1:0] job_fail;
-  wire                              fetch_hint;
-  wire                              abort_req;
-  wire                              flush;
-  wire                              rd_quiet;
-  wire                              seq_quiet;
-  wire                              dem_quiet;
-  wire                              wr_quiet;
-  wire                              solver_quiet;
-  wire                              pivot_valid;
-  wire [           `VMD_SLOT_W-1:0] pivot_slot;
+  wire [         `VMD_SLOTS*`VMD_DESC_W-1:0] job_desc;
+  wire                                       job_start_valid;
+  wire                                       job_start_ready;
+  wire [                    `VMD_SLOT_W-1:0] job_start_slot;
+  wire [                     `VMD_SLOTS-1:0] job_fail;
+  wire                                       fetch_hint;
+  wire                                       abort_req;
+  wire                                       flush;
+  wire                                       rd_quiet;
+  wire                                       seq_quiet;
+  wire                                       dem_quiet;
+  wire                                       wr_quiet;
+  wire                                       solver_quiet;
+  wire                                       pivot_valid;
+  wire [                    `VMD_SLOT_W-1:0] pivot_slot;
 
   // Read requests and delivery
-  wire                       desc_req_valid;
-  wire                       desc_req_ready;
-  wire [`VMD_AXI_ADDR_W-1:0] desc_req_addr;
-  wire [ `VMD_REQ_LEN_W-1:0] desc_req_len;
-  wire [    `VMD_SLOT_W-1:0] desc_req_slot;
-  wire                       chan_req_valid;
-  wire                       chan_req_ready;
-  wire [`VMD_AXI_ADDR_W-1:0] chan_req_addr;
-  wire [ `VMD_REQ_LEN_W-1:0] chan_req_len;
-  wire [    `VMD_SLOT_W-1:0] chan_req_slot;
-  wire                       data_req_valid;
-  wire                       data_req_ready;
-  wire [`VMD_AXI_ADDR_W-1:0] data_req_addr;
-  wire [ `VMD_REQ_LEN_W-1:0] data_req_len;
-  wire [    `VMD_SLOT_W-1:0] data_req_slot;
-  wire                       desc_beat_valid;
-  wire [`VMD_AXI_DATA_W-1:0] desc_beat_data;
-  wire                       desc_beat_last;
-  wire                       desc_beat_err;
-  wire [    `VMD_SLOT_W-1:0] desc_beat_slot;
-  wire                       chan_beat_valid;
-  wire [`VMD_AXI_DATA_W-1:0] chan_beat_data;
-  wire                       chan_beat_last;
-  wire                       chan_beat_err;
-  wire [    `VMD_SLOT_W-1:0] chan_beat_slot;
-  wire                       data_beat_valid;
-  wire [`VMD_AXI_DATA_W-1:0] data_beat_data;
-  wire                       data_beat_last;
-  wire                       data_beat_err;
-  wire [    `VMD_SLOT_W-1:0] data_beat_slot;
-  wire                       rd_err_valid;
-  wire [    `VMD_SLOT_W-1:0] rd_err_slot;
-  wire [  `VMD_STREAM_W-1:0] rd_err_stream;
-  wire [                1:0] rd_err_resp;
-  wire [`VMD_AXI_ADDR_W-1:0] rd_err_addr;
+  wire                                       desc_req_valid;
+  wire                                       desc_req_ready;
+  wire [                `VMD_AXI_ADDR_W-1:0] desc_req_addr;
+  wire [                 `VMD_REQ_LEN_W-1:0] desc_req_len;
+  wire [                    `VMD_SLOT_W-1:0] desc_req_slot;
+  wire                                       chan_req_valid;
+  wire                                       chan_req_ready;
+  wire [                `VMD_AXI_ADDR_W-1:0] chan_req_addr;
+  wire [                 `VMD_REQ_LEN_W-1:0] chan_req_len;
+  wire [                    `VMD_SLOT_W-1:0] chan_req_slot;
+  wire                                       data_req_valid;
+  wire                                       data_req_ready;
+  wire [                `VMD_AXI_ADDR_W-1:0] data_req_addr;
+  wire [                 `VMD_REQ_LEN_W-1:0] data_req_len;
+  wire [                    `VMD_SLOT_W-1:0] data_req_slot;
+  wire                                       desc_beat_valid;
+  wire [                `VMD_AXI_DATA_W-1:0] desc_beat_data;
+  wire                                       desc_beat_last;
+  wire                                       desc_beat_err;
+  wire [                    `VMD_SLOT_W-1:0] desc_beat_slot;
+  wire                                       chan_beat_valid;
+  wire [                `VMD_AXI_DATA_W-1:0] chan_beat_data;
+  wire                                       chan_beat_last;
+  wire                                       chan_beat_err;
+  wire [                    `VMD_SLOT_W-1:0] chan_beat_slot;
+  wire                                       data_beat_valid;
+  wire [                `VMD_AXI_DATA_W-1:0] data_beat_data;
+  wire                                       data_beat_last;
+  wire                                       data_beat_err;
+  wire [                    `VMD_SLOT_W-1:0] data_beat_slot;
+  wire                                       rd_err_valid;
+  wire [                    `VMD_SLOT_W-1:0] rd_err_slot;
+  wire [                  `VMD_STREAM_W-1:0] rd_err_stream;
+  wire [                                1:0] rd_err_resp;
+  wire [                `VMD_AXI_ADDR_W-1:0] rd_err_addr;
 
   // Sample buffer
-  wire                       sb_rd_en;
-  wire [`VMD_AXI_DATA_W-1:0] sb_rd_data;
-  wire                       sb_rd_err;
-  wire [     SB_COUNT_W-1:0] sb_count;
+  wire                                       sb_rd_en;
+  wire [                `VMD_AXI_DATA_W-1:0] sb_rd_data;
+  wire                                       sb_rd_err;
+  wire [                     SB_COUNT_W-1:0] sb_count;
 
   // Conditioner
-  wire                       hload_valid;
-  wire                       hload_ready;
-  wire [    `VMD_SLOT_W-1:0] hload_slot;
-  wire                       hload_block_slot;
-  wire [                1:0] hload_est0;
-  wire [                1:0] hload_est1;
-  wire [               15:0] hload_weight;
-  wire                       hload_hreg;
-  wire                       hload_release;
-  wire                       hload_done_valid;
-  wire                       hload_done_hreg;
-  wire [     `VMD_EXP_W-1:0] hload_done_exp;
-  wire [  `VMD_SIGMA2_W-1:0] hload_done_sigma2;
-  wire                       hload_done_zero;
-  wire                       block_free_valid;
-  wire                       h_row_valid;
-  wire                       h_row_hreg;
-  wire [                5:0] h_row_index;
-  wire [              511:0] h_row_data;
-  wire                       lane_pop;
-  wire [                2:0] lane_pop_tag;
-  wire                       lane_valid;
-  wire [                2:0] lane_tag;
-  wire [              511:0] lane_data;
+  wire                                       hload_valid;
+  wire                                       hload_ready;
+  wire [                    `VMD_SLOT_W-1:0] hload_slot;
+  wire                                       hload_block_slot;
+  wire [                                1:0] hload_est0;
+  wire [                                1:0] hload_est1;
+  wire [                               15:0] hload_weight;
+  wire                                       hload_hreg;
+  wire                                       hload_release;
+  wire                                       hload_done_valid;
+  wire                                       hload_done_hreg;
+  wire [                     `VMD_EXP_W-1:0] hload_done_exp;
+  wire [                  `VMD_SIGMA2_W-1:0] hload_done_sigma2;
+  wire                                       hload_done_zero;
+  wire                                       block_free_valid;
+  wire                                       h_row_valid;
+  wire                                       h_row_hreg;
+  wire [                                5:0] h_row_index;
+  wire [                              511:0] h_row_data;
+  wire                                       lane_pop;
+  wire [                                2:0] lane_pop_tag;
+  wire                                       lane_valid;
+  wire [                                2:0] lane_tag;
+  wire [                              511:0] lane_data;
 
   // Array passes
-  wire                                  pass_valid;
-  wire                                  pass_ready;
-  wire [               `VMD_PASS_W-1:0] pass_type;
-  wire [               `VMD_SLOT_W-1:0] pass_slot;
-  wire                                  pass_hreg;
-  wire [              `VMD_LAYER_W-1:0] pass_layers;
-  wire [                `VMD_ANT_W-1:0] pass_antennas;
-  wire                                  pass_ainv_buf;
-  wire [              `VMD_SHIFT_W-1:0] pass_shift;
-  wire                                  pass_done_valid;
-  wire [               `VMD_PASS_W-1:0] pass_done_type;
-  wire                                  pass_done_hreg;
-  wire [                           1:0] hreg_busy;
-  wire                                  gram_valid;
-  wire [                           7:0] gram_index;
-  wire [                `VMD_LANES-1:0] gram_mask;
-  wire [ `VMD_LANES*2*`VMD_GRAM_W-1:0]  gram_data;
-  wire                                  gram_last;
-  wire                                  ainv_rd_valid;
-  wire                                  ainv_rd_buf;
-  wire [                           5:0] ainv_rd_index;
-  wire [ `VMD_LANES*2*`VMD_AINV_W-1:0]  ainv_rd_data;
-  wire [            `VMD_EST_PORTS-1:0] est_valid;
-  wire [  `VMD_EST_PORTS*`VMD_RE_W-1:0] est_re;
-  wire [             `VMD_EST_PORTS*4-1:0] est_layer;
-  wire [`VMD_EST_PORTS*`VMD_CPLX_W-1:0] est_data;
-  wire                                  est_last;
+  wire                                       pass_valid;
+  wire                                       pass_ready;
+  wire [                    `VMD_PASS_W-1:0] pass_type;
+  wire [                    `VMD_SLOT_W-1:0] pass_slot;
+  wire                                       pass_hreg;
+  wire [                   `VMD_LAYER_W-1:0] pass_layers;
+  wire [                     `VMD_ANT_W-1:0] pass_antennas;
+  wire                                       pass_ainv_buf;
+  wire [                   `VMD_SHIFT_W-1:0] pass_shift;
+  wire                                       pass_done_valid;
+  wire [                    `VMD_PASS_W-1:0] pass_done_type;
+  wire                                       pass_done_hreg;
+  wire [                                1:0] hreg_busy;
+  wire                                       gram_valid;
+  wire [                                7:0] gram_index;
+  wire [                     `VMD_LANES-1:0] gram_mask;
+  wire [       `VMD_LANES*2*`VMD_GRAM_W-1:0] gram_data;
+  wire                                       gram_last;
+  wire                                       ainv_rd_valid;
+  wire                                       ainv_rd_buf;
+  wire [                                5:0] ainv_rd_index;
+  wire [       `VMD_LANES*2*`VMD_AINV_W-1:0] ainv_rd_data;
+  wire [                 `VMD_EST_PORTS-1:0] est_valid;
+  wire [       `VMD_EST_PORTS*`VMD_RE_W-1:0] est_re;
+  wire [               `VMD_EST_PORTS*4-1:0] est_layer;
+  wire [     `VMD_EST_PORTS*`VMD_CPLX_W-1:0] est_data;
+  wire                                       est_last;
 
   // Solver
-  wire                                      solve_valid;
-  wire                                      solve_ready;
-  wire                                      solve_buf;
-  wire [                   `VMD_SLOT_W-1:0] solve_slot;
-  wire [                  `VMD_LAYER_W-1:0] solve_layers;
-  wire [                 `VMD_SIGMA2_W-1:0] solve_sigma2;
-  wire                                      solve_done_valid;
-  wire                                      solve_done_buf;
-  wire                                      solve_done_pivot;
-  wire [                   `VMD_SLOT_W-1:0] solve_done_slot;
-  wire [               `VMD_AINV_EXP_W-1:0] solve_done_shift;
-  wire                                      ainv_release_valid;
-  wire                                      ainv_release_buf;
-  wire                                      item_valid;
-  wire                                      item_ready;
+  wire                                       solve_valid;
+  wire                                       solve_ready;
+  wire                                       solve_buf;
+  wire [                    `VMD_SLOT_W-1:0] solve_slot;
+  wire [                   `VMD_LAYER_W-1:0] solve_layers;
+  wire [                  `VMD_SIGMA2_W-1:0] solve_sigma2;
+  wire                                       solve_done_valid;
+  wire                                       solve_done_buf;
+  wire                                       solve_done_pivot;
+  wire [                    `VMD_SLOT_W-1:0] solve_done_slot;
+  wire [                `VMD_AINV_EXP_W-1:0] solve_done_shift;
+  wire                                       ainv_release_valid;
+  wire                                       ainv_release_buf;
+  wire                                       item_valid;
+  wire                                       item_ready;
   wire [  `VMD_MAX_LAYERS*`VMD_UNBIAS_W-1:0] item_unbias;
   wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] item_llr_scale;
-  wire [              `VMD_MAX_LAYERS*32-1:0] item_sinr;
-  wire                                      item_pivot;
+  wire [             `VMD_MAX_LAYERS*32-1:0] item_sinr;
+  wire                                       item_pivot;
 
   // Demapper
-  wire                       grp_valid;
-  wire                       grp_ready;
-  wire [    `VMD_SLOT_W-1:0] grp_slot;
-  wire [     `VMD_PRB_W-1:0] grp_prb_index;
-  wire [     `VMD_SYM_W-1:0] grp_symbol_index;
-  wire                       grp_item_first;
-  wire                       grp_drop;
-  wire                       grp_job_end;
-  wire                       grp_pivot;
+  wire                                       grp_valid;
+  wire                                       grp_ready;
+  wire [                    `VMD_SLOT_W-1:0] grp_slot;
+  wire [                     `VMD_PRB_W-1:0] grp_prb_index;
+  wire [                     `VMD_SYM_W-1:0] grp_symbol_index;
+  wire                                       grp_item_first;
+  wire                                       grp_drop;
+  wire                                       grp_job_end;
+  wire                                       grp_pivot;
 
   // Write engine
-  wire                       llr_valid;
-  wire                       llr_ready;
-  wire [    `VMD_SLOT_W-1:0] llr_slot;
-  wire [     `VMD_PRB_W-1:0] llr_prb_index;
-  wire [     `VMD_SYM_W-1:0] llr_symbol_index;
-  wire [      `VMD_RE_W-1:0] llr_re;
-  wire [                3:0] llr_layer0;
-  wire [                3:0] llr_layers;
-  wire [`VMD_AXI_DATA_W-1:0] llr_data;
-  wire                       llr_group_last;
-  wire                       llr_job_end;
-  wire                       sinr_valid;
-  wire                       sinr_ready;
-  wire [    `VMD_SLOT_W-1:0] sinr_slot;
-  wire [     `VMD_PRB_W-1:0] sinr_block_index;
-  wire [              255:0] sinr_data;
-  wire                       cpl_valid;
-  wire                       cpl_ready;
-  wire [`VMD_AXI_ADDR_W-1:0] cpl_addr;
-  wire [`VMD_AXI_DATA_W-1:0] cpl_data;
-  wire                       cpl_done_valid;
-  wire                       cpl_done_err;
-  wire                       wr_job_done_valid;
-  wire [    `VMD_SLOT_W-1:0] wr_job_done_slot;
-  wire                       wr_job_done_err;
-  wire [                1:0] wr_job_err_resp;
-  wire [`VMD_AXI_ADDR_W-1:0] wr_job_err_addr;
-  wire [               31:0] wr_job_llr_bytes;
+  wire                                       llr_valid;
+  wire                                       llr_ready;
+  wire [                    `VMD_SLOT_W-1:0] llr_slot;
+  wire [                     `VMD_PRB_W-1:0] llr_prb_index;
+  wire [                     `VMD_SYM_W-1:0] llr_symbol_index;
+  wire [                      `VMD_RE_W-1:0] llr_re;
+  wire [                                3:0] llr_layer0;
+  wire [                                3:0] llr_layers;
+  wire [                `VMD_AXI_DATA_W-1:0] llr_data;
+  wire                                       llr_group_last;
+  wire                                       llr_job_end;
+  wire                                       sinr_valid;
+  wire                                       sinr_ready;
+  wire [                    `VMD_SLOT_W-1:0] sinr_slot;
+  wire [                     `VMD_PRB_W-1:0] sinr_block_index;
+  wire [                              255:0] sinr_data;
+  wire                                       cpl_valid;
+  wire                                       cpl_ready;
+  wire [                `VMD_AXI_ADDR_W-1:0] cpl_addr;
+  wire [                `VMD_AXI_DATA_W-1:0] cpl_data;
+  wire                                       cpl_done_valid;
+  wire                                       cpl_done_err;
+  wire                                       wr_job_done_valid;
+  wire [                    `VMD_SLOT_W-1:0] wr_job_done_slot;
+  wire                                       wr_job_done_err;
+  wire [                                1:0] wr_job_err_resp;
+  wire [                `VMD_AXI_ADDR_W-1:0] wr_job_err_addr;
+  wire [                               31:0] wr_job_llr_bytes;
 
   // Unit handshake outputs before the reset gate
-  wire s_axil_awready_unit;
-  wire s_axil_wready_unit;
-  wire s_axil_bvalid_unit;
-  wire s_axil_arready_unit;
-  wire s_axil_rvalid_unit;
-  wire m_axi_arvalid_unit;
-  wire m_axi_rready_unit;
-  wire m_axi_awvalid_unit;
-  wire m_axi_wvalid_unit;
-  wire m_axi_bready_unit;
-  wire irq_unit;
+  wire                                       s_axil_awready_unit;
+  wire                                       s_axil_wready_unit;
+  wire                                       s_axil_bvalid_unit;
+  wire                                       s_axil_arready_unit;
+  wire                                       s_axil_rvalid_unit;
+  wire                                       m_axi_arvalid_unit;
+  wire                                       m_axi_rready_unit;
+  wire                                       m_axi_awvalid_unit;
+  wire                                       m_axi_wvalid_unit;
+  wire                                       m_axi_bready_unit;
+  wire                                       irq_unit;
 
   vmd_reset_sync u_reset_sync (
       .clk      (clk),
