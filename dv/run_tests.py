@@ -13,8 +13,9 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 
-def load_manifest(suite):
-    tests = []
+def load_entries():
+    """Every manifest line as (name, suite, command), names unique across suites."""
+    entries = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.txt"), recursive=True)):
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
@@ -24,14 +25,16 @@ def load_manifest(suite):
                 fields = line.split(None, 2)
                 if len(fields) != 3:
                     raise SystemExit(f"{os.path.relpath(path, ROOT)}:{number}: cannot parse '{line}'")
-                name, test_suite, command = fields
-                if test_suite == suite:
-                    tests.append((name, command))
-    names = [name for name, _ in tests]
+                entries.append(tuple(fields))
+    names = [name for name, _, _ in entries]
     duplicates = sorted({n for n in names if names.count(n) > 1})
     if duplicates:
         raise SystemExit("duplicate test names: " + ", ".join(duplicates))
-    return tests
+    return entries
+
+
+def load_manifest(suite):
+    return [(name, command) for name, test_suite, command in load_entries() if test_suite == suite]
 
 
 def load_known():

@@ -31,12 +31,13 @@ def main():
                         help="comma-separated features the build rejects, replacing each case's list")
     parser.add_argument("--out", default=os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "cases"))
     args = parser.parse_args()
+    unsupported = None if args.unsupported is None else [f for f in args.unsupported.split(",") if f]
     for name in args.names:
         folder = os.path.join(args.out, name.replace(":", "_"))
         print(f"case {name} -> {os.path.relpath(folder, ROOT) if folder.startswith(ROOT) else folder}", flush=True)
-        case = load(name, (args.unsupported or "").split(","))
-        if args.unsupported is not None:
-            case["unsupported"] = [f for f in args.unsupported.split(",") if f]
+        case = load(name, unsupported or ())
+        if unsupported is not None:
+            case["unsupported"] = unsupported
         casegen.generate(case, folder)
     print(f"PASS: {len(args.names)} case folders written")
 

@@ -10,8 +10,11 @@ import argparse
 import os
 import re
 import subprocess
+import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import simlib  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 
 # Fixed operator list: (name, pattern, replacement)
@@ -44,13 +47,9 @@ SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|localparam|parameter|module|
 
 
 def unit_files(unit):
-    files = []
-    with open(os.path.join(ROOT, "rtl", unit + ".f")) as handle:
-        for line in handle:
-            line = line.split("//")[0].strip()
-            if line.endswith(".v") and "fakeram" not in line:
-                files.append(line)
-    return files
+    return [os.path.relpath(path, ROOT)
+            for path in simlib.read_filelist(os.path.join("rtl", unit + ".f"))
+            if path.endswith(".v") and "fakeram" not in path]
 
 
 # A nonblocking assignment's "<=" is not a comparison; it is masked before the

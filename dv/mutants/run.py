@@ -8,6 +8,8 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 COPY_DIRS = ["rtl", "dv", "sw"]
 
@@ -24,13 +26,9 @@ def load_row(mutant_id):
 
 
 def test_command(name):
-    for root, _, files in os.walk(os.path.join(ROOT, "dv")):
-        if "tests.txt" in files:
-            with open(os.path.join(root, "tests.txt")) as handle:
-                for line in handle:
-                    fields = line.strip().split(None, 2)
-                    if len(fields) == 3 and fields[0] == name:
-                        return fields[2]
+    for test, _, command in run_tests.load_entries():
+        if test == name:
+            return command
     raise SystemExit(f"FAIL: test {name} not in any manifest")
 
 

@@ -120,7 +120,6 @@ def random_case(seed, jobs=None, avoid=()):
             params["block"] = 1
         if "interp" in avoid:
             params["time"] = "hold"
-            params["est"] = min(params["est"], 4)
         if "whiten" in avoid:
             params["whiten"] = 0
         if rng.random() < 0.15:
