@@ -10,9 +10,11 @@ module vmd_ldl_ainv_buf (
     input wire                    wr_buf,
     input wire                    wr_valid,
     input wire [             3:0] wr_col,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [            15:0] wr_en,
     input wire [       16*32-1:0] wr_lower,
     input wire [       16*32-1:0] wr_upper,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                    wr_layers_en,
     input wire [`VMD_LAYER_W-1:0] wr_layers,
 
@@ -24,32 +26,19 @@ module vmd_ldl_ainv_buf (
 );
 
   localparam N = `VMD_MAX_LAYERS;
-  localparam CW = 2 * `VMD_AINV_W;
+  localparam BANKS = `VMD_LANES;
+  localparam SLOTS = N / BANKS;
+  localparam HW = `VMD_AINV_W;
+  localparam CW = 2 * HW;
+  localparam SW = 3 * HW;
+  localparam WORD_W = SLOTS * SW;
+  localparam ADDR_W = 5;
 
-  // full matrices, row-major, kept as flat registers
-  reg [2*N*N*CW-1:0] entry_reg;
+  // Only the lower triangle is kept, each entry with the rounded mirror of its
+  // imaginary part. Entry (r, c) sits in bank (r + c) mod 4 at word {buffer, c},
+  // slot r / 4. A column write then fills one word per bank, and the four rows
+  // of a read, whether below or above the diagonal, fall in four different banks.
   reg [`VMD_LAYER_W-1:0] layers_reg[0:1];
-
-  genvar buffer;
-  genvar row;
-  genvar col;
-  generate
-    for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buffer
-      for (row = 0; row < N; row = row + 1) begin : g_row
-        for (col = 0; col < N; col = col + 1) begin : g_col
-          always @(posedge clk) begin
-            if (wr_valid && wr_buf == buffer) begin
-              if (row >= col && wr_col == col && wr_en[row]) begin
-                entry_reg[CW*(N*N*buffer+N*row+col)+:CW] <= wr_lower[32*row+:32];
-              end else if (row < col && wr_col == row && wr_en[col]) begin
-                entry_reg[CW*(N*N*buffer+N*row+col)+:CW] <= wr_upper[32*col+:32];
-              end
-            end
-          end
-        end
-      end
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -60,30 +49,132 @@ module vmd_ldl_ainv_buf (
     end
   end
 
-  // register the request
-  reg rd_buf_reg;
-  reg [5:0] rd_index_reg;
+  // Gather each bank's word of the column. Slots of rows above the column are
+  // written with whatever their lanes hold, which is safe because those entries
+  // are always read through their mirror, so no write enable per row is needed.
+  reg [WORD_W-1:0] wr_word[0:BANKS-1];
+  integer wr_bank;
+  integer wr_slot;
+  integer wr_rotate;
+  integer wr_row;
+
+  always @(*) begin
+    wr_row = 0;
+    for (wr_bank = 0; wr_bank < BANKS; wr_bank = wr_bank + 1) begin
+      wr_word[wr_bank] = {WORD_W{1'b0}};
+      for (wr_rotate = 0; wr_rotate < BANKS; wr_rotate = wr_rotate + 1) begin
+        if (wr_col[1:0] == wr_rotate[1:0]) begin
+          for (wr_slot = 0; wr_slot < SLOTS; wr_slot = wr_slot + 1) begin
+            wr_row = BANKS * wr_slot + ((wr_bank - wr_rotate) & (BANKS - 1));
+            wr_word[wr_bank][SW*wr_slot+:SW] = {
+              wr_upper[32*wr_row+HW+:HW], wr_lower[32*wr_row+:CW]
+            };
+          end
+        end
+      end
+    end
+  end
+
+  // route each lane's row to its bank
+  reg [ADDR_W-1:0] rd_addr[0:BANKS-1];
+  reg [1:0] rd_slot[0:BANKS-1];
+  reg [BANKS-1:0] rd_mirror;
+  reg [3:0] rd_row;
+  integer rd_bank;
+
+  always @(*) begin
+    for (rd_bank = 0; rd_bank < BANKS; rd_bank = rd_bank + 1) begin
+      rd_row = {rd_index[5:4], rd_bank[1:0] - rd_index[1:0]};
+      rd_mirror[rd_bank] = rd_row < rd_index[3:0];
+      if (rd_mirror[rd_bank]) begin
+        rd_addr[rd_bank] = {rd_buf, rd_row};
+        rd_slot[rd_bank] = rd_index[3:2];
+      end else begin
+        rd_addr[rd_bank] = {rd_buf, rd_index[3:0]};
+        rd_slot[rd_bank] = rd_row[3:2];
+      end
+    end
+  end
+
+  // banks
+  wire [WORD_W-1:0] rd_word[0:BANKS-1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      vmd_ram_1r1w #(
+          .DEPTH(2 * N),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (wr_valid),
+          .wr_addr({wr_buf, wr_col}),
+          .wr_data(wr_word[bank]),
+          .rd_en  (rd_valid),
+          .rd_addr(rd_addr[bank]),
+          .rd_data(rd_word[bank])
+      );
+    end
+  endgenerate
+
+  // carry the entry position along the RAM read
   reg [`VMD_LANES-1:0] rd_zero_reg;
+  reg [1:0] rd_slot_reg[0:BANKS-1];
+  reg [BANKS-1:0] rd_mirror_reg;
+  reg [1:0] rd_rotate_reg;
   integer lane;
+  integer pos_bank;
 
   always @(posedge clk) begin
-    rd_buf_reg   <= rd_buf;
-    rd_index_reg <= rd_index;
+    rd_rotate_reg <= rd_index[1:0];
     for (lane = 0; lane < `VMD_LANES; lane = lane + 1) begin
       rd_zero_reg[lane] <= !rd_valid || 4 * rd_index[5:4] + lane >= layers_reg[rd_buf] ||
           {1'b0, rd_index[3:0]} >= layers_reg[rd_buf];
     end
+    for (pos_bank = 0; pos_bank < BANKS; pos_bank = pos_bank + 1) begin
+      rd_slot_reg[pos_bank]   <= rd_slot[pos_bank];
+      rd_mirror_reg[pos_bank] <= rd_mirror[pos_bank];
+    end
   end
 
-  // select row 4j+L, column k of each lane
+  // pick each bank's entry, then turn the banks back into lanes
+  reg [CW-1:0] rd_entry[0:BANKS-1];
+  reg [CW-1:0] rd_lane[0:`VMD_LANES-1];
+  integer entry_bank;
+  integer entry_slot;
   integer out_lane;
-  always @(posedge clk) begin
+  integer out_rotate;
+
+  always @(*) begin
+    for (entry_bank = 0; entry_bank < BANKS; entry_bank = entry_bank + 1) begin
+      rd_entry[entry_bank] = {CW{1'b0}};
+      for (entry_slot = 0; entry_slot < SLOTS; entry_slot = entry_slot + 1) begin
+        if (rd_slot_reg[entry_bank] == entry_slot[1:0]) begin
+          rd_entry[entry_bank] = {
+            rd_mirror_reg[entry_bank] ? rd_word[entry_bank][SW*entry_slot+CW+:HW] :
+                rd_word[entry_bank][SW*entry_slot+HW+:HW],
+            rd_word[entry_bank][SW*entry_slot+:HW]
+          };
+        end
+      end
+    end
     for (out_lane = 0; out_lane < `VMD_LANES; out_lane = out_lane + 1) begin
-      if (rd_zero_reg[out_lane]) begin
-        rd_data[CW*out_lane+:CW] <= {CW{1'b0}};
+      rd_lane[out_lane] = {CW{1'b0}};
+      for (out_rotate = 0; out_rotate < BANKS; out_rotate = out_rotate + 1) begin
+        if (rd_rotate_reg == out_rotate[1:0]) begin
+          rd_lane[out_lane] = rd_entry[(out_lane+out_rotate)&(BANKS-1)];
+        end
+      end
+    end
+  end
+
+  integer data_lane;
+  always @(posedge clk) begin
+    for (data_lane = 0; data_lane < `VMD_LANES; data_lane = data_lane + 1) begin
+      if (rd_zero_reg[data_lane]) begin
+        rd_data[CW*data_lane+:CW] <= {CW{1'b0}};
       end else begin
-        rd_data[CW*out_lane+:CW] <=
-            entry_reg[CW*(N*N*rd_buf_reg+N*(4*rd_index_reg[5:4]+out_lane)+{28'd0, rd_index_reg[3:0]})+:CW];
+        rd_data[CW*data_lane+:CW] <= rd_lane[data_lane];
       end
     end
   end

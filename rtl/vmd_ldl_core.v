@@ -8,13 +8,15 @@ module vmd_ldl_core (
     input wire flush,
 
     // item from the input matrix
-    input  wire                         start,
-    input  wire [     `VMD_LAYER_W-1:0] layers,
-    input  wire [    `VMD_SIGMA2_W-1:0] sigma2,
-    input  wire [136*2*`VMD_GRAM_W-1:0] matrix,
-    input  wire [     16*`VMD_QM_W-1:0] mods,
-    output reg                          matrix_release,
-    output wire                         busy,
+    input  wire                        start,
+    input  wire [    `VMD_LAYER_W-1:0] layers,
+    input  wire [   `VMD_SIGMA2_W-1:0] sigma2,
+    input  wire [  16*`VMD_GRAM_W-1:0] diag,
+    output wire [                 3:0] column,
+    input  wire [16*2*`VMD_GRAM_W-1:0] column_data,
+    input  wire [    16*`VMD_QM_W-1:0] mods,
+    output reg                         matrix_release,
+    output wire                        busy,
 
     // A^-1 column writes
     output wire             ainv_wr_valid,
@@ -155,7 +157,7 @@ module vmd_ldl_core (
   always @(posedge clk) begin
     for (diag_lane = 0; diag_lane < N; diag_lane = diag_lane + 1) begin
       if (diag_lane < layers) begin
-        diag_sum_reg[diag_lane] <= {1'b0, matrix[2*GW*(diag_lane*(diag_lane+1)/2+diag_lane)+:GW]} + {1'b0, sigma2};
+        diag_sum_reg[diag_lane] <= {1'b0, diag[GW*diag_lane+:GW]} + {1'b0, sigma2};
       end else begin
         diag_sum_reg[diag_lane] <= {(GW + 1) {1'b0}};
       end
@@ -235,11 +237,12 @@ module vmd_ldl_core (
 
   // Gram column k for every load_lane
   reg [2*GW-1:0] load_entry;
+  assign column = loader_k_reg[3:0];
   reg signed [40:0] load_re[0:N-1];
   reg signed [40:0] load_im[0:N-1];
   always @(*) begin
     for (load_lane = 0; load_lane < N; load_lane = load_lane + 1) begin
-      load_entry    = matrix[2*GW*(load_lane*(load_lane+1)/2+{27'd0, loader_k_reg})+:2*GW];
+      load_entry    = column_data[2*GW*load_lane+:2*GW];
       load_re[load_lane] = {load_entry[GW-1], load_entry[GW-1:0]};
       load_im[load_lane] = {load_entry[2*GW-1], load_entry[2*GW-1:GW]};
       if (load_lane[4:0] == loader_k_reg) begin

@@ -49,7 +49,6 @@ module vmd_ldl_solver (
     output wire solver_quiet
 );
 
-  localparam ENTRIES = `VMD_MAX_LAYERS * (`VMD_MAX_LAYERS + 1) / 2;
   localparam SINR_W = 32;
   localparam ITEM_W = `VMD_MAX_LAYERS * (`VMD_UNBIAS_W + `VMD_LLRSCALE_W + SINR_W) + 1;
 
@@ -63,7 +62,9 @@ module vmd_ldl_solver (
   wire [`VMD_SLOT_W-1:0] held_slot;
   wire [`VMD_LAYER_W-1:0] held_layers;
   wire [`VMD_SIGMA2_W-1:0] held_sigma2;
-  wire [ENTRIES*2*`VMD_GRAM_W-1:0] held_matrix;
+  wire [`VMD_MAX_LAYERS*`VMD_GRAM_W-1:0] held_diag;
+  wire [3:0] held_column;
+  wire [`VMD_MAX_LAYERS*2*`VMD_GRAM_W-1:0] held_column_data;
 
   vmd_ldl_input u_input (
       .clk         (clk),
@@ -86,7 +87,9 @@ module vmd_ldl_solver (
       .held_slot   (held_slot),
       .held_layers (held_layers),
       .held_sigma2 (held_sigma2),
-      .held_matrix (held_matrix),
+      .held_diag   (held_diag),
+      .column      (held_column),
+      .column_data (held_column_data),
       .reserved    (input_reserved)
   );
 
@@ -190,7 +193,9 @@ module vmd_ldl_solver (
       .start         (core_start),
       .layers        (held_layers),
       .sigma2        (held_sigma2),
-      .matrix        (held_matrix),
+      .diag          (held_diag),
+      .column        (held_column),
+      .column_data   (held_column_data),
       .mods          (held_mods),
       .matrix_release(input_take),
       .busy          (core_busy),
