@@ -93,10 +93,10 @@ module vmd_ldl_lane #(
     end
   endfunction
 
-  reg [1023:0] row_reg;
-  reg [1023:0] lm_reg;
-  assign row_out = row_reg;
-  assign lm_out  = lm_reg;
+  wire [1023:0] row_store;
+  wire [1023:0] lm_store;
+  assign row_out = row_store;
+  assign lm_out  = lm_store;
 
   // the lane bounds compare against a constant, so the first and last lanes fold them
   /* verilator lint_off CMPCONST */
@@ -109,9 +109,9 @@ module vmd_ldl_lane #(
   /* verilator lint_on CMPCONST */
 
   // select operands
-  wire [63:0] row_k = row_reg[64*cmd_k+:64];
+  wire [63:0] row_k = row_store[64*cmd_k+:64];
   wire [63:0] mirror = bcast_row[64*LANE+:64];
-  wire [63:0] lm_dst = lm_reg[64*cmd_dst+:64];
+  wire [63:0] lm_dst = lm_store[64*cmd_dst+:64];
   reg signed [32:0] a_re;
   reg signed [32:0] a_im;
   reg signed [32:0] b_re;
@@ -255,29 +255,38 @@ module vmd_ldl_lane #(
       (load_im_reg <<< -load_shift_reg);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // write the row store
-  always @(posedge clk) begin
-    if (load_pending_reg) begin
-      row_reg[64*load_k_reg+:64] <= {load_im_shifted[31:0], load_re_shifted[31:0]};
-    end
-    if (wb_valid) begin
-      row_reg[64*wb_dst_out_reg+:64] <= wb_value;
-    end
-    if (diag_wr_valid) begin
-      row_reg[64*LANE+:64] <= {32'd0, diag_wr_value};
-    end
-  end
-
   always @(posedge clk) begin
     wb_dst_out_reg <= wb_dst_reg;
   end
 
-  // write the L store
-  always @(posedge clk) begin
-    if (term_valid && term_op == OP_LM) begin
-      lm_reg[64*term_dst+:64] <= {term_im[31:0], term_re[31:0]};
+  // Write the row and L stores entry by entry. In the row store the diagonal
+  // of the inverse wins over a write-back, which wins over a load.
+  genvar entry;
+  generate
+    for (entry = 0; entry < 16; entry = entry + 1) begin : g_entry
+      reg [63:0] row_entry_reg;
+      reg [63:0] lm_entry_reg;
+
+      always @(posedge clk) begin
+        if (diag_wr_valid && entry == LANE) begin
+          row_entry_reg <= {32'd0, diag_wr_value};
+        end else if (wb_valid && wb_dst_out_reg == entry) begin
+          row_entry_reg <= wb_value;
+        end else if (load_pending_reg && load_k_reg == entry) begin
+          row_entry_reg <= {load_im_shifted[31:0], load_re_shifted[31:0]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (term_valid && term_op == OP_LM && term_dst == entry) begin
+          lm_entry_reg <= {term_im[31:0], term_re[31:0]};
+        end
+      end
+
+      assign row_store[64*entry+:64] = row_entry_reg;
+      assign lm_store[64*entry+:64]  = lm_entry_reg;
     end
-  end
+  endgenerate
 
   // round the A^-1 output and its mirror
   reg out_pending_reg;
@@ -286,7 +295,7 @@ module vmd_ldl_lane #(
   reg signed [47:0] out_re_reg;
   reg signed [47:0] out_im_reg;
   reg signed [47:0] out_mirror_reg;
-  wire [63:0] out_entry = row_reg[64*out_k+:64];
+  wire [63:0] out_entry = row_store[64*out_k+:64];
   wire signed [47:0] out_x_re = {{16{out_entry[31]}}, out_entry[31:0]};
   wire signed [47:0] out_x_im = {{16{out_entry[63]}}, out_entry[63:32]};
   wire signed [47:0] out_half = (out_u > 0) ? (48'sd1 <<< (out_u - 6'sd1)) : 48'sd0;

@@ -205,13 +205,13 @@ module tb_ldl_solver;
   task automatic dump_state(input integer c);
     $fdisplay(out_file, "S %0d %0d %0d %0d %0d", c, dut.u_core.norm_shift_reg, dut.u_core.q_reg,
               dut.u_core.u_reg, dut.u_core.sigma_n_reg);
-    $fdisplay(out_file, "R %0d 0 %h", c, dut.u_core.g_lane[0].u_lane.row_reg);
-    $fdisplay(out_file, "R %0d 1 %h", c, dut.u_core.g_lane[1].u_lane.row_reg);
-    $fdisplay(out_file, "R %0d 2 %h", c, dut.u_core.g_lane[2].u_lane.row_reg);
-    $fdisplay(out_file, "R %0d 3 %h", c, dut.u_core.g_lane[3].u_lane.row_reg);
-    $fdisplay(out_file, "L %0d 1 %h", c, dut.u_core.g_lane[1].u_lane.lm_reg);
-    $fdisplay(out_file, "L %0d 2 %h", c, dut.u_core.g_lane[2].u_lane.lm_reg);
-    $fdisplay(out_file, "L %0d 3 %h", c, dut.u_core.g_lane[3].u_lane.lm_reg);
+    $fdisplay(out_file, "R %0d 0 %h", c, dut.u_core.g_lane[0].u_lane.row_out);
+    $fdisplay(out_file, "R %0d 1 %h", c, dut.u_core.g_lane[1].u_lane.row_out);
+    $fdisplay(out_file, "R %0d 2 %h", c, dut.u_core.g_lane[2].u_lane.row_out);
+    $fdisplay(out_file, "R %0d 3 %h", c, dut.u_core.g_lane[3].u_lane.row_out);
+    $fdisplay(out_file, "L %0d 1 %h", c, dut.u_core.g_lane[1].u_lane.lm_out);
+    $fdisplay(out_file, "L %0d 2 %h", c, dut.u_core.g_lane[2].u_lane.lm_out);
+    $fdisplay(out_file, "L %0d 3 %h", c, dut.u_core.g_lane[3].u_lane.lm_out);
     for (int p = 0; p < 16; p++) begin
       $fdisplay(out_file, "Y %0d %0d %0d %0d", c, p, dut.u_core.pivot_y_reg[p],
                 dut.u_core.pivot_n_reg[p]);
