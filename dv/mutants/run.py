@@ -32,6 +32,31 @@ def test_command(name):
     raise SystemExit(f"FAIL: test {name} not in any manifest")
 
 
+def matching_lines(path, text):
+    with open(path) as handle:
+        return [n for n, line in enumerate(handle, 1) if line.strip() == text]
+
+
+def locate(work, row):
+    """File and line of the row's old text: at its recorded place, else its
+    only occurrence in the recorded file, else its only occurrence in the
+    RTL, because refactoring moves lines between and within files."""
+    path = os.path.join(work, row["file"])
+    number = int(row["line"])
+    if os.path.exists(path):
+        hits = matching_lines(path, row["old"])
+        if number in hits:
+            return path, number
+        if len(hits) == 1:
+            return path, hits[0]
+        if hits:
+            return None
+    rtl = os.path.join(work, "rtl")
+    hits = [(os.path.join(rtl, name), n) for name in sorted(os.listdir(rtl)) if name.endswith(".v")
+            for n in matching_lines(os.path.join(rtl, name), row["old"])]
+    return hits[0] if len(hits) == 1 else None
+
+
 def main():
     row = load_row(sys.argv[1])
     work = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "mutants", row["id"])
@@ -41,18 +66,19 @@ def main():
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
                         ignore=shutil.ignore_patterns("__pycache__"))
 
-    path = os.path.join(work, row["file"])
+    found = locate(work, row)
+    if found is None:
+        print(f"FAIL: '{row['old']}' is no longer one line of {row['file']} or of one other RTL file")
+        return 1
+    path, number = found
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        print(f"FAIL: line {row['file']}:{number} no longer reads '{row['old']}'")
-        return 1
     indent = re.match(r"\s*", lines[number - 1]).group(0)
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    print(f"mutant {row['id']}: {row['file']}:{number}: {row['old']}  ->  {row['new']}", flush=True)
+    where = os.path.relpath(path, work)
+    print(f"mutant {row['id']}: {where}:{number}: {row['old']}  ->  {row['new']}", flush=True)
 
     env = dict(os.environ, VMD_BUILD=os.path.join(work, "build"))
     command = test_command(row["test"])
