@@ -1,0 +1,2 @@
+dv/checkers/vmd_rsqrt_checker.sv
+dv/checkers/vmd_rsqrt_bind.sv
