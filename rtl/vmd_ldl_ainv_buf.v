@@ -59,7 +59,8 @@ module vmd_ldl_ainv_buf (
   integer wr_row;
 
   always @(*) begin
-    wr_row = 0;
+    wr_row  = 0;
+    wr_slot = 0;
     for (wr_bank = 0; wr_bank < BANKS; wr_bank = wr_bank + 1) begin
       wr_word[wr_bank] = {WORD_W{1'b0}};
       for (wr_rotate = 0; wr_rotate < BANKS; wr_rotate = wr_rotate + 1) begin
