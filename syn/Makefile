@@ -1,13 +1,11 @@
 # Velletri-MUD synthesis and layout on ASAP7
 #
 # Run from the repository root with the OpenROAD flow scripts in FLOW_HOME:
-#   make synth DESIGN=vmd_rd_engine      synthesis, then timing at WC and BC
-#   make pnr DESIGN=vmd_top VERILOG_TOP_PARAMS="PE_COUNT 16" FLOW_VARIANT=pe16
-# A unit is read from rtl/vmd_common.f and rtl/<unit>.f, the top from
-# rtl/vmd_top.f. Results land in $(VMD_BUILD)/syn, or build/syn.
-# NUM_CORES sets the flow's threads. Reports are in
-# reports/asap7/<design>/<variant>, with the post-synthesis timing
-# summary in synth_timing.rpt and the layout checks in pnr_check.rpt.
+#   make synth                           every unit of UNITS, then the summary table
+#   make synth-unit UNIT=vmd_ldl_solver  one unit of UNITS
+#   make pnr UNIT=vmd_top_pe16           layout of one unit
+# Results land in $(VMD_BUILD)/syn, or build/syn, with each run's reports in
+# reports/asap7/<design>/<variant> and the table in summary.md.
 
 SYN_DIR      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO_DIR     := $(abspath $(SYN_DIR)/..)
@@ -20,29 +18,78 @@ NUM_CORES    ?= 2
 export TMPDIR := /tmp
 export TERM   ?= xterm
 
-FLOW := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
-        DESIGN=$(DESIGN) FLOW_VARIANT=$(FLOW_VARIANT) WORK_HOME=$(WORK_HOME) NUM_CORES=$(NUM_CORES)
-REPORTS := $(WORK_HOME)/reports/asap7/$(DESIGN)/$(FLOW_VARIANT)
-RESULTS := $(WORK_HOME)/results/asap7/$(DESIGN)/$(FLOW_VARIANT)
+# Units at their shipped size. The 64-PE array does not fit the machine
+# flat, so its PE, one of its eight adder trees and its control are run
+# alone, and the top is run with the 16-PE array.
+UNITS := vmd_regs \
+         vmd_job_sched \
+         vmd_rd_engine \
+         vmd_sample_buf \
+         vmd_chan_cond \
+         vmd_array_seq \
+         vmd_mac_pe \
+         vmd_adder_tree \
+         vmd_array_ctrl \
+         vmd_ldl_solver \
+         vmd_demapper \
+         vmd_wr_engine \
+         vmd_top_pe16
 
-.PHONY: synth pnr clean check-flow
+# Design, file lists and parameters of each unit that is not its own list
+vmd_sample_buf_LISTS := rtl/vmd_common.f rtl/vmd_rd_engine.f
+vmd_mac_pe_LISTS     := rtl/vmd_common.f rtl/vmd_mac_array.f
+vmd_adder_tree_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
+vmd_array_ctrl_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
+vmd_top_pe16_DESIGN  := vmd_top
+vmd_top_pe16_VARIANT := pe16
+vmd_top_pe16_PARAMS  := PE_COUNT 16
+
+UNIT          ?= $(DESIGN)
+UNIT_DESIGN   := $(or $($(UNIT)_DESIGN),$(UNIT))
+UNIT_VARIANT  := $(or $($(UNIT)_VARIANT),$(FLOW_VARIANT))
+UNIT_LISTS    := $($(UNIT)_LISTS)
+UNIT_PARAMS   := $($(UNIT)_PARAMS)
+
+FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
+       WORK_HOME=$(WORK_HOME) NUM_CORES=$(NUM_CORES)
+UNIT_FLOW = $(FLOW) DESIGN=$(UNIT_DESIGN) FLOW_VARIANT=$(UNIT_VARIANT) \
+            $(if $(UNIT_LISTS),SYNTH_FILELISTS="$(UNIT_LISTS)") \
+            $(if $(UNIT_PARAMS),VERILOG_TOP_PARAMS="$(UNIT_PARAMS)")
+REPORTS = $(WORK_HOME)/reports/asap7/$(UNIT_DESIGN)/$(UNIT_VARIANT)
+RESULTS = $(WORK_HOME)/results/asap7/$(UNIT_DESIGN)/$(UNIT_VARIANT)
+
+.PHONY: synth synth-unit pnr clean check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	    { echo "FAIL: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
 
+# Run every unit in turn, keep going past a failed one, then tabulate
 synth: check-flow
-	@echo "Synthesizing $(DESIGN) ($(FLOW_VARIANT))"
-	@$(FLOW) synth; status=$$?; \
-	    python3 $(FLOW_HOME)/scripts/mem_dump.py $(RESULTS)/mem.json > $(REPORTS)/synth_memories.txt; \
-	    grep -A3 "^Summary" $(REPORTS)/synth_memories.txt; exit $$status
+	@mkdir -p $(WORK_HOME)
+	@rm -f $(WORK_HOME)/units.txt
+	@for unit in $(UNITS); do \
+	    echo "Synthesizing $$unit"; \
+	    $(MAKE) --no-print-directory synth-unit UNIT=$$unit > $(WORK_HOME)/$$unit.log 2>&1; \
+	    echo "$$unit $$?" >> $(WORK_HOME)/units.txt; \
+	    tail -n 3 $(WORK_HOME)/$$unit.log; \
+	done
+	python3 $(SYN_DIR)/summarize.py $(WORK_HOME) $(foreach unit,$(UNITS),\
+	    $(unit):$(or $($(unit)_DESIGN),$(unit)):$(or $($(unit)_VARIANT),base))
+
+# One unit: synthesis, its memory report, then timing at WC and BC
+synth-unit: check-flow
+	@echo "Synthesizing $(UNIT) as $(UNIT_DESIGN) ($(UNIT_VARIANT))"
+	rm -rf $(REPORTS) $(RESULTS) $(WORK_HOME)/logs/asap7/$(UNIT_DESIGN)/$(UNIT_VARIANT)
+	/usr/bin/time -f "peak memory %M kB, wall %e s" $(UNIT_FLOW) synth
+	python3 $(FLOW_HOME)/scripts/mem_dump.py $(RESULTS)/mem.json > $(REPORTS)/synth_memories.txt
 	grep -H "problems" $(REPORTS)/synth_check.txt
-	$(FLOW) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_synth_timing
+	$(UNIT_FLOW) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_synth_timing
 
 pnr: check-flow
-	@echo "Laying out $(DESIGN) ($(FLOW_VARIANT))"
-	$(FLOW) finish
-	$(FLOW) run RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=6_check
+	@echo "Laying out $(UNIT_DESIGN) ($(UNIT_VARIANT))"
+	$(UNIT_FLOW) finish
+	$(UNIT_FLOW) run RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=6_check
 
 clean:
-	$(FLOW) clean_all
+	rm -rf $(WORK_HOME)

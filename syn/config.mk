@@ -38,6 +38,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# Map with the area script, because the speed script's five resynthesis
+# rounds take hours on the solver and the array
+export ABC_AREA ?= 1
+
 # Time at the slow corner, and check hold at the fast one
 export CORNER        = WC
 export CORNERS       = WC BC

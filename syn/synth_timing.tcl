@@ -19,12 +19,20 @@ set hold_wns [worst_slack -corner BC -min]
 set hold_tns [total_negative_slack -corner BC -min]
 set cell_count [llength [get_cells -hierarchical *]]
 set latch_count 0
+set flop_count 0
+set macro_count 0
 foreach cell [get_cells -hierarchical *] {
-  if { [string match {D[HL]Lx*} [get_property $cell ref_name]] } {
+  set ref_name [get_property $cell ref_name]
+  if { [string match {D[HL]Lx*} $ref_name] } {
     incr latch_count
+  } elseif { [string match {DFF*} $ref_name] || [string match {SDF*} $ref_name] } {
+    incr flop_count
+  } elseif { [string match {fake*} $ref_name] } {
+    incr macro_count
   }
 }
-puts $report "design $::env(DESIGN_NAME) cells $cell_count latches $latch_count"
+puts $report "design $::env(DESIGN_NAME) cells $cell_count flops $flop_count\
+ macros $macro_count latches $latch_count"
 puts $report [format "setup WC worst %.1f ps total %.1f ps" $setup_wns $setup_tns]
 puts $report [format "hold  BC worst %.1f ps total %.1f ps (before clock tree and hold repair)" \
   $hold_wns $hold_tns]
@@ -36,6 +44,18 @@ report_checks -corner WC -path_delay max -group_path_count 1 -fields {fanout cap
 report_checks -corner WC -path_delay max -group_path_count 30 -endpoint_path_count 1 \
   -format end -digits 1 >> $report_file
 report_checks -corner BC -path_delay min -group_path_count 1 -digits 1 >> $report_file
+
+# List the worst combinational path into each output port
+set io_paths [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -corner WC \
+  -path_delay max -group_path_count 10000 -endpoint_path_count 1]
+set report [open $report_file a]
+puts $report "input to output paths [llength $io_paths]"
+foreach path $io_paths {
+  puts $report [format "io path %s -> %s slack %.1f ps" \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]] [get_property $path slack]]
+}
+close $report
 
 puts [format "setup WC worst slack %.1f ps, hold BC worst slack %.1f ps, %d cells, %d latches" \
   $setup_wns $hold_wns $cell_count $latch_count]

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Tabulate the post-synthesis results of every unit of `make synth`."""
+
+import re
+import sys
+from pathlib import Path
+
+CLOCK_PERIOD_PS = 2034
+
+
+def read_unit(work, unit, design, variant):
+    """Return the row of one unit, or the reason it has none."""
+    reports = work / "reports" / "asap7" / design / variant
+    timing = reports / "synth_timing.rpt"
+    stat = reports / "synth_stat.txt"
+    log = work / f"{unit}.log"
+    if not timing.exists() or not stat.exists():
+        return None, f"no timing or cell report in {reports.name}"
+
+    text = timing.read_text()
+    head = re.search(r"cells (\d+) flops (\d+) macros (\d+) latches (\d+)", text)
+    setup = re.search(r"setup WC worst (-?[\d.]+) ps total (-?[\d.]+) ps", text)
+    hold = re.search(r"hold  BC worst (-?[\d.]+) ps", text)
+    io = re.search(r"input to output paths (\d+)", text)
+    area = re.search(r"Chip area for module '[^']*': ([\d.]+)", stat.read_text())
+    if not (head and setup and hold and io and area):
+        return None, "a report section is missing"
+
+    memory = "?"
+    if log.exists():
+        peak = re.search(r"peak memory (\d+) kB, wall ([\d.]+) s", log.read_text())
+        if peak:
+            memory = f"{int(peak.group(1)) / 1e6:.1f} GB, {float(peak.group(2)) / 60:.0f} min"
+    io_paths = re.findall(r"io path (\S+) -> (\S+) slack (-?[\d.]+) ps", text)
+    return {
+        "cells": int(head.group(1)),
+        "flops": int(head.group(2)),
+        "macros": int(head.group(3)),
+        "latches": int(head.group(4)),
+        "area": float(area.group(1)),
+        "setup": float(setup.group(1)),
+        "tns": float(setup.group(2)),
+        "hold": float(hold.group(1)),
+        "io": io_paths,
+        "run": memory,
+    }, None
+
+
+def main():
+    work = Path(sys.argv[1])
+    status = {}
+    status_file = work / "units.txt"
+    if status_file.exists():
+        for line in status_file.read_text().splitlines():
+            name, code = line.split()
+            status[name] = int(code)
+
+    rows = []
+    failures = []
+    for spec in sys.argv[2:]:
+        unit, design, variant = spec.split(":")
+        print(f"Reading {unit}")
+        row, reason = read_unit(work, unit, design, variant)
+        if row is None:
+            failures.append(f"{unit}: did not finish ({reason})")
+            rows.append(f"| {unit} | did not finish | | | | | | | |")
+            continue
+        if row["setup"] < 0:
+            failures.append(f"{unit}: setup slack {row['setup']:.1f} ps at WC")
+        if row["latches"]:
+            failures.append(f"{unit}: {row['latches']} latches")
+        if design == "vmd_top" and row["io"]:
+            failures.append(f"{unit}: {len(row['io'])} input to output paths")
+        rows.append(
+            f"| {unit} | {row['setup']:.1f} | {row['tns']:.1f} | {row['cells']:,} | "
+            f"{row['flops']:,} | {row['macros']} | {row['area']:,.1f} | {len(row['io'])} | {row['run']} |"
+        )
+
+    table = [
+        f"Setup slack at WC against {CLOCK_PERIOD_PS} ps after synthesis (make synth)",
+        "",
+        "| Unit | Worst slack ps | Total negative ps | Cells | Flops | Macros | Area um2 "
+        "| In-out paths | Run |",
+        "|---|---|---|---|---|---|---|---|---|",
+    ] + rows
+    (work / "summary.md").write_text("\n".join(table) + "\n")
+    print("\n".join(table))
+
+    for unit, code in status.items():
+        if code and not any(failure.startswith(unit + ":") for failure in failures):
+            failures.append(f"{unit}: flow exited with {code}")
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    if failures:
+        sys.exit(1)
+    print(f"PASS: {len(rows)} units synthesized with no negative setup slack")
+
+
+if __name__ == "__main__":
+    main()
