@@ -377,6 +377,7 @@ module vmd_demapper #(
       .grp_item_first  (grp_item_first),
       .grp_drop        (grp_drop),
       .grp_job_end     (grp_job_end),
+      .grp_pivot       (grp_pivot),
       .item_fire       (take_item),
       .item_sinr       (item_sinr),
       .sinr_valid      (sinr_valid),

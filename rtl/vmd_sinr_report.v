@@ -16,6 +16,7 @@ module vmd_sinr_report (
     input  wire                              grp_item_first,
     input  wire                              grp_drop,
     input  wire                              grp_job_end,
+    input  wire                              grp_pivot,
     input  wire                              item_fire,
     input  wire [    `VMD_MAX_LAYERS*32-1:0] item_sinr,
     output wire                              sinr_valid,
@@ -41,7 +42,7 @@ module vmd_sinr_report (
   localparam LG_W = 22;
   localparam SCALED_W = 41;
   localparam ROUNDED_W = 17;
-  localparam TALLY_W = `VMD_SLOT_W + `VMD_PRB_W + COUNT_W + 4;
+  localparam TALLY_W = `VMD_SLOT_W + `VMD_PRB_W + COUNT_W + 5;
   localparam RECORD_W = LAYERS * `VMD_SINR_W;
   localparam OUT_W = RECORD_W + `VMD_SLOT_W + `VMD_PRB_W + 2;
   localparam ITEM_COUNT_W = $clog2(ITEM_DEPTH + 1);
@@ -96,11 +97,13 @@ module vmd_sinr_report (
   reg                             grp_first_reg;
   reg                             grp_drop_reg;
   reg                             grp_end_reg;
+  reg                             grp_pivot_reg;
   reg                             open_valid_reg;
   reg         [  `VMD_SLOT_W-1:0] open_slot_reg;
   reg         [   `VMD_PRB_W-1:0] open_block_reg;
   reg         [      COUNT_W-1:0] open_count_reg;
   reg                             open_drop_reg;
+  reg                             open_pivot_reg;
   wire        [              1:0] grp_shift;
   wire        [   `VMD_PRB_W-1:0] grp_block;
   reg                             grp_prb_first;
@@ -128,6 +131,7 @@ module vmd_sinr_report (
   wire        [   `VMD_PRB_W-1:0] head_block;
   wire        [      COUNT_W-1:0] head_count;
   wire                            head_drop;
+  wire                            head_pivot;
   wire                            head_has_item;
   wire                            head_block_last;
   wire                            head_job_end;
@@ -283,6 +287,7 @@ module vmd_sinr_report (
       grp_first_reg <= grp_item_first;
       grp_drop_reg  <= grp_drop;
       grp_end_reg   <= grp_job_end;
+      grp_pivot_reg <= grp_pivot;
     end
   end
 
@@ -307,6 +312,7 @@ module vmd_sinr_report (
     open_block_reg,
     open_count_reg,
     open_drop_reg,
+    open_pivot_reg,
     open_valid_reg,
     grp_block_last,
     grp_end_reg
@@ -332,9 +338,11 @@ module vmd_sinr_report (
         open_block_reg <= grp_block;
         open_count_reg <= {{(COUNT_W - 1) {1'b0}}, grp_prb_first};
         open_drop_reg  <= grp_drop_reg;
+        open_pivot_reg <= grp_pivot_reg;
       end else begin
         open_count_reg <= open_count_reg + {{(COUNT_W - 1) {1'b0}}, grp_prb_first};
         open_drop_reg  <= open_drop_reg || grp_drop_reg;
+        open_pivot_reg <= open_pivot_reg || grp_pivot_reg;
       end
     end
   end
@@ -374,7 +382,7 @@ module vmd_sinr_report (
 
   // Decide what the head tally needs. A dropped item still pops its SINR, because the demapper
   // takes item parameters for dropped groups too.
-  assign {head_slot, head_block, head_count, head_drop, head_has_item, head_block_last,
+  assign {head_slot, head_block, head_count, head_drop, head_pivot, head_has_item, head_block_last,
           head_job_end} = tally_head;
   assign head_layers = slot_layers_reg[head_slot];
   assign head_layers_less = head_layers - 5'd1;
@@ -405,7 +413,8 @@ module vmd_sinr_report (
     end
   end
 
-  // Select the pair and its symbol count
+  // Select the pair and its symbol count. An item flagged by the sequencer for its pass shifts
+  // counts as zero, like a pivot underflow, whose SINR the solver already reports as zero.
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       op_valid_reg <= 1'b0;
@@ -417,8 +426,8 @@ module vmd_sinr_report (
   always @(posedge clk) begin
     if (issue_op) begin
       op_pair_reg  <= pair_reg;
-      op_even_reg  <= item_head[pair_reg*64+:32];
-      op_odd_reg   <= item_head[pair_reg*64+32+:32];
+      op_even_reg  <= head_pivot ? 32'd0 : item_head[pair_reg*64+:32];
+      op_odd_reg   <= head_pivot ? 32'd0 : item_head[pair_reg*64+32+:32];
       op_count_reg <= head_count;
       op_fresh_reg <= fresh_reg;
       op_hold_reg  <= head_to_hold;

@@ -20,7 +20,7 @@ bind vmd_sinr_report vmd_sinr_report_checker u_sinr_report_checker (
     .tally_in_ready  (tally_in_ready),
     .tally_valid     (tally_valid),
     .tally_pop       (tally_pop),
-    .tally_has_item  (tally_in[3]),
+    .tally_has_item  (open_valid_reg),
     .tally_count     (open_count_reg),
     .grp_valid_reg   (grp_valid_reg),
     .grp_first_reg   (grp_first_reg),

@@ -4,7 +4,7 @@
 stimulus.txt holds one command per line, applied in order by the testbench:
 
   job <index> <slot> <block> <layers> <mask>      load a descriptor
-  grp <gap> <slot> <prb> <symbol> <first> <drop> <end>
+  grp <gap> <slot> <prb> <symbol> <first> <drop> <end> <pivot>
   item <gap> <sinr 0> ... <sinr 15>               UQ20.12, hexadecimal
   flush <index>                                   abort the job mid-stream
 
@@ -13,7 +13,8 @@ on an item fires it in the same cycle as the group before it.
 expected.txt holds one record per line (job index, slot, block index and
 the 16 report values in hexadecimal), then the number of jobs that end.
 An aborted job has no job-end marker, and its records that have not left
-when the flush comes are never sent.
+when the flush comes are never sent. An item whose groups carry the pivot
+flag counts as zero SINR, whatever its item values are.
 """
 
 import argparse
@@ -88,6 +89,8 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
+    # Draw pivot flags apart, so the rest of the stimulus does not depend on them
+    pivot_rng = random.Random(args.seed + 1000)
     os.makedirs(args.out, exist_ok=True)
 
     groups = []
@@ -118,14 +121,16 @@ def main():
             per_symbol = [None] * count
             dropped = False
             for run in split_intervals(rng, count, job["interp"]):
+                pivot = 0
                 if rng.random() < 0.08:
                     sinr = [0] * MAX_LAYERS
                 else:
                     sinr = [draw_sinr(rng, style) for _ in range(layers)]
                     sinr += [rng.randrange(1 << 32) for _ in range(MAX_LAYERS - layers)]
+                    pivot = int(pivot_rng.random() < 0.06)
                 items.append((len(items), len(job_lines) - 1, sinr))
                 for symbol in run:
-                    per_symbol[symbol] = sinr
+                    per_symbol[symbol] = [0] * MAX_LAYERS if pivot else sinr
                     for prb in range(prbs):
                         drop = fail_at is not None and position >= fail_at
                         dropped |= drop
@@ -134,7 +139,7 @@ def main():
                             gap += rng.randint(30, 200)
                         first = int(symbol == run[0] and prb == 0)
                         groups.append([gap, slot, block * size + prb, symbol, first, int(drop), 0,
-                                       len(items) - 1])
+                                       len(items) - 1, pivot])
                         position += 1
             if dropped:
                 continue
@@ -156,9 +161,9 @@ def main():
                 cut = rng.choice(starts)
             del groups[cut:]
             del items[groups[-1][7] + 1:]
-            groups.append([rng.randint(0, 24), slot, index, 0, 0, 0, 2, None])
+            groups.append([rng.randint(0, 24), slot, index, 0, 0, 0, 2, None, 0])
         else:
-            groups.append([rng.randint(1, 8), slot, 0, 0, 0, int(fail_at is not None), 1, None])
+            groups.append([rng.randint(1, 8), slot, 0, 0, 0, int(fail_at is not None), 1, None, 0])
         drain += [fast] * (len(items) - drain_start)
     first_item_of_job.append(len(items))
 
@@ -195,7 +200,7 @@ def main():
         if group[6] == 2:
             lines.append(f"flush {group[2]} {group[0]}")
         else:
-            lines.append("grp " + " ".join(str(v) for v in group[:7]))
+            lines.append("grp " + " ".join(str(v) for v in group[:7] + group[8:]))
         for offset, number in enumerate(after_group.pop(position, [])):
             gap = rng.randint(0, 2) if offset == 0 else 1
             # A kept item behind dropped groups still waits for its group to drain
@@ -210,8 +215,9 @@ def main():
         handle.write("\n".join(lines) + "\n")
     with open(os.path.join(args.out, "expected.txt"), "w") as handle:
         handle.write("\n".join(records + [f"jobs {args.jobs - len(aborted)}"]) + "\n")
+    pivots = len({group[7] for group in groups if group[8]})
     print(f"seed {args.seed}: {args.jobs} jobs ({len(aborted)} aborted), {len(groups)} group "
-          f"commands, {len(items)} items, {len(records)} records")
+          f"commands, {len(items)} items ({pivots} pivot-flagged), {len(records)} records")
     return 0
 
 

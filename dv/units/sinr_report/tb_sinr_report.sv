@@ -15,7 +15,7 @@ module tb_sinr_report;
   logic [`VMD_SLOT_W-1:0] grp_slot;
   logic [`VMD_PRB_W-1:0] grp_prb_index;
   logic [`VMD_SYM_W-1:0] grp_symbol_index;
-  logic grp_item_first, grp_drop, grp_job_end;
+  logic grp_item_first, grp_drop, grp_job_end, grp_pivot;
   logic item_fire = 1'b0;
   logic [`VMD_MAX_LAYERS*32-1:0] item_sinr;
   logic sinr_valid;
@@ -37,6 +37,7 @@ module tb_sinr_report;
       .grp_item_first  (grp_item_first),
       .grp_drop        (grp_drop),
       .grp_job_end     (grp_job_end),
+      .grp_pivot       (grp_pivot),
       .item_fire       (item_fire),
       .item_sinr       (item_sinr),
       .sinr_valid      (sinr_valid),
@@ -121,7 +122,7 @@ module tb_sinr_report;
 
   task automatic drive();
     int handle, code, gap, index, slot, block, layers, mask;
-    int prb, symbol, first, drop, last;
+    int prb, symbol, first, drop, last, pivot;
     logic [31:0] value;
     logic [`VMD_MAX_LAYERS*32-1:0] sinr;
     string kind;
@@ -142,7 +143,8 @@ module tb_sinr_report;
         if (index % 10 == 0)
           $display("job %0d at cycle %0d, %0d records taken", index, cycle, record_count);
       end else if (kind == "grp") begin
-        code = $fscanf(handle, "%d %d %d %d %d %d %d", gap, slot, prb, symbol, first, drop, last);
+        code = $fscanf(handle, "%d %d %d %d %d %d %d %d", gap, slot, prb, symbol, first, drop, last,
+                       pivot);
         repeat (gap) next_cycle();
         next_cycle();
         grp_fire         = 1'b1;
@@ -152,6 +154,7 @@ module tb_sinr_report;
         grp_item_first   = first[0];
         grp_drop         = drop[0];
         grp_job_end      = last[0];
+        grp_pivot        = pivot[0];
       end else if (kind == "item") begin
         code = $fscanf(handle, "%d", gap);
         for (int layer = 0; layer < 16; layer++) begin
