@@ -87,7 +87,9 @@ Parameter       Default Meaning
 =============== ======= ==================================================
 PE_COUNT        64      Antenna PEs of the array (16 for layout, 4 for proofs)
 BURST_BEATS     16      Longest AXI burst (4 for proofs)
-MAX_OUTSTANDING 32      Read bursts in flight
+MAX_OUTSTANDING 32      Read beats in flight, counted in full bursts (at
+                        most MAX_OUTSTANDING x BURST_BEATS beats in up to
+                        2 x MAX_OUTSTANDING bursts)
 SB_DEPTH        1024    Sample buffer depth in 64-byte beats
 =============== ======= ==================================================
 

@@ -124,9 +124,14 @@ Flow control
 
 The read engine uses one ARID, so data returns in request order, and it
 keeps RREADY high, because every requester reserves its destination space
-before it requests. The channel stream has priority over data. The
-sequencer keeps at most two channel blocks in the conditioner and at most
-the sample buffer's depth of beats reserved. The estimate FIFO is
+before it requests. It bounds its reads in flight by beats, at
+``MAX_OUTSTANDING x BURST_BEATS`` (512), and tracks up to twice
+MAX_OUTSTANDING bursts, so that short requests (a 384-byte group at 8
+antennas) still cover the 300-cycle memory latency. A request that fits
+in one burst without crossing a 4 KB boundary is sent as one burst. The
+channel stream has priority over data. The sequencer keeps at most two
+channel blocks in the conditioner and at most the sample buffer's depth
+of beats reserved. The estimate FIFO is
 reserved group by group before the RE pass, and the write engine may push
 back on the demapper, which the FIFO absorbs. Completion records follow
 the last write response of their job, in descriptor order. The block
@@ -371,9 +376,9 @@ The sequencer reserves estimate FIFO space with one group command per
 group (``grp_valid``/``grp_ready``, ``grp_slot``, ``grp_prb_index``,
 ``grp_symbol_index`` counting data symbols, ``grp_item_first`` to take the
 next item parameters, ``grp_drop`` to discard a failed job's group,
-``grp_pivot`` to zero the LLRs of an item whose pass shifts are out of
-range, and ``grp_job_end`` for a marker entry that carries no
-estimates). A group with ``grp_item_first`` consumes an item even when
+``grp_pivot`` to zero the LLRs and the SINR of an item whose pass shifts
+are out of range (set on every group of the item), and ``grp_job_end``
+for a marker entry that carries no estimates). A group with ``grp_item_first`` consumes an item even when
 ``grp_drop`` is set. The FIFO holds two groups of 12 REs by 16 layers, so
 a group can be reserved while the previous one is still in the array or
 draining.

@@ -99,6 +99,13 @@ module vmd_rd_engine #(
   localparam ENTRY_ADDR_LSB = 2 + OFFSET_W + 1 + OFFSET_W;
   localparam ENTRY_BEATS_LSB = ENTRY_ADDR_LSB + BEAT_ADDR_W;
 
+  // Bound reads in flight by beats, the budget of MAX_OUTSTANDING full bursts. Twice as many
+  // burst slots let short bursts fill that budget.
+  localparam READ_BEATS = MAX_OUTSTANDING * BURST_BEATS;
+  localparam BURST_SLOTS = 2 * MAX_OUTSTANDING;
+  localparam READ_BEATS_W = $clog2(READ_BEATS + 1);
+  localparam [READ_BEATS_W:0] READ_BEATS_LIMIT = READ_BEATS;
+
   // Hold off requests through reset and the cycle after it
   reg accept_enable_reg;
   reg rready_reg;
@@ -171,7 +178,10 @@ module vmd_rd_engine #(
   // Grant the descriptor stream, then channel, then data
   wire ar_fifo_in_ready;
   wire burst_fifo_in_ready;
-  wire issue = (|burst_valid) && ar_fifo_in_ready && burst_fifo_in_ready && !drop;
+  reg [READ_BEATS_W-1:0] beats_in_flight_reg;
+  wire [STREAMS-1:0] stream_room;
+  wire beat_room;
+  wire issue = (|burst_valid) && ar_fifo_in_ready && burst_fifo_in_ready && beat_room && !drop;
 
   wire [STREAMS-1:0] grant;
   assign grant[`VMD_STREAM_DESC] = burst_valid[`VMD_STREAM_DESC];
@@ -179,6 +189,17 @@ module vmd_rd_engine #(
   assign grant[`VMD_STREAM_DATA] = burst_valid[`VMD_STREAM_DATA] && !burst_valid[`VMD_STREAM_DESC] &&
       !burst_valid[`VMD_STREAM_CHAN];
   assign burst_take = grant & {STREAMS{issue}};
+
+  // Check each stream's next burst against the beat budget, in parallel from registers
+  generate
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_room
+      wire [READ_BEATS_W:0] beats_after = {1'b0, beats_in_flight_reg} +
+          {{(READ_BEATS_W + 1 - BURST_W) {1'b0}}, burst_beats[stream*BURST_W+:BURST_W]};
+      assign stream_room[stream] = (beats_after <= READ_BEATS_LIMIT);
+    end
+  endgenerate
+
+  assign beat_room = |(grant & stream_room);
 
   // Select the granted burst
   wire    [STREAMS*BURST_ENTRY_W-1:0] candidate;
@@ -251,11 +272,11 @@ module vmd_rd_engine #(
   wire burst_head_valid;
   wire burst_head_ready;
   wire [BURST_ENTRY_W-1:0] burst_head;
-  wire [$clog2(MAX_OUTSTANDING+1)-1:0] outstanding;
+  wire [$clog2(BURST_SLOTS+1)-1:0] outstanding;
 
   vmd_fifo #(
       .WIDTH(BURST_ENTRY_W),
-      .DEPTH(MAX_OUTSTANDING)
+      .DEPTH(BURST_SLOTS)
   ) u_burst_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -295,6 +316,22 @@ module vmd_rd_engine #(
       beat_index_reg <= {INDEX_W{1'b0}};
     end else if (r_take) begin
       beat_index_reg <= burst_end ? {INDEX_W{1'b0}} : beat_index_reg + 1'b1;
+    end
+  end
+
+  // Count beats issued and not yet returned
+  wire [READ_BEATS_W-1:0] issue_beats_less = {
+    {(READ_BEATS_W - INDEX_W) {1'b0}}, issue_beats_minus_one
+  };
+  wire [READ_BEATS_W-1:0] issue_beats = issue_beats_less + 1'b1;
+  wire [READ_BEATS_W-1:0] beats_added = issue ? issue_beats : {READ_BEATS_W{1'b0}};
+  wire [READ_BEATS_W-1:0] beats_returned = {{(READ_BEATS_W - 1) {1'b0}}, r_take};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      beats_in_flight_reg <= {READ_BEATS_W{1'b0}};
+    end else begin
+      beats_in_flight_reg <= beats_in_flight_reg + beats_added - beats_returned;
     end
   end
 
@@ -465,6 +502,8 @@ module vmd_rd_engine #(
   assign rd_quiet = !(|splitter_busy) && !burst_head_valid && !r1_valid_reg && !r2_valid_reg &&
       (&realign_idle);
 
-  wire unused = &{1'b0, burst_beats, m_axi_rid, m_axi_rlast, m_axi_rresp[0], ar_count, outstanding, rotated[2*DATA_W-1:DATA_W]};
+  wire unused = &{
+    1'b0, m_axi_rid, m_axi_rlast, m_axi_rresp[0], ar_count, outstanding, rotated[2*DATA_W-1:DATA_W]
+  };
 
 endmodule

@@ -103,10 +103,17 @@ module vmd_rd_splitter #(
   wire load = fifo_out_valid && !drop && (!active_reg || (burst_take && last_burst_reg));
   assign fifo_out_ready = load;
 
-  // Size the first burst so that every later one starts on a burst boundary
+  // Send a short request as one burst where it stays inside its 4 KB page. Otherwise size the
+  // first burst so that every later one starts on a burst boundary.
   wire [PAGE_BEAT_W-1:0] next_beat = next_addr[`VMD_AXI_BOUNDARY_SHIFT-1:`VMD_BEAT_SHIFT];
   wire [    BEATS_W-1:0] first_room = MAX_BURST - {{(BEATS_W - BURST_SHIFT) {1'b0}}, next_beat[BURST_SHIFT-1:0]};
-  wire first_is_last = (next_axi_beats <= first_room);
+  wire [PAGE_BEAT_W:0] short_beats = {
+    {(PAGE_BEAT_W + 1 - BURST_W) {1'b0}}, next_axi_beats[BURST_W-1:0]
+  };
+  wire [PAGE_BEAT_W:0] short_end = {1'b0, next_beat} + short_beats;
+  wire short_fits = (next_axi_beats <= MAX_BURST) &&
+      (!short_end[PAGE_BEAT_W] || (short_end[PAGE_BEAT_W-1:0] == {PAGE_BEAT_W{1'b0}}));
+  wire first_is_last = (next_axi_beats <= first_room) || short_fits;
   wire [    BURST_W-1:0] first_beats = first_is_last ? next_axi_beats[BURST_W-1:0] : first_room[BURST_W-1:0];
 
   // Step past the burst taken

@@ -2,7 +2,7 @@
 
 bind vmd_rd_engine vmd_axi_rd_checker #(
     .BURST_BEATS    (BURST_BEATS),
-    .MAX_OUTSTANDING(MAX_OUTSTANDING)
+    .MAX_OUTSTANDING(BURST_SLOTS)
 ) u_axi_rd_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -24,7 +24,9 @@ bind vmd_rd_engine vmd_axi_rd_checker #(
     .m_axi_rready (m_axi_rready)
 );
 
-bind vmd_rd_engine vmd_rd_engine_checker u_rd_engine_checker (
+bind vmd_rd_engine vmd_rd_engine_checker #(
+    .READ_BEATS(READ_BEATS)
+) u_rd_engine_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (flush),
@@ -37,6 +39,11 @@ bind vmd_rd_engine vmd_rd_engine_checker u_rd_engine_checker (
     .beat_valid   ({data_beat_valid, chan_beat_valid, desc_beat_valid}),
     .beat_last    ({data_beat_last, chan_beat_last, desc_beat_last}),
     .beat_slot    ({data_beat_slot, chan_beat_slot, desc_beat_slot}),
+    .arvalid      (m_axi_arvalid),
+    .arready      (m_axi_arready),
+    .arlen        (m_axi_arlen),
+    .rvalid       (m_axi_rvalid),
+    .rready       (m_axi_rready),
     .rd_err_valid (rd_err_valid),
     .rd_err_stream(rd_err_stream),
     .rd_quiet     (rd_quiet)

@@ -1,6 +1,8 @@
 // Read engine request and delivery checker
 
-module vmd_rd_engine_checker (
+module vmd_rd_engine_checker #(
+    parameter int READ_BEATS = 512
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         flush,
@@ -13,6 +15,11 @@ module vmd_rd_engine_checker (
     input logic [  2:0] beat_valid,
     input logic [  2:0] beat_last,
     input logic [  5:0] beat_slot,
+    input logic         arvalid,
+    input logic         arready,
+    input logic [  7:0] arlen,
+    input logic         rvalid,
+    input logic         rready,
     input logic         rd_err_valid,
     input logic [  1:0] rd_err_stream,
     input logic         rd_quiet
@@ -25,10 +32,17 @@ module vmd_rd_engine_checker (
   logic aborted;
   logic past_rst_n;
   logic primed = 1'b0;
+  int beats_in_flight;
 
   always @(posedge clk) begin
     past_rst_n <= rst_n;
     primed <= 1'b1;
+    if (!rst_n) begin
+      beats_in_flight = 0;
+    end else begin
+      if (arvalid && arready) beats_in_flight += int'(arlen) + 1;
+      if (rvalid && rready) beats_in_flight--;
+    end
     if (!rst_n || flush) begin
       for (int s = 0; s < 3; s++) begin
         owed_beats[s].delete();
@@ -103,10 +117,19 @@ module vmd_rd_engine_checker (
     end
   endgenerate
 
+  // Read beats in flight stay within the budget
+  a_beats_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_in_flight <= READ_BEATS);
+  a_beats_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_in_flight >= 0);
+
   a_flush_when_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> rd_quiet);
   a_err_stream :
   assert property (@(posedge clk) disable iff (!rst_n) rd_err_valid |-> rd_err_stream != 2'd3);
+
+  c_beats_full :
+  cover property (@(posedge clk) disable iff (!rst_n) beats_in_flight > READ_BEATS - 16);
 
   c_abort_quiet :
   cover property (@(posedge clk) disable iff (!rst_n) aborted && rd_quiet);

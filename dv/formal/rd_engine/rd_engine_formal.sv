@@ -4,7 +4,7 @@
 
 module rd_engine_formal #(
     parameter BURST_BEATS = 4,
-    parameter MAX_OUTSTANDING = 2
+    parameter MAX_OUTSTANDING = 1
 ) (
     input logic clk,
 
@@ -22,7 +22,10 @@ module rd_engine_formal #(
     input logic [  1:0] rresp
 );
 
-  localparam OUT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam BURST_SLOTS = 2 * MAX_OUTSTANDING;
+  localparam READ_BEATS = MAX_OUTSTANDING * BURST_BEATS;
+  localparam OUT_W = $clog2(BURST_SLOTS + 1);
+  localparam BEATS_W = $clog2(READ_BEATS + BURST_BEATS + 1);
   localparam ADDR_LOW_W = 16;
   localparam COUNT_W = 8;
   localparam MAX_PROOF_LEN = 16'd320;
@@ -147,8 +150,8 @@ module rd_engine_formal #(
   logic                          aborted = 1'b0;
 
   // Memory side: in-order bursts, free data except at the tracked byte
-  logic [MAX_OUTSTANDING*58-1:0] slave_addr;
-  logic [ MAX_OUTSTANDING*8-1:0] slave_len;
+  logic [BURST_SLOTS*58-1:0] slave_addr;
+  logic [ BURST_SLOTS*8-1:0] slave_len;
   logic [             OUT_W-1:0] slave_count = '0;
   logic [                   7:0] slave_beat = '0;
 
@@ -165,11 +168,11 @@ module rd_engine_formal #(
     if (r_take) begin
       slave_beat <= rlast ? 8'd0 : slave_beat + 1'b1;
     end
-    for (int i = 0; i < MAX_OUTSTANDING; i++) begin
+    for (int i = 0; i < BURST_SLOTS; i++) begin
       if (ar_take && append_at == i) begin
         slave_addr[58*i+:58] <= araddr[63:6];
         slave_len[8*i+:8]    <= arlen;
-      end else if (retire && i < MAX_OUTSTANDING - 1) begin
+      end else if (retire && i < BURST_SLOTS - 1) begin
         slave_addr[58*i+:58] <= slave_addr[58*(i+1)+:58];
         slave_len[8*i+:8]    <= slave_len[8*(i+1)+:8];
       end
@@ -204,6 +207,7 @@ module rd_engine_formal #(
   logic [3*COUNT_W-1:0] owed = '0;
   logic [3*COUNT_W-1:0] delivered = '0;
   logic [      OUT_W:0] outstanding = '0;
+  logic [    BEATS_W-1:0] beats_in_flight = '0;
 
   logic                 tracked_valid = 1'b0;
   logic [  COUNT_W-1:0] tracked_start;
@@ -250,6 +254,8 @@ module rd_engine_formal #(
   always @(posedge clk) begin
     if (rst_n) begin
       outstanding <= outstanding + {{OUT_W{1'b0}}, ar_take} - {{OUT_W{1'b0}}, retire};
+      beats_in_flight <= beats_in_flight + (ar_take ? BEATS_W'(arlen) + 1'b1 : '0) -
+          {{(BEATS_W - 1) {1'b0}}, r_take};
     end
     if (flush) begin
       aborted <= 1'b0;
@@ -275,8 +281,9 @@ module rd_engine_formal #(
 
   always @(posedge clk) begin
     if (rst_n && !initial_step) begin
-      // Outstanding bursts stay within the limit
-      assert (outstanding <= MAX_OUTSTANDING);
+      // Outstanding beats and bursts stay within their limits
+      assert (beats_in_flight <= READ_BEATS);
+      assert (outstanding <= BURST_SLOTS);
       assert (slave_count == outstanding);
 
 `ifndef BOUND_ONLY
@@ -317,7 +324,8 @@ module rd_engine_formal #(
   // Reachability of the checked situations within the proof depth
   always @(posedge clk) begin
     if (rst_n && !initial_step) begin
-      cover (outstanding == MAX_OUTSTANDING);
+      cover (outstanding == BURST_SLOTS);
+      cover (beats_in_flight == READ_BEATS);
       cover (beat_valid[tracked_stream] && in_tracked && position == tracked_end &&
              tracked_beats >= 2);
       cover (rd_quiet && aborted);

@@ -14,7 +14,8 @@ BUILD = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
 
 # What each task shows, and how far
 CLAIMS = {
-    "bound": "outstanding bursts never exceed MAX_OUTSTANDING (unbounded proof, abc pdr)",
+    "bound": "read beats in flight never exceed MAX_OUTSTANDING x BURST_BEATS and bursts never "
+             "exceed twice MAX_OUTSTANDING (unbounded proof, abc pdr)",
     "control": "beats delivered once, in order, with their slot and last flags, "
                "and every beat delivered at quiet (bounded, depth {depth})",
     "data": "the tracked byte and its error flag delivered in place, bytes past the end zero "

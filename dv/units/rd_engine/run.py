@@ -25,11 +25,13 @@ def main():
     parser.add_argument("test", help="test name, or sweep for every random test over --seeds")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--seeds", default="", help="first:last seed range for a sweep")
+    parser.add_argument("--antennas", type=int, default=64, help="antennas of a group stream")
     args = parser.parse_args()
     binary = simlib.build("rd_engine", "tb_rd_engine", SOURCES)
 
     if args.test != "sweep":
-        return simlib.run(binary, [f"+test={args.test}"], seed=args.seed)
+        return simlib.run(binary, [f"+test={args.test}", f"+antennas={args.antennas}"],
+                          seed=args.seed)
 
     first, last = (int(x) for x in args.seeds.split(":"))
     failed = []

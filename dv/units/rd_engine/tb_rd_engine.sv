@@ -189,6 +189,8 @@ module tb_rd_engine;
   longint unsigned       delivered_beats = 0;
   longint unsigned       first_ar_cycle = 0;
   longint unsigned       last_beat_cycle = 0;
+  longint unsigned       last_r_cycle = 0;
+  int                    antennas = 64;
   int                    outstanding = 0;
   int                    max_outstanding = 0;
   int                    accepted                 [STREAMS];
@@ -421,6 +423,7 @@ module tb_rd_engine;
       end
       if (rvalid && rready) begin
         r_count++;
+        last_r_cycle = cycle;
         if (rlast) begin
           r_last_count++;
           outstanding--;
@@ -595,10 +598,16 @@ module tb_rd_engine;
     wait_drained(1_000_000);
   endtask
 
-  // Long streams: R-channel use from the first AR to the last delivered beat
+  // Long streams: R-channel use from the first AR to the last R beat
   task automatic test_stream(int kind);
     real             r_use;
+    real             delivered_use;
+    real             limit;
+    string           kind_name;
+    int              group_bytes;
+    int              prbs;
     longint unsigned beats_before;
+    longint unsigned r_before;
     u_mem.set_backpressure(0);
     request_gap_percent = 0;
     if (kind == 0) begin
@@ -608,25 +617,44 @@ module tb_rd_engine;
       end
     end else begin
       // Group-sized sample reads and record-sized channel reads at byte offsets
-      for (int prb = 0; prb < 24; prb++) begin
-        add_request(1, 64'h3_0000_0000 + prb * 64'h1003, 4096);
+      group_bytes = 48 * antennas;
+      prbs = 24 * 64 / antennas;
+      for (int prb = 0; prb < prbs; prb++) begin
+        add_request(1, 64'h3_0000_0000 + prb * (64 * antennas + 3), 64 * antennas);
         for (int symbol = 0; symbol < 13; symbol++)
-        add_request(2, 64'h2_0000_0000 + symbol * 64'h2_0000 + prb * 3072 + 64'h11, 3072);
+        add_request(2, 64'h2_0000_0000 + symbol * 64'h2_0000 + prb * group_bytes + 64'h11,
+                    group_bytes);
       end
     end
     beats_before = delivered_beats;
+    r_before = r_count;
     wait_drained(1_000_000);
-    r_use = real'(delivered_beats - beats_before) / real'(last_beat_cycle - first_ar_cycle + 1);
-    $display("stream %s: %0d beats delivered in %0d cycles from the first AR, R-channel use %.1f%%",
-             kind == 0 ? "long" : "group", delivered_beats - beats_before,
-             last_beat_cycle - first_ar_cycle + 1, 100.0 * r_use);
-    $display("R beats %0d, bursts %0d, most outstanding %0d", r_count, ar_count, max_outstanding);
-    if (r_use < 0.95) fail($sformatf("R-channel use %.1f%% is below 95%%", 100.0 * r_use));
+    r_use = real'(r_count - r_before) / real'(last_r_cycle - first_ar_cycle + 1);
+    delivered_use = real'(delivered_beats - beats_before) / real'(last_beat_cycle - first_ar_cycle + 1);
+    kind_name = "long";
+    if (kind != 0) kind_name = "group";
+    $display("stream %s at %0d antennas: %0d R beats in %0d cycles from the first AR, R-channel use %.1f%%",
+             kind_name, antennas, r_count - r_before,
+             last_r_cycle - first_ar_cycle + 1, 100.0 * r_use);
+    $display("delivered beats %0d, %.1f%% of the cycles to the last one, bursts %0d, most outstanding %0d",
+             delivered_beats - beats_before, 100.0 * delivered_use, ar_count, max_outstanding);
+
+    // Long and 64-antenna streams keep their delivered-beat target, short groups are held to 90%
+    if (kind == 0 || antennas == 64) begin
+      limit = 0.95;
+      if (delivered_use < limit)
+        fail($sformatf("delivered beat rate %.1f%% is below 95%%", 100.0 * delivered_use));
+    end else begin
+      limit = 0.90;
+    end
+    if (r_use < limit)
+      fail($sformatf("R-channel use %.1f%% is below %.0f%%", 100.0 * r_use, 100.0 * limit));
   endtask
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("antennas=%d", antennas)) antennas = 64;
     rng = new(seed);
     u_mem.reseed(seed + 1000);
     for (int s = 0; s < STREAMS; s++) begin
