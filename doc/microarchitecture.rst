@@ -267,6 +267,8 @@ holds ``hload_ready`` low until the block is complete.
 ======================= ========== ================================================
 Signal                  Direction  Meaning
 ======================= ========== ================================================
+job_start_valid         sched>cond A job was dispatched into slot ``job_start_slot``
+                                   (the scheduler's dispatch handshake)
 hload_valid/ready       seq>cond   Load one item's H into an array H register
 hload_slot              seq>cond   Job slot
 hload_block_slot        seq>cond   Channel buffer block slot (0 or 1)
@@ -283,6 +285,8 @@ hload_done_zero         cond>seq   The block is all zero
 block_free_valid        cond>seq   A block slot was released
 h_row_valid             cond>array One antenna row, with ``h_row_hreg``,
                                    ``h_row_index[5:0]`` and ``h_row_data[511:0]``
+lane_weights            cond>lane  Whitening weight of slot ``s`` and antenna ``a``
+                                   at ``[(64s + a) 17 +: 17]``, UQ1.16
 lane_pop                array>cond Pop one sample beat, with ``lane_pop_tag[2:0]``
 lane_valid              cond>array The popped beat, ``VMD_SB_RD_LATENCY + 1``
                                    cycles later, with ``lane_tag`` and
@@ -291,6 +295,33 @@ lane_valid              cond>array The popped beat, ``VMD_SB_RD_LATENCY + 1``
 
 An H row may be written into register ``r`` only while the array's
 ``hreg_busy[r]`` is low.
+
+At each dispatch the conditioner works out the job's noise variance
+``N_job`` and its 64 whitening weights (``vmd_chan_noise``). It scans the
+variances for ``N_min`` and their sum, takes the reciprocal square root
+of ``N_min`` and then of every antenna's variance through one
+``vmd_rsqrt``, and writes one weight per cycle, so a job is ready about
+170 cycles after its dispatch. The weights hold still from then until the
+slot's next dispatch, which is what the data lane needs.
+
+Channel rows are stored as they arrive. On the way in, the largest
+component magnitude of each antenna over the block's estimates is kept
+(``vmd_chan_peak``). Once the block is complete and its job is ready, the
+antennas are scanned at one per cycle, each peak times its weight, which
+gives the block peak of ``P = H w`` exactly because ``w`` is positive.
+The exponent and ``sigma2`` follow seven cycles after the last antenna,
+and only then does ``hload_ready`` rise for the block.
+
+An H load reads one antenna row per cycle from the buffer, of both
+estimates when ``hload_weight`` is nonzero. The buffer has four banks of
+128 rows, by block slot and estimate parity, so an interpolating load of
+estimates 0 and 1 and the writes of the arriving block never meet in a
+bank. ``vmd_chan_norm`` multiplies each row by its antenna's weight,
+rounds to ``Hn`` and interpolates, and the rows reach the array eight
+cycles after they are read. ``hload_done_valid`` follows the last row by
+one cycle, nine cycles after the sweep ends, as before whitening and
+interpolation were added. The block slot is released with the done of
+its last load.
 
 Array passes
 ~~~~~~~~~~~~

@@ -7,6 +7,8 @@ module vmd_chan_cond (
     input  wire                              rst_n,
     input  wire                              flush,
     input  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input  wire                              job_start_valid,
+    input  wire [           `VMD_SLOT_W-1:0] job_start_slot,
     // Channel stream from the read engine
     input  wire                              chan_beat_valid,
     input  wire [                     511:0] chan_beat_data,
@@ -30,10 +32,10 @@ module vmd_chan_cond (
     output reg                               hload_done_zero,
     output reg                               block_free_valid,
     // H rows to the array
-    output reg                               h_row_valid,
-    output reg                               h_row_hreg,
-    output reg  [                       5:0] h_row_index,
-    output reg  [                     511:0] h_row_data,
+    output wire                              h_row_valid,
+    output wire                              h_row_hreg,
+    output wire [                       5:0] h_row_index,
+    output wire [                     511:0] h_row_data,
     // Data lane
     input  wire                              lane_pop,
     input  wire [                       2:0] lane_pop_tag,
@@ -45,7 +47,7 @@ module vmd_chan_cond (
     output wire [                     511:0] lane_data
 );
 
-  localparam IQ = `VMD_IQ_W;
+  localparam WEIGHT_W = 17;
 
   // Job fields
   function [`VMD_ANT_W-1:0] job_antennas;
@@ -113,45 +115,83 @@ module vmd_chan_cond (
     end
   end
 
-  // Block exponent
-  wire                  exp_valid;
-  wire                  exp_block;
-  wire [`VMD_EXP_W-1:0] exp_value;
-  wire                  exp_zero;
+  // Remember the job slot of each block slot
+  reg [2*`VMD_SLOT_W-1:0] block_job_reg;
+
+  always @(posedge clk) begin
+    if (in_valid_reg) begin
+      block_job_reg[fill_block_reg*`VMD_SLOT_W+:`VMD_SLOT_W] <= in_slot_reg;
+    end
+  end
+
+  // Noise variance and whitening weights of each job
+  wire [                      `VMD_SLOTS-1:0] job_ready;
+  wire [         `VMD_SLOTS*`VMD_NOISE_W-1:0] job_noise;
+  wire [`VMD_SLOTS*`VMD_MAX_ANT*WEIGHT_W-1:0] job_weights;
+
+  vmd_chan_noise u_noise (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .job_desc(job_desc),
+      .job_start_valid(job_start_valid),
+      .job_start_slot(job_start_slot),
+      .job_ready(job_ready),
+      .job_noise(job_noise),
+      .job_weights(job_weights)
+  );
+
+  // Block exponent and sigma^2
+  wire                     exp_valid;
+  wire                     exp_block;
+  wire [   `VMD_EXP_W-1:0] exp_value;
+  wire                     exp_zero;
+  wire [`VMD_SIGMA2_W-1:0] exp_sigma2;
 
   vmd_chan_peak u_peak (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
+      .job_desc(job_desc),
       .row_valid(in_valid_reg),
       .row_last(in_last_reg),
       .row_block(fill_block_reg),
+      .row_first_est(fill_est_reg == 2'd0),
+      .row_antenna(fill_row_reg),
       .row_layer_mask(job_layer_mask(in_slot_reg)),
       .row_data(in_data_reg),
+      .block_job(block_job_reg),
+      .job_ready(job_ready),
+      .job_noise(job_noise),
+      .job_weights(job_weights),
       .exp_valid(exp_valid),
       .exp_block(exp_block),
       .exp_value(exp_value),
-      .exp_zero(exp_zero)
+      .exp_zero(exp_zero),
+      .exp_sigma2(exp_sigma2)
   );
 
-  // Block slot state: filled blocks wait for their exponent, then serve loads
-  reg [             1:0] block_ready_reg;
-  reg [2*`VMD_EXP_W-1:0] block_exp_reg;
-  reg [             1:0] block_zero_reg;
-  reg                    release_pending_reg;
-  reg                    release_block_reg;
+  // Block slot state: a block serves loads from its exponent until its release
+  reg  [                1:0] block_ready_reg;
+  reg  [   2*`VMD_EXP_W-1:0] block_exp_reg;
+  reg  [                1:0] block_zero_reg;
+  reg  [2*`VMD_SIGMA2_W-1:0] block_sigma2_reg;
+  wire                       row_out_last;
+  wire                       row_out_release;
+  wire                       row_out_block;
+  wire                       release_now = h_row_valid && row_out_last && row_out_release;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       block_ready_reg  <= 2'b00;
       block_free_valid <= 1'b0;
     end else begin
-      block_free_valid <= release_pending_reg;
+      block_free_valid <= release_now;
       if (exp_valid) begin
         block_ready_reg[exp_block] <= 1'b1;
       end
-      if (release_pending_reg) begin
-        block_ready_reg[release_block_reg] <= 1'b0;
+      if (release_now) begin
+        block_ready_reg[row_out_block] <= 1'b0;
       end
     end
   end
@@ -160,21 +200,23 @@ module vmd_chan_cond (
     if (exp_valid) begin
       block_exp_reg[exp_block*`VMD_EXP_W+:`VMD_EXP_W] <= exp_value;
       block_zero_reg[exp_block] <= exp_zero;
+      block_sigma2_reg[exp_block*`VMD_SIGMA2_W+:`VMD_SIGMA2_W] <= exp_sigma2;
     end
   end
 
-  // Sweep the rows of one estimate into an H register
+  // Sweep the antenna rows of one item, one or two estimates at a time
   reg                    sweep_active_reg;
   reg  [            5:0] sweep_row_reg;
   reg                    sweep_block_reg;
-  reg  [            1:0] sweep_est_reg;
+  reg  [            1:0] sweep_est0_reg;
+  reg  [            1:0] sweep_est1_reg;
+  reg                    sweep_pair_reg;
+  reg  [           15:0] sweep_interp_reg;
   reg                    sweep_hreg_reg;
   reg                    sweep_release_reg;
   reg  [`VMD_SLOT_W-1:0] sweep_slot_reg;
   reg  [ `VMD_ANT_W-1:0] sweep_antennas_reg;
   reg  [           15:0] sweep_mask_reg;
-  reg  [ `VMD_EXP_W-1:0] sweep_exp_reg;
-  reg                    sweep_zero_reg;
 
   wire                   accept = hload_valid && hload_ready;
   wire                   sweep_last = ({1'b0, sweep_row_reg} == sweep_antennas_reg - 1'b1);
@@ -184,9 +226,7 @@ module vmd_chan_cond (
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       sweep_active_reg <= 1'b0;
-      release_pending_reg <= 1'b0;
     end else begin
-      release_pending_reg <= sweep_active_reg && sweep_last && sweep_release_reg;
       if (accept) begin
         sweep_active_reg <= 1'b1;
       end else if (sweep_last) begin
@@ -195,28 +235,28 @@ module vmd_chan_cond (
     end
   end
 
+  // A zero weight needs the first estimate only
   always @(posedge clk) begin
     if (accept) begin
       sweep_row_reg <= 6'd0;
       sweep_block_reg <= hload_block_slot;
-      sweep_est_reg <= hload_est0;
+      sweep_est0_reg <= hload_est0;
+      sweep_est1_reg <= hload_est1;
+      sweep_pair_reg <= (hload_weight != 16'd0);
+      sweep_interp_reg <= hload_weight;
       sweep_hreg_reg <= hload_hreg;
       sweep_release_reg <= hload_release;
       sweep_slot_reg <= hload_slot;
       sweep_antennas_reg <= job_antennas(hload_slot);
       sweep_mask_reg <= job_layer_mask(hload_slot);
-      sweep_exp_reg <= block_exp_reg[hload_block_slot*`VMD_EXP_W+:`VMD_EXP_W];
-      sweep_zero_reg <= block_zero_reg[hload_block_slot];
     end else if (sweep_active_reg) begin
       sweep_row_reg <= sweep_row_reg + 1'b1;
-    end
-    if (sweep_active_reg && sweep_last) begin
-      release_block_reg <= sweep_block_reg;
     end
   end
 
   // Channel buffer
-  wire [511:0] buf_rd_data;
+  wire [511:0] buf_rd_data0;
+  wire [511:0] buf_rd_data1;
 
   vmd_chan_buf u_buf (
       .clk(clk),
@@ -226,145 +266,88 @@ module vmd_chan_cond (
       .wr_row(fill_row_reg),
       .wr_data(in_data_reg),
       .rd_valid(sweep_active_reg),
+      .rd_pair(sweep_pair_reg),
       .rd_block(sweep_block_reg),
-      .rd_est(sweep_est_reg),
+      .rd_est0(sweep_est0_reg),
+      .rd_est1(sweep_est1_reg),
       .rd_row(sweep_row_reg),
-      .rd_data(buf_rd_data)
+      .rd_data0(buf_rd_data0),
+      .rd_data1(buf_rd_data1)
   );
 
-  // Normalize the row read last cycle: Hn = sat16(H * 2^e), zero above the job's layers
+  // Register the controls and the antenna's weight beside the buffer read
+  localparam ROW_TAG_W = 10;
   reg                  read_valid_reg;
-  reg                  read_hreg_reg;
-  reg [           5:0] read_row_reg;
+  reg [ ROW_TAG_W-1:0] read_tag_reg;
   reg [          15:0] read_mask_reg;
   reg [`VMD_EXP_W-1:0] read_exp_reg;
+  reg [  WEIGHT_W-1:0] read_weight_reg;
+  reg                  read_pair_reg;
+  reg [          15:0] read_interp_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       read_valid_reg <= 1'b0;
-      h_row_valid <= 1'b0;
     end else begin
       read_valid_reg <= sweep_active_reg;
-      h_row_valid <= read_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    read_hreg_reg <= sweep_hreg_reg;
-    read_row_reg  <= sweep_row_reg;
+    read_tag_reg <= {sweep_last, sweep_release_reg, sweep_block_reg, sweep_hreg_reg, sweep_row_reg};
     read_mask_reg <= sweep_mask_reg;
-    read_exp_reg  <= sweep_exp_reg;
+    read_exp_reg <= block_exp_reg[sweep_block_reg*`VMD_EXP_W+:`VMD_EXP_W];
+    read_weight_reg <= job_weights[(sweep_slot_reg*`VMD_MAX_ANT+sweep_row_reg)*WEIGHT_W+:WEIGHT_W];
+    read_pair_reg <= sweep_pair_reg;
+    read_interp_reg <= sweep_interp_reg;
   end
 
-  genvar part;
-  generate
-    for (part = 0; part < 32; part = part + 1) begin : g_part
-      wire [  IQ-1:0] entry = buf_rd_data[IQ*part+:IQ];
-      wire [2*IQ-2:0] scaled = {{(IQ - 1) {entry[IQ-1]}}, entry} << read_exp_reg;
-      wire            high_clear = (scaled[2*IQ-2:IQ-1] == {IQ{1'b0}});
-      wire            high_set = (scaled[2*IQ-2:IQ-1] == {IQ{1'b1}});
+  // Whiten, normalize and interpolate the rows
+  wire [ROW_TAG_W-1:0] row_out_tag;
 
-      always @(posedge clk) begin
-        if (!read_mask_reg[part/2]) begin
-          h_row_data[IQ*part+:IQ] <= {IQ{1'b0}};
-        end else if (!scaled[2*IQ-2] && !high_clear) begin
-          h_row_data[IQ*part+:IQ] <= {1'b0, {(IQ - 1) {1'b1}}};
-        end else if (scaled[2*IQ-2] && !high_set) begin
-          h_row_data[IQ*part+:IQ] <= {1'b1, {(IQ - 1) {1'b0}}};
-        end else begin
-          h_row_data[IQ*part+:IQ] <= scaled[IQ-1:0];
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    h_row_hreg  <= read_hreg_reg;
-    h_row_index <= read_row_reg;
-  end
-
-  // Mean noise variance of the job's antennas, scaled by the exponent
-  reg                    noise_valid_reg;
-  reg                    noise_first_reg;
-  reg                    noise_last_reg;
-  reg [`VMD_NOISE_W-1:0] noise_value_reg;
-  reg [  `VMD_ANT_W-1:0] noise_antennas_reg;
-  reg [  `VMD_EXP_W-1:0] noise_exp_reg;
-  reg                    noise_hreg_reg;
-  reg                    noise_zero_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      noise_valid_reg <= 1'b0;
-    end else begin
-      noise_valid_reg <= sweep_active_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    noise_first_reg <= (sweep_row_reg == 6'd0);
-    noise_last_reg <= sweep_last;
-    noise_value_reg <= job_desc[sweep_slot_reg*`VMD_DESC_W+`VMD_D_NOISE_LSB+
-                                sweep_row_reg*`VMD_NOISE_W+:`VMD_NOISE_W];
-    noise_antennas_reg <= sweep_antennas_reg;
-    noise_exp_reg <= sweep_exp_reg;
-    noise_hreg_reg <= sweep_hreg_reg;
-    noise_zero_reg <= sweep_zero_reg;
-  end
-
-  wire                     sigma2_valid;
-  wire [`VMD_SIGMA2_W-1:0] sigma2;
-
-  vmd_chan_noise u_noise (
+  vmd_chan_norm #(
+      .TAG_W(ROW_TAG_W)
+  ) u_norm (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .noise_valid(noise_valid_reg),
-      .noise_first(noise_first_reg),
-      .noise_last(noise_last_reg),
-      .noise_value(noise_value_reg),
-      .antennas(noise_antennas_reg),
-      .exponent(noise_exp_reg),
-      .sigma2_valid(sigma2_valid),
-      .sigma2(sigma2)
+      .in_valid(read_valid_reg),
+      .in_tag(read_tag_reg),
+      .in_layer_mask(read_mask_reg),
+      .in_exp(read_exp_reg),
+      .in_weight(read_weight_reg),
+      .in_pair(read_pair_reg),
+      .in_interp(read_interp_reg),
+      .in_data0(buf_rd_data0),
+      .in_data1(buf_rd_data1),
+      .out_valid(h_row_valid),
+      .out_tag(row_out_tag),
+      .out_data(h_row_data)
   );
 
-  // Report the load once sigma^2 is ready; the rows have left by then. A zero
-  // block reports zero sigma^2, so its Gram matrix is zero and the solver flags it.
-  localparam DONE_DELAY = 7;
-  wire                  done_hreg;
-  wire [`VMD_EXP_W-1:0] done_exp;
-  wire                  done_zero;
+  assign {row_out_last, row_out_release, row_out_block, h_row_hreg, h_row_index} = row_out_tag;
 
-  vmd_array_pipe #(
-      .WIDTH(2 + `VMD_EXP_W),
-      .DEPTH(DONE_DELAY)
-  ) u_done_pipe (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_data({noise_hreg_reg, noise_zero_reg, noise_exp_reg}),
-      .out_data({done_hreg, done_zero, done_exp})
-  );
-
+  // Report the load once its last row has left, with its block's exponent and noise
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       hload_done_valid <= 1'b0;
     end else begin
-      hload_done_valid <= sigma2_valid;
+      hload_done_valid <= h_row_valid && row_out_last;
     end
   end
 
   always @(posedge clk) begin
-    hload_done_hreg <= done_hreg;
-    hload_done_exp <= done_exp;
-    hload_done_zero <= done_zero;
-    hload_done_sigma2 <= done_zero ? {`VMD_SIGMA2_W{1'b0}} : sigma2;
+    hload_done_hreg <= h_row_hreg;
+    hload_done_exp <= block_exp_reg[row_out_block*`VMD_EXP_W+:`VMD_EXP_W];
+    hload_done_zero <= block_zero_reg[row_out_block];
+    hload_done_sigma2 <= block_sigma2_reg[row_out_block*`VMD_SIGMA2_W+:`VMD_SIGMA2_W];
   end
 
   // Data lane
   vmd_data_lane u_lane (
       .clk(clk),
       .rst_n(rst_n),
+      .lane_weights(job_weights),
       .lane_pop(lane_pop),
       .lane_pop_tag(lane_pop_tag),
       .sb_rd_en(sb_rd_en),

@@ -3,19 +3,23 @@
 `include "vmd_defs.vh"
 
 module vmd_data_lane (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire          clk,
+    input  wire          rst_n,
+    // Whitening weights, UQ1.16, job slot s and antenna a at [(64 s + a) 17 +: 17]
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [3263:0] lane_weights,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Pops from the array
-    input  wire         lane_pop,
-    input  wire [  2:0] lane_pop_tag,
+    input  wire          lane_pop,
+    input  wire [   2:0] lane_pop_tag,
     // Sample buffer read port
-    output wire         sb_rd_en,
-    input  wire [511:0] sb_rd_data,
-    input  wire         sb_rd_err,
+    output wire          sb_rd_en,
+    input  wire [ 511:0] sb_rd_data,
+    input  wire          sb_rd_err,
     // Samples to the array
-    output reg          lane_valid,
-    output reg  [  2:0] lane_tag,
-    output reg  [511:0] lane_data
+    output reg           lane_valid,
+    output reg  [   2:0] lane_tag,
+    output reg  [ 511:0] lane_data
 );
 
   // Pop the sample buffer for every array request

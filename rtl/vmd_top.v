@@ -600,6 +600,8 @@ module vmd_top #(
       .rst_n            (rst_sync_n),
       .flush            (flush),
       .job_desc         (job_desc),
+      .job_start_valid  (job_start_valid && job_start_ready),
+      .job_start_slot   (job_start_slot),
       .chan_beat_valid  (chan_beat_valid),
       .chan_beat_data   (chan_beat_data),
       .chan_beat_last   (chan_beat_last),

@@ -20,5 +20,9 @@ bind vmd_chan_cond vmd_chan_cond_checker u_chan_cond_checker (
     .buf_rd_block(sweep_block_reg),
     .block_ready(block_ready_reg),
     .lane_pop(lane_pop),
-    .lane_valid(lane_valid)
+    .lane_valid(lane_valid),
+    .scan_start(u_peak.scan_start),
+    .scan_job(u_peak.next_job),
+    .job_ready(job_ready),
+    .job_weights(job_weights)
 );

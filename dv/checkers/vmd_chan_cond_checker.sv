@@ -3,26 +3,30 @@
 `include "vmd_defs.vh"
 
 module vmd_chan_cond_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        hload_valid,
-    input logic        hload_ready,
-    input logic [ 1:0] hload_slot,
-    input logic        hload_block_slot,
-    input logic [ 1:0] hload_est0,
-    input logic [ 1:0] hload_est1,
-    input logic [15:0] hload_weight,
-    input logic        hload_hreg,
-    input logic        hload_release,
-    input logic        hload_done_valid,
-    input logic        block_free_valid,
-    input logic        buf_wr_valid,
-    input logic        buf_wr_block,
-    input logic        buf_rd_valid,
-    input logic        buf_rd_block,
-    input logic [ 1:0] block_ready,
-    input logic        lane_pop,
-    input logic        lane_valid
+    input logic          clk,
+    input logic          rst_n,
+    input logic          hload_valid,
+    input logic          hload_ready,
+    input logic [   1:0] hload_slot,
+    input logic          hload_block_slot,
+    input logic [   1:0] hload_est0,
+    input logic [   1:0] hload_est1,
+    input logic [  15:0] hload_weight,
+    input logic          hload_hreg,
+    input logic          hload_release,
+    input logic          hload_done_valid,
+    input logic          block_free_valid,
+    input logic          buf_wr_valid,
+    input logic          buf_wr_block,
+    input logic          buf_rd_valid,
+    input logic          buf_rd_block,
+    input logic [   1:0] block_ready,
+    input logic          lane_pop,
+    input logic          lane_valid,
+    input logic          scan_start,
+    input logic [   1:0] scan_job,
+    input logic [   2:0] job_ready,
+    input logic [3263:0] job_weights
 );
 
   wire [9:0] payload = {
@@ -41,9 +45,38 @@ module vmd_chan_cond_checker (
   a_hload_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(hload_valid));
 
-  // Only held estimates are built
-  a_hold_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) hload_valid |-> hload_weight == 16'd0);
+  // Interpolation weights are at most 1.0 and pair estimates of both parities
+  a_weight_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hload_valid |-> hload_weight <= `VMD_INTERP_ONE);
+  a_pair_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hload_valid && hload_weight != 16'd0 |-> hload_est0[0] != hload_est1[0]);
+
+  // A block's exponent waits for its job's weights
+  a_scan_job_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> job_ready[scan_job]);
+
+  // Weights of a ready job are at most 1.0 and hold still
+  function automatic bit weights_bounded(input logic [64*17-1:0] weights);
+    weights_bounded = 1'b1;
+    for (int antenna = 0; antenna < `VMD_MAX_ANT; antenna++) begin
+      if (weights[17*antenna+:17] > 17'h1_0000) weights_bounded = 1'b0;
+    end
+  endfunction
+
+  for (genvar slot = 0; slot < `VMD_SLOTS; slot++) begin : g_slot
+    a_weights_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) job_ready[slot] |-> weights_bounded(
+        job_weights[64*17*slot+:64*17]
+    ));
+    a_weights_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) job_ready[slot] && $past(
+        job_ready[slot]
+    ) |-> $stable(
+        job_weights[64*17*slot+:64*17]
+    ));
+  end
 
   // The writer and the reader never share a block slot, so no bank sees two accesses
   a_bank_conflict :

@@ -17,7 +17,6 @@ module vmd_rsqrt_checker #(
 
   // Fixed latency
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid |-> ##LATENCY out_valid);
 
 endmodule

@@ -6,6 +6,7 @@ module tb_chan_cond;
 
   localparam MAX_BLOCKS = 32;
   localparam MAX_ROWS = 256;
+  localparam MAX_LOADS = 8;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -15,7 +16,11 @@ module tb_chan_cond;
   integer                              block_count;
   integer                              block_job            [MAX_BLOCKS];
   integer                              block_est            [MAX_BLOCKS];
-  reg     [                      31:0] block_rows           [MAX_BLOCKS] [MAX_ROWS][16];
+  integer                              block_loads          [MAX_BLOCKS];
+  integer                              load_est0            [MAX_BLOCKS] [MAX_LOADS];
+  integer                              load_est1            [MAX_BLOCKS] [MAX_LOADS];
+  integer                              load_weight          [MAX_BLOCKS] [MAX_LOADS];
+  reg     [                      31:0] block_rows           [MAX_BLOCKS] [ MAX_ROWS] [16];
   reg     [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc;
   integer                              job_ant              [`VMD_SLOTS];
   integer                              gap_percent;
@@ -24,9 +29,12 @@ module tb_chan_cond;
   reg                                  flush = 1'b0;
   bit                                  recording = 1'b1;
   integer                              disturb;
+  integer                              start_delay;
   longint                              disturb_release = -1;
 
   // Design under test
+  reg                                  job_start_valid;
+  reg     [                       1:0] job_start_slot;
   reg                                  chan_beat_valid;
   reg     [                     511:0] chan_beat_data;
   reg                                  chan_beat_last;
@@ -36,6 +44,8 @@ module tb_chan_cond;
   reg     [                       1:0] hload_slot;
   reg                                  hload_block_slot;
   reg     [                       1:0] hload_est0;
+  reg     [                       1:0] hload_est1;
+  reg     [                      15:0] hload_weight;
   reg                                  hload_hreg;
   reg                                  hload_release;
   wire                                 hload_done_valid;
@@ -61,6 +71,8 @@ module tb_chan_cond;
       .rst_n(rst_n),
       .flush(flush),
       .job_desc(job_desc),
+      .job_start_valid(job_start_valid),
+      .job_start_slot(job_start_slot),
       .chan_beat_valid(chan_beat_valid),
       .chan_beat_data(chan_beat_data),
       .chan_beat_last(chan_beat_last),
@@ -71,8 +83,8 @@ module tb_chan_cond;
       .hload_slot(hload_slot),
       .hload_block_slot(hload_block_slot),
       .hload_est0(hload_est0),
-      .hload_est1(hload_est0),
-      .hload_weight(16'd0),
+      .hload_est1(hload_est1),
+      .hload_weight(hload_weight),
       .hload_hreg(hload_hreg),
       .hload_release(hload_release),
       .hload_done_valid(hload_done_valid),
@@ -169,18 +181,20 @@ module tb_chan_cond;
     end
   endtask
 
-  // Load thread: every estimate of every block, the last one releasing the slot
+  // Load thread: the listed loads of every block, the last one releasing the slot
   task automatic load_thread();
     for (int block = 0; block < block_count; block++) begin
-      for (int est = 0; est < block_est[block]; est++) begin
+      for (int load = 0; load < block_loads[block]; load++) begin
         bit ready_now;
         @(negedge clk);
         hload_valid = 1'b1;
         hload_slot = block_job[block][1:0];
         hload_block_slot = block[0];
-        hload_est0 = est[1:0];
+        hload_est0 = load_est0[block][load][1:0];
+        hload_est1 = load_est1[block][load][1:0];
+        hload_weight = load_weight[block][load][15:0];
         hload_hreg = load_index[0];
-        hload_release = (est == block_est[block] - 1);
+        hload_release = (load == block_loads[block] - 1);
         forever begin
           ready_now = hload_ready;
           @(posedge clk);
@@ -207,6 +221,21 @@ module tb_chan_cond;
     lane_pop = 1'b0;
   endtask
 
+  // Dispatch the three jobs, the last one after a delay
+  task automatic start_jobs(input integer delay);
+    for (int slot = 0; slot < `VMD_SLOTS; slot++) begin
+      @(negedge clk);
+      if (slot == `VMD_SLOTS - 1) begin
+        job_start_valid = 1'b0;
+        repeat (delay) @(negedge clk);
+      end
+      job_start_valid = 1'b1;
+      job_start_slot  = slot[1:0];
+    end
+    @(negedge clk);
+    job_start_valid = 1'b0;
+  endtask
+
   // Stream one block and part of the next, start a load, then reset or flush
   task automatic disturb_traffic();
     int rows = block_est[0] * job_ant[block_job[0]];
@@ -226,6 +255,8 @@ module tb_chan_cond;
     hload_slot = block_job[0][1:0];
     hload_block_slot = 1'b0;
     hload_est0 = 2'd0;
+    hload_est1 = 2'd0;
+    hload_weight = 16'd0;
     hload_hreg = 1'b0;
     hload_release = 1'b0;
     forever begin
@@ -267,9 +298,11 @@ module tb_chan_cond;
     end
     job_desc = '0;
     for (int slot = 0; slot < `VMD_SLOTS; slot++) begin
-      code = $fscanf(file, "%d %d", job_ant[slot], layers);
+      integer whiten;
+      code = $fscanf(file, "%d %d %d", job_ant[slot], layers, whiten);
       job_desc[slot*`VMD_DESC_W+64+:8] = job_ant[slot][7:0];
       job_desc[slot*`VMD_DESC_W+72+:8] = layers[7:0];
+      job_desc[slot*`VMD_DESC_W+37] = whiten[0];
       for (int a = 0; a < 64; a++) begin
         code = $fscanf(file, "%h", value);
         job_desc[slot*`VMD_DESC_W+`VMD_D_NOISE_LSB+32*a+:32] = value;
@@ -277,7 +310,10 @@ module tb_chan_cond;
     end
     code = $fscanf(file, "%d", block_count);
     for (int block = 0; block < block_count; block++) begin
-      code = $fscanf(file, "%d %d", block_job[block], block_est[block]);
+      code = $fscanf(file, "%d %d %d", block_job[block], block_est[block], block_loads[block]);
+      for (int load = 0; load < block_loads[block]; load++)
+      code = $fscanf(file, "%d %d %d", load_est0[block][load], load_est1[block][load],
+                     load_weight[block][load]);
       for (int row = 0; row < block_est[block] * job_ant[block_job[block]]; row++)
       for (int k = 0; k < 16; k++) code = $fscanf(file, "%h", block_rows[block][row][k]);
     end
@@ -288,25 +324,34 @@ module tb_chan_cond;
     string stim_path, out_path;
     chan_beat_valid = 1'b0;
     hload_valid = 1'b0;
+    job_start_valid = 1'b0;
     lane_pop = 1'b0;
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
     if (!$value$plusargs("out=%s", out_path)) out_path = "out.txt";
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
     if (!$value$plusargs("disturb=%d", disturb)) disturb = 0;
+    if (!$value$plusargs("start_delay=%d", start_delay)) start_delay = 0;
     read_stimulus(stim_path);
     out_file = $fopen(out_path, "w");
     $display("tb_chan_cond: %0d blocks, gap %0d percent", block_count, gap_percent);
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    if (disturb != 0) disturb_traffic();
+    if (disturb != 0) begin
+      start_jobs(0);
+      disturb_traffic();
+    end
     fork
+      start_jobs(start_delay);
       ingress_thread();
       load_thread();
       pop_thread();
     join
     while (done_index < load_index) @(posedge clk);
     repeat (8) @(posedge clk);
+    for (int slot = 0; slot < `VMD_SLOTS; slot++)
+    for (int a = 0; a < `VMD_MAX_ANT; a++)
+    $fdisplay(out_file, "W %0d %0d %0d", slot, a, dut.u_lane.lane_weights[(64*slot+a)*17+:17]);
     if (lane_seen != 200) begin
       $display("FAIL: data lane delivered %0d of 200 beats", lane_seen);
       errors++;

@@ -79,8 +79,8 @@ module tb_rsqrt;
     end
     @(negedge clk);
     in_valid = 1'b0;
-    $display("tb_rsqrt: %s at cycle %0d with %0d values in flight", disturb == 1 ? "reset" : "flush",
-             cycle, LATENCY / 2);
+    $display("tb_rsqrt: %s at cycle %0d with %0d values in flight",
+             disturb == 1 ? "reset" : "flush", cycle, LATENCY / 2);
     if (disturb == 1) rst_n = 1'b0;
     else flush = 1'b1;
     @(negedge clk);
