@@ -70,21 +70,77 @@ every data symbol of the interval.
 Array passes
 ------------
 
-======== ================================================ ========================= =====
-Pass     Operation                                        Cycles at 64 x 16         Built
-======== ================================================ ========================= =====
-Gram     Lower triangle of H^H H, 4 entries per cycle     34, ``ceil(L(L+1)/8)``    yes
-FILTER   W = A^-1 H^H, 4 A^-1 entries broadcast a cycle   64 plus 1 idle            yes
-RE       x = W y, 4 layers per cycle, 12 REs per group    48 per group              yes
-MF       y_MF = H^H y, per group                          48 per group              no
-ITER     A x_k in the 16 x 16 shape, per group            12 per group              no
-======== ================================================ ========================= =====
+======== ================================================= ========================= =====
+Pass     Operation                                         Cycles at 64 x 16         Built
+======== ================================================= ========================= =====
+Gram     Lower triangle of H^H H, 4 entries per cycle      34, ``ceil(L(L+1)/8)``    yes
+FILTER   W = A^-1 H^H, 4 A^-1 entries broadcast a cycle    64 plus 1 idle            yes
+RE       x = W y, 4 layers of C REs per cycle              48 per group, 48/C packed yes
+MF       y_MF = H^H y, per group                           48 per group              no
+ITER     A x_k in the 16 x 16 shape, per group             12 per group              no
+======== ================================================= ========================= =====
 
 A FILTER pass books ``5 - J`` idle cycles after it (``J`` W slots in
 use), so that the next RE pass never reads a W slot before it is written.
 The measured item period at 64 antennas and 16 layers with 13 groups is
 723 cycles (``mac_array_pe64_period``), and the sequencer holds a
 726-cycle PRB period against modelled units (``array_seq_rate``).
+
+RE packing
+----------
+
+Below 64 antennas the PE row holds ``C = 64/S`` copies of the item's H
+and W, with ``S = 2^ceil(log2 A)`` PEs per copy and at least 8. Copy ``c``
+starts at PE ``cS``, and PEs past the antennas of a copy add zero. H row
+``r`` is written into every PE whose index agrees with ``r`` in the bits up
+to the leading one of ``r``. Because the conditioner sends rows 0 to
+``A - 1`` in ascending order, every copy ends up with its own rows, and the
+FILTER pass then computes the same W in every copy. The Gram pass sums the
+first copy only.
+
+An RE pass works in steps of four cycles. A step takes ``C`` REs side by
+side (the second step at eight copies takes the last four) and issues one
+op per cycle, W slot ``j`` in cycle ``j``. At eight copies the job has at
+most 8 layers, so each of the two slots is visited twice, copies 0 to 3
+in the first cycle and copies 4 to 7 in the second, which keeps the output
+at 16 estimates per cycle. The adder trees split at the S-PE level: above
+level ``log2 S`` each node passes its copy's sum on instead of adding, so
+every copy sum leaves after the same six levels. Port ``4c + l`` of the
+estimate port carries lane ``l`` of copy ``c``. A step takes four cycles
+whatever the layer count, and ops for W slots above the layers are
+masked.
+
+======== ==== ====== ===== ============== ============== ==================
+Antennas S    Copies Steps RE pass cycles Beats per      Estimates per
+                                          group (pops)   cycle, at most
+======== ==== ====== ===== ============== ============== ==================
+8        8    8      2     8              6              16
+16       16   4      3     12             12             16
+24       32   2      6     24             18             8
+32       32   2      6     24             24             8
+40       64   1      12    48             30             4
+48       64   1      12    48             36             4
+56       64   1      12    48             42             4
+64       64   1      12    48             48             4
+======== ==== ====== ===== ============== ============== ==================
+
+The samples of a step span ``n * ceil(A/8)`` half beats of 8 antennas for
+``n`` REs. The array pops the step's beats in the last cycles of its four
+and asks the lane for one output beat per two half beats. The lane sends
+each half to the PE octet named in the tag (antenna octet ``o`` of copy
+``c`` goes to octet ``c S/8 + o``), and the step's last output beat
+commits the samples of every PE at once. At 40 and 56 antennas every
+second step starts in the middle of a beat. Such a step is shifted: the
+lane keeps the upper half of the previous beat and puts it first in each
+output beat, and the step's last output beat is emitted without a pop.
+
+The lane also whitens every sample, ``yw = sat_16(rnd(y * w_a, 16))``,
+with the weight of the half's job slot and antenna. It realigns,
+multiplies and rounds in three register stages after the buffer read, so
+a beat leaves ``VMD_LANE_LATENCY = VMD_SB_RD_LATENCY + 3`` cycles after
+the array asked for it. Every antenna count from 8 to 64 is run against
+the model by ``mac_array_pe64_antennas``, and 16 layers on 16 antennas by
+``mac_array_pe16``.
 
 Direct schedule
 ---------------
@@ -138,14 +194,14 @@ Rate by configuration
 
 The table gives PRBs per 245,760-cycle slot in direct mode with 13 data
 symbols, computed from the cycle counts above: per group
-``12 max(A/16, L/8, ceil(L/4)/C)`` cycles (the data lane, the demapper and
-the array, with ``C`` RE copies when packing), the Gram and FILTER cycles
+``max(12 A/16, 12 L/8, 4 ceil(12/C))`` cycles (the data lane, the demapper
+and the array, with ``C`` RE copies when packing), the Gram and FILTER cycles
 per item, and the solver's measured 51, 153, 289 and 597 cycles at 1, 4,
 8 and 16 layers, one solve at a time. A configuration whose item is
 shorter than its solve is bound by the solver. Figures are capped at the
-273 PRBs of the carrier. Only 64 antennas, 1-PRB blocks and hold mode are
-built; the other columns are what the same counts give once packing,
-larger blocks and interpolation land.
+273 PRBs of the carrier. Only 1-PRB blocks and hold mode are built; the
+other columns are what the same counts give once larger blocks and
+interpolation land.
 
 ====== =========== =========== ============ =========== ============
 Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
@@ -158,8 +214,8 @@ Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
 16     273         205         31           273         126
 ====== =========== =========== ============ =========== ============
 
-The antenna count does not change these figures, because fewer antennas
-shorten the data lane as much as the packed copies share the demapper.
+Fewer antennas never lower these figures, because a packed RE pass is
+never longer than the 48 cycles of a 64-antenna one.
 Iterative mode is not built. Its plan budget at 16 layers and two
 iterations is 126 cycles per PRB and symbol including the first-order
 step of the numerics chapter, so 150 PRBs of 13 symbols take 245,700
@@ -282,15 +338,44 @@ hload_done_sigma2       cond>seq   Normalized noise for the Gram diagonal, 40 bi
 hload_done_zero         cond>seq   The block is all zero
 block_free_valid        cond>seq   A block slot was released
 h_row_valid             cond>array One antenna row, with ``h_row_hreg``,
-                                   ``h_row_index[5:0]`` and ``h_row_data[511:0]``
-lane_pop                array>cond Pop one sample beat, with ``lane_pop_tag[2:0]``
-lane_valid              cond>array The popped beat, ``VMD_SB_RD_LATENCY + 1``
-                                   cycles later, with ``lane_tag`` and
+                                   ``h_row_index[5:0]`` and ``h_row_data[511:0]``,
+                                   rows of a load in ascending order
+lane_pop                array>cond Pop one sample beat
+lane_pop_tag[18:0]      array>cond The output beat to form, fields below
+lane_weights            cond>lane  Whitening weight ``w_a`` of slot ``s`` and
+                                   antenna ``a`` at ``[(64s + a)*17 +: 17]``,
+                                   UQ1.16, 65536 when whitening is off
+lane_valid              cond>array An output beat, ``VMD_LANE_LATENCY`` cycles
+                                   after its tag, with ``lane_tag[8:0]`` and
                                    ``lane_data[511:0]``
 ======================= ========== ================================================
 
 An H row may be written into register ``r`` only while the array's
-``hreg_busy[r]`` is low.
+``hreg_busy[r]`` is low. The weights of a slot must be stable from before
+the job's first ``hload_done`` until the job completes.
+
+The pop tag describes one output beat of the lane. Its low half (antennas
+0 to 7 of the octet) is the low half of the popped beat, or in a shifted
+beat the half carried from the previous pop, and its high half is the
+next half of the stream. A tag may ask for a beat without a pop only in a
+shifted step. The lane returns the commit bit and both halves' valid bits
+and destinations in ``lane_tag``.
+
+======== =========== ==========================================================
+Bits     Field       Meaning
+======== =========== ==========================================================
+18       emit        Form an output beat
+17       commit      Last beat of the step; the PEs commit their samples
+16       shifted     Low half from the carried half, high half from the
+                     popped beat's low half
+15       lo_valid    The low half carries samples
+14:12    lo_dest     PE octet of the low half
+11:9     lo_antenna  Antenna octet of the low half, for its weights
+8        hi_valid    The high half carries samples
+7:5      hi_dest     PE octet of the high half
+4:2      hi_antenna  Antenna octet of the high half
+1:0      slot        Job slot, for the weights
+======== =========== ==========================================================
 
 Array passes
 ~~~~~~~~~~~~
@@ -336,8 +421,9 @@ at ``[32L +: 32]``), zero for layers at or above the job's layer count.
 
 Estimates leave the array on a 16-wide port: ``est_valid[15:0]``,
 ``est_re`` and ``est_layer`` (4 bits each per port), ``est_data`` (32
-bits each, I low) and ``est_last`` on the final beat of a group. Direct
-passes at 64 antennas use ports 0 to 3.
+bits each, I low) and ``est_last`` on the final beat of a group. A pass
+with ``C`` RE copies uses ports 0 to ``4C - 1`` (all 16 at eight copies),
+and the estimates of a group leave in no fixed order.
 
 Solver
 ~~~~~~

@@ -24,9 +24,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'data_beat_last'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'axi_attr'*"
 
 // Inputs held for the features that follow: interpolation (second estimate
-// and weight) and the per-pass slot of the array. Read errors reach the
-// scheduler through rd_err, so the beat error flags are not used here.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_mac_array.v" -match "*'pass_slot'*"
+// and weight). Read errors reach the scheduler through rd_err, so the beat
+// error flags are not used here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'hload_weight'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'hload_est1'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'chan_beat_err'*"

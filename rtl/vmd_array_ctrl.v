@@ -3,59 +3,66 @@
 `include "vmd_defs.vh"
 
 module vmd_array_ctrl #(
+    parameter PE_COUNT = 64,
     parameter BCAST_STAGES = 2,
-    parameter LANE_LATENCY = `VMD_SB_RD_LATENCY + 1,
+    parameter LANE_LATENCY = `VMD_LANE_LATENCY,
     parameter FILTER_SHIFT_MAX = 37,
     parameter EST_SHIFT_MAX = 39
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // Pass command
-    input  wire                    pass_valid,
-    output wire                    pass_ready,
-    input  wire [ `VMD_PASS_W-1:0] pass_type,
-    input  wire                    pass_hreg,
-    input  wire [`VMD_LAYER_W-1:0] pass_layers,
-    input  wire [  `VMD_ANT_W-1:0] pass_antennas,
-    input  wire                    pass_ainv_buf,
-    input  wire [`VMD_SHIFT_W-1:0] pass_shift,
-    output reg                     pass_done_valid,
-    output reg  [ `VMD_PASS_W-1:0] pass_done_type,
-    output reg                     pass_done_hreg,
-    output wire [             1:0] hreg_busy,
+    input  wire                           pass_valid,
+    output wire                           pass_ready,
+    input  wire [        `VMD_PASS_W-1:0] pass_type,
+    input  wire [        `VMD_SLOT_W-1:0] pass_slot,
+    input  wire                           pass_hreg,
+    input  wire [       `VMD_LAYER_W-1:0] pass_layers,
+    input  wire [         `VMD_ANT_W-1:0] pass_antennas,
+    input  wire                           pass_ainv_buf,
+    input  wire [       `VMD_SHIFT_W-1:0] pass_shift,
+    output reg                            pass_done_valid,
+    output reg  [        `VMD_PASS_W-1:0] pass_done_type,
+    output reg                            pass_done_hreg,
+    output wire [                    1:0] hreg_busy,
     // A^-1 reads
-    output wire                    ainv_rd_valid,
-    output wire                    ainv_rd_buf,
-    output wire [             5:0] ainv_rd_index,
+    output wire                           ainv_rd_valid,
+    output wire                           ainv_rd_buf,
+    output wire [                    5:0] ainv_rd_index,
     // Sample pops
-    output reg                     lane_pop,
-    output reg  [             2:0] lane_pop_tag,
+    output reg                            lane_pop,
+    output reg  [`VMD_LANE_POP_TAG_W-1:0] lane_pop_tag,
     // Op issue
-    output reg                     op_valid,
-    output reg  [ `VMD_PASS_W-1:0] op_type,
-    output reg                     op_hreg,
-    output reg  [            15:0] op_row,
-    output reg  [            15:0] op_col,
-    output reg  [             1:0] op_wslot,
-    output reg                     op_first,
-    output reg                     op_write,
-    output reg  [             3:0] op_lane_mask,
-    output reg  [`VMD_SHIFT_W-1:0] op_shift,
-    output reg  [  `VMD_ANT_W-1:0] op_antennas,
-    output reg                     op_group_last,
-    output reg  [             7:0] op_gram_index,
-    output reg  [   `VMD_RE_W-1:0] op_re
+    output reg                            op_valid,
+    output reg  [        `VMD_PASS_W-1:0] op_type,
+    output reg                            op_hreg,
+    output reg  [                   15:0] op_row,
+    output reg  [                   15:0] op_col,
+    output reg  [                    1:0] op_wslot,
+    output reg                            op_first,
+    output reg                            op_write,
+    output reg  [                    3:0] op_lane_mask,
+    output reg  [       `VMD_SHIFT_W-1:0] op_shift,
+    output reg  [         `VMD_ANT_W-1:0] op_antennas,
+    output reg  [                    2:0] op_span_log,
+    output reg  [                    1:0] op_copies_log,
+    output reg                            op_copy_high,
+    output reg                            op_group_last,
+    output reg  [                    7:0] op_gram_index,
+    output reg  [          `VMD_RE_W-1:0] op_re
 );
 
-  localparam RE_CYCLES = `VMD_LANES;
+  localparam STEP_CYCLES = `VMD_LANES;
   localparam GROUP_RES = `VMD_RE_PER_PRB;
-  localparam RE_PASS_CYCLES = RE_CYCLES * GROUP_RES;
   localparam OP_READ_DELAY = `VMD_AINV_RD_LATENCY + BCAST_STAGES;
+  localparam PE_LOG = $clog2(PE_COUNT);
 
-  // An RE pass pops its first beat two cycles after acceptance. Its ops
-  // trail by LEAD so that op c of RE r reads the committed sample of RE r,
-  // which lands LANE_LATENCY + BCAST_STAGES + 2 cycles after the last pop.
-  localparam LEAD = 2 + (RE_CYCLES - 1) + LANE_LATENCY + BCAST_STAGES + 2 - OP_READ_DELAY;
+  // An RE pass pops its first beat two cycles after acceptance and works in
+  // steps of four cycles, one group of side-by-side REs per step. Its ops
+  // trail by LEAD so that the ops of step k read the committed samples of
+  // step k, which land LANE_LATENCY + BCAST_STAGES + 2 cycles after the
+  // step's last pop.
+  localparam LEAD = 2 + (STEP_CYCLES - 1) + LANE_LATENCY + BCAST_STAGES + 2 - OP_READ_DELAY;
   localparam DELAY = LEAD - 2;
 
   // A filter's last W slot lands 5 cycles after its read cycle. The next RE
@@ -68,7 +75,7 @@ module vmd_array_ctrl #(
   localparam GAP4 = W_WRITE_LATENCY - 4;
 
   localparam BOOK_W = 7;
-  localparam CMD_W = `VMD_PASS_W + 1 + `VMD_LAYER_W + `VMD_ANT_W + 1 + `VMD_SHIFT_W;
+  localparam CMD_W = 3 + 2 + `VMD_PASS_W + 1 + `VMD_LAYER_W + `VMD_ANT_W + 1 + `VMD_SHIFT_W;
 
   // Lower-triangle entries L(L+1)/2
   function [7:0] gram_entries;
@@ -99,6 +106,7 @@ module vmd_array_ctrl #(
   function [BOOK_W-1:0] pass_cycles;
     input [`VMD_PASS_W-1:0] kind;
     input [`VMD_LAYER_W-1:0] layers;
+    input [1:0] copies_log;
     begin
       if (kind == `VMD_PASS_GRAM) begin
         case (layers)
@@ -138,7 +146,12 @@ module vmd_array_ctrl #(
           default: pass_cycles = 7'd64 + GAP4;
         endcase
       end else begin
-        pass_cycles = RE_PASS_CYCLES;
+        case (copies_log)
+          2'd0: pass_cycles = STEP_CYCLES * GROUP_RES;
+          2'd1: pass_cycles = STEP_CYCLES * GROUP_RES / 2;
+          2'd2: pass_cycles = STEP_CYCLES * GROUP_RES / 4;
+          default: pass_cycles = STEP_CYCLES * 2;
+        endcase
       end
     end
   endfunction
@@ -164,6 +177,28 @@ module vmd_array_ctrl #(
     end
   endfunction
 
+  // Copy geometry: copies of S = 2^ceil(log2 antennas) PEs, at least 8
+  function [2:0] span_log;
+    input [`VMD_ANT_W-1:0] antennas;
+    begin
+      if (antennas <= 7'd8) begin
+        span_log = 3'd3;
+      end else if (antennas <= 7'd16) begin
+        span_log = 3'd4;
+      end else if (antennas <= 7'd32) begin
+        span_log = 3'd5;
+      end else begin
+        span_log = 3'd6;
+      end
+      if (span_log > PE_LOG[2:0]) begin
+        span_log = PE_LOG[2:0];
+      end
+    end
+  endfunction
+
+  wire [       2:0] pass_span_log = span_log(pass_antennas);
+  wire [       1:0] pass_copies_log = PE_LOG[1:0] - pass_span_log[1:0];
+
   // Booking of issue cycles
   reg  [BOOK_W-1:0] book_left_reg;
   wire              accept = pass_valid && pass_ready;
@@ -174,7 +209,7 @@ module vmd_array_ctrl #(
     if (!rst_n) begin
       book_left_reg <= {BOOK_W{1'b0}};
     end else if (accept) begin
-      book_left_reg <= pass_cycles(pass_type, pass_layers) - 1'b1;
+      book_left_reg <= pass_cycles(pass_type, pass_layers, pass_copies_log) - 1'b1;
     end else if (book_left_reg != {BOOK_W{1'b0}}) begin
       book_left_reg <= book_left_reg - 1'b1;
     end
@@ -182,14 +217,22 @@ module vmd_array_ctrl #(
 
   // Delay accepted commands to their first issue cycle
   wire [CMD_W-1:0] cmd_in = {
-    pass_type, pass_hreg, pass_layers, pass_antennas, pass_ainv_buf, pass_shift
+    pass_span_log,
+    pass_copies_log,
+    pass_type,
+    pass_hreg,
+    pass_layers,
+    pass_antennas,
+    pass_ainv_buf,
+    pass_shift
   };
   wire [CMD_W-1:0] cmd_out;
   wire cmd_valid;
   wire [`VMD_LAYER_W-1:0] cmd_layers = cmd_out[`VMD_SHIFT_W+1+`VMD_ANT_W+:`VMD_LAYER_W];
   wire [3:0] cmd_layers_less = cmd_layers[3:0] - 1'b1;
-  wire [`VMD_PASS_W-1:0] cmd_type = cmd_out[CMD_W-1-:`VMD_PASS_W];
+  wire [`VMD_PASS_W-1:0] cmd_type = cmd_out[CMD_W-6-:`VMD_PASS_W];
   wire [`VMD_SHIFT_W-1:0] cmd_shift = cmd_out[`VMD_SHIFT_W-1:0];
+  wire [1:0] cmd_copies_log = cmd_out[CMD_W-4-:2];
 
   // Clamp shifts past the sum width; the rounded result is the same
   wire [`VMD_SHIFT_W-1:0] shift_max = (cmd_type == `VMD_PASS_FILTER) ?
@@ -214,20 +257,30 @@ module vmd_array_ctrl #(
   reg [`VMD_ANT_W-1:0] gen_antennas_reg;
   reg gen_ainv_buf_reg;
   reg [`VMD_SHIFT_W-1:0] gen_shift_reg;
+  reg [2:0] gen_span_log_reg;
+  reg [1:0] gen_copies_log_reg;
   reg [7:0] gen_entry_reg;
   reg [7:0] gen_entries_reg;
   reg [3:0] gen_outer_reg;
   reg [3:0] gen_inner_reg;
   reg [1:0] gen_blocks_reg;
+  reg [3:0] gen_steps_last_reg;
+  reg [3:0] gen_re_base_reg;
 
   wire [3:0] layer_last = gen_layers_reg[3:0] - 1'b1;
   wire gen_gram = (gen_type_reg == `VMD_PASS_GRAM);
   wire gen_filter = (gen_type_reg == `VMD_PASS_FILTER);
   wire filter_write = (gen_inner_reg == layer_last);
   wire filter_last = filter_write && (gen_outer_reg[1:0] == gen_blocks_reg);
-  wire re_last = (gen_outer_reg == GROUP_RES - 1) && (gen_inner_reg[1:0] == 2'd3);
-  wire group_last = (gen_outer_reg == GROUP_RES - 1) && (gen_inner_reg[1:0] == gen_blocks_reg);
   wire gram_last = ({1'b0, gen_entry_reg} + 9'd4 >= {1'b0, gen_entries_reg});
+
+  // Eight copies visit each W slot twice, four copies at a time
+  wire re_eight = (gen_copies_log_reg == 2'd3);
+  wire [1:0] re_wslot = re_eight ? {1'b0, gen_inner_reg[1]} : gen_inner_reg[1:0];
+  wire [1:0] re_step_last_op = re_eight ? {gen_blocks_reg[0], 1'b0} : gen_blocks_reg;
+  wire re_step_end = (gen_inner_reg[1:0] == 2'd3);
+  wire re_last = (gen_outer_reg == gen_steps_last_reg) && re_step_end;
+  wire group_last = (gen_outer_reg == gen_steps_last_reg) && (gen_inner_reg[1:0] == re_step_last_op);
   wire gen_last = gen_gram ? gram_last : (gen_filter ? filter_last : re_last);
 
   // Per-lane Gram entries
@@ -246,7 +299,7 @@ module vmd_array_ctrl #(
       gram_row[4*lane+:4] = lane_rc[7:4];
       gram_col[4*lane+:4] = lane_rc[3:0];
       gram_mask[lane] = (lane_entry < gen_entries_reg);
-      re_mask[lane] = ({1'b0, gen_inner_reg[1:0], lane[1:0]} < gen_layers_reg);
+      re_mask[lane] = ({1'b0, re_wslot, lane[1:0]} < gen_layers_reg);
     end
   end
 
@@ -263,19 +316,22 @@ module vmd_array_ctrl #(
 
   always @(posedge clk) begin
     if (cmd_valid) begin
-      {gen_type_reg, gen_hreg_reg, gen_layers_reg, gen_antennas_reg, gen_ainv_buf_reg} <=
-          cmd_out[CMD_W-1:`VMD_SHIFT_W];
+      {gen_span_log_reg, gen_copies_log_reg, gen_type_reg, gen_hreg_reg, gen_layers_reg,
+       gen_antennas_reg, gen_ainv_buf_reg} <= cmd_out[CMD_W-1:`VMD_SHIFT_W];
       gen_shift_reg <= cmd_shift_clamped;
       gen_entry_reg <= 8'd0;
       gen_entries_reg <= gram_entries(cmd_layers);
       gen_outer_reg <= 4'd0;
       gen_inner_reg <= 4'd0;
       gen_blocks_reg <= cmd_layers_less[3:2];
+      gen_steps_last_reg <= (cmd_copies_log == 2'd3) ? 4'd1 : (4'd12 >> cmd_copies_log) - 1'b1;
+      gen_re_base_reg <= 4'd0;
     end else if (gen_active_reg) begin
       gen_entry_reg <= gen_entry_reg + 8'd4;
       if (gen_filter ? filter_write : (gen_inner_reg[1:0] == 2'd3)) begin
-        gen_inner_reg <= 4'd0;
-        gen_outer_reg <= gen_outer_reg + 1'b1;
+        gen_inner_reg   <= 4'd0;
+        gen_outer_reg   <= gen_outer_reg + 1'b1;
+        gen_re_base_reg <= gen_re_base_reg + (4'd1 << gen_copies_log_reg);
       end else begin
         gen_inner_reg <= gen_inner_reg + 1'b1;
       end
@@ -302,27 +358,36 @@ module vmd_array_ctrl #(
     op_shift <= gen_shift_reg;
     op_pass_last <= gen_last;
     op_gram_index <= gen_entry_reg;
-    op_re <= gen_outer_reg;
     op_first <= (gen_inner_reg == 4'd0);
     op_write <= gen_filter && filter_write;
+    op_copies_log <= gen_copies_log_reg;
     if (gen_gram) begin
       op_row <= gram_row;
       op_col <= gram_col;
       op_wslot <= 2'd0;
       op_lane_mask <= gram_mask;
       op_group_last <= gram_last;
+      op_span_log <= PE_LOG[2:0];
+      op_copy_high <= 1'b0;
+      op_re <= 4'd0;
     end else if (gen_filter) begin
       op_row <= {4{gen_inner_reg}};
       op_col <= {4{gen_inner_reg}};
       op_wslot <= gen_outer_reg[1:0];
       op_lane_mask <= 4'b1111;
       op_group_last <= filter_last;
+      op_span_log <= gen_span_log_reg;
+      op_copy_high <= 1'b0;
+      op_re <= 4'd0;
     end else begin
       op_row <= 16'd0;
       op_col <= 16'd0;
-      op_wslot <= gen_inner_reg[1:0];
+      op_wslot <= re_wslot;
       op_lane_mask <= re_mask;
       op_group_last <= group_last;
+      op_span_log <= gen_span_log_reg;
+      op_copy_high <= re_eight && gen_inner_reg[0];
+      op_re <= gen_re_base_reg;
     end
   end
 
@@ -330,35 +395,95 @@ module vmd_array_ctrl #(
   assign ainv_rd_buf   = op_ainv_buf;
   assign ainv_rd_index = {op_wslot, op_row[3:0]};
 
-  // Sample pops of RE passes
-  reg        pop_active_reg;
-  reg  [5:0] pop_count_reg;
-  reg  [2:0] pop_skip_reg;
+  // Sample pops of RE passes. A step of n REs spans n * ceil(A/8) half
+  // beats; its beats are emitted at the end of its four cycles and the last
+  // one commits the samples. A step that starts in the middle of a beat is
+  // shifted: each output beat takes the half carried from the previous pop.
+  reg pop_active_reg;
+  reg [1:0] pop_cycle_reg;
+  reg [3:0] pop_res_left_reg;
+  reg pop_shifted_reg;
+  reg [3:0] pop_octets_reg;
+  reg [1:0] pop_copies_log_reg;
+  reg [2:0] pop_octet_log_reg;
+  reg [`VMD_SLOT_W-1:0] pop_slot_reg;
+  reg [2:0] pop_copy_reg;
+  reg [2:0] pop_antenna_reg;
 
-  // Beats per RE: antennas / 16 rounded up
-  wire [2:0] pass_beats = pass_antennas[6:4] + {2'b00, pass_antennas[3:0] != 4'd0};
-  wire [2:0] pop_position = {1'b0, pop_count_reg[1:0]};
+  // Half beats of the current step, and output beats it emits
+  wire pop_partial = (pop_res_left_reg < (4'd1 << pop_copies_log_reg));
+  wire [1:0] step_res_log = pop_partial ? 2'd2 : pop_copies_log_reg;
+  wire [3:0] step_halves = pop_octets_reg << step_res_log;
+  wire [2:0] step_emits = step_halves[3:1] + {2'd0, step_halves[0]};
+  wire [2:0] emit_sum = {1'b0, pop_cycle_reg} + step_emits;
+  wire emit = pop_active_reg && emit_sum[2];
+  wire [1:0] emit_index = emit_sum[1:0];
+  wire hi_valid = ({1'b0, emit_index, 1'b1} < step_halves);
+  wire step_end = (pop_cycle_reg == 2'd3);
+
+  // Copy and antenna octet of the next half and the one after
+  wire hi_wrap = ({1'b0, pop_antenna_reg} + 4'd1 == pop_octets_reg);
+  wire [2:0] hi_copy = hi_wrap ? pop_copy_reg + 1'b1 : pop_copy_reg;
+  wire [2:0] hi_antenna = hi_wrap ? 3'd0 : pop_antenna_reg + 1'b1;
+  wire next_wrap = ({1'b0, hi_antenna} + 4'd1 == pop_octets_reg);
+  wire [2:0] next_copy = next_wrap ? hi_copy + 1'b1 : hi_copy;
+  wire [2:0] next_antenna = next_wrap ? 3'd0 : hi_antenna + 1'b1;
+  wire [2:0] lo_dest = (pop_copy_reg << pop_octet_log_reg) + pop_antenna_reg;
+  wire [2:0] hi_dest = (hi_copy << pop_octet_log_reg) + hi_antenna;
+
+  // Antenna octets per RE: A / 8 rounded up
+  wire [3:0] pass_octets = {1'b0, pass_antennas[5:3]} + {3'd0, pass_antennas[2:0] != 3'd0} +
+      {pass_antennas[6], 3'd0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pop_active_reg <= 1'b0;
-      pop_count_reg <= 6'd0;
-      pop_skip_reg <= 3'd0;
       lane_pop <= 1'b0;
-      lane_pop_tag <= 3'd0;
+      lane_pop_tag <= {`VMD_LANE_POP_TAG_W{1'b0}};
     end else begin
       if (accept && (pass_type == `VMD_PASS_RE)) begin
         pop_active_reg <= 1'b1;
-        pop_count_reg  <= 6'd0;
-        pop_skip_reg   <= 3'd4 - pass_beats;
-      end else if (pop_active_reg) begin
-        pop_count_reg <= pop_count_reg + 1'b1;
-        if (pop_count_reg == RE_PASS_CYCLES - 1) begin
-          pop_active_reg <= 1'b0;
-        end
+      end else if (step_end && (pop_res_left_reg <= (4'd1 << step_res_log))) begin
+        pop_active_reg <= 1'b0;
       end
-      lane_pop <= pop_active_reg && (pop_position >= pop_skip_reg);
-      lane_pop_tag <= {pop_count_reg[1:0] == 2'd3, pop_count_reg[1:0] - pop_skip_reg[1:0]};
+      lane_pop <= emit && (!pop_shifted_reg || hi_valid);
+      lane_pop_tag <= {
+        emit,
+        emit && step_end,
+        pop_shifted_reg,
+        emit,
+        lo_dest,
+        pop_antenna_reg,
+        emit && hi_valid,
+        hi_dest,
+        hi_antenna,
+        pop_slot_reg
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept && (pass_type == `VMD_PASS_RE)) begin
+      pop_cycle_reg <= 2'd0;
+      pop_res_left_reg <= GROUP_RES[3:0];
+      pop_shifted_reg <= 1'b0;
+      pop_octets_reg <= pass_octets;
+      pop_copies_log_reg <= pass_copies_log;
+      pop_octet_log_reg <= (pass_span_log > 3'd3) ? pass_span_log - 3'd3 : 3'd0;
+      pop_slot_reg <= pass_slot;
+      pop_copy_reg <= 3'd0;
+      pop_antenna_reg <= 3'd0;
+    end else if (pop_active_reg) begin
+      pop_cycle_reg <= pop_cycle_reg + 1'b1;
+      if (step_end) begin
+        pop_res_left_reg <= pop_res_left_reg - (4'd1 << step_res_log);
+        pop_shifted_reg <= pop_shifted_reg ^ step_halves[0];
+        pop_copy_reg <= 3'd0;
+        pop_antenna_reg <= 3'd0;
+      end else if (emit) begin
+        pop_copy_reg <= next_copy;
+        pop_antenna_reg <= next_antenna;
+      end
     end
   end
 

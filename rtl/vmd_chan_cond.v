@@ -36,12 +36,12 @@ module vmd_chan_cond (
     output reg  [                     511:0] h_row_data,
     // Data lane
     input  wire                              lane_pop,
-    input  wire [                       2:0] lane_pop_tag,
+    input  wire [   `VMD_LANE_POP_TAG_W-1:0] lane_pop_tag,
     output wire                              sb_rd_en,
     input  wire [                     511:0] sb_rd_data,
     input  wire                              sb_rd_err,
     output wire                              lane_valid,
-    output wire [                       2:0] lane_tag,
+    output wire [       `VMD_LANE_TAG_W-1:0] lane_tag,
     output wire [                     511:0] lane_data
 );
 
@@ -367,6 +367,7 @@ module vmd_chan_cond (
       .rst_n(rst_n),
       .lane_pop(lane_pop),
       .lane_pop_tag(lane_pop_tag),
+      .lane_weights({`VMD_SLOTS * `VMD_MAX_ANT{`VMD_WEIGHT_ONE}}),
       .sb_rd_en(sb_rd_en),
       .sb_rd_data(sb_rd_data),
       .sb_rd_err(sb_rd_err),

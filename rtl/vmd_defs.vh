@@ -260,8 +260,34 @@
 `define VMD_PASS_MF             3'd3
 `define VMD_PASS_ITER           3'd4
 
+// Data lane pop tag, array to lane
+`define VMD_LANE_POP_TAG_W      19
+`define VMD_LPT_SLOT            1:0
+`define VMD_LPT_HI_ANT          4:2
+`define VMD_LPT_HI_DEST         7:5
+`define VMD_LPT_HI_VALID        8
+`define VMD_LPT_LO_ANT          11:9
+`define VMD_LPT_LO_DEST         14:12
+`define VMD_LPT_LO_VALID        15
+`define VMD_LPT_SHIFTED         16
+`define VMD_LPT_COMMIT          17
+`define VMD_LPT_EMIT            18
+
+// Data lane beat tag, lane to array
+`define VMD_LANE_TAG_W          9
+`define VMD_LT_HI_DEST          2:0
+`define VMD_LT_HI_VALID         3
+`define VMD_LT_LO_DEST          6:4
+`define VMD_LT_LO_VALID         7
+`define VMD_LT_COMMIT           8
+
+// Whitening weights, UQ1.16, per job slot and antenna
+`define VMD_WEIGHT_W            17
+`define VMD_WEIGHT_ONE          17'd65536
+
 // Fixed latencies between units
 `define VMD_SB_RD_LATENCY       2
 `define VMD_AINV_RD_LATENCY     2
+`define VMD_LANE_LATENCY        (`VMD_SB_RD_LATENCY + 3)
 
 `endif

@@ -18,11 +18,14 @@ module vmd_mac_pe #(
     input  wire                                    op_write,
     input  wire [                `VMD_SHIFT_W-1:0] op_shift,
     input  wire [                  `VMD_ANT_W-1:0] op_antennas,
+    input  wire [                             2:0] op_span_log,
     input  wire [                           127:0] op_ainv,
-    // Sample bus
-    input  wire                                    y_valid,
-    input  wire [                             2:0] y_tag,
-    input  wire [                            31:0] y_data,
+    // Sample bus, one word from each half beat
+    input  wire                                    y_load_lo,
+    input  wire                                    y_load_hi,
+    input  wire                                    y_commit,
+    input  wire [                            31:0] y_lo,
+    input  wire [                            31:0] y_hi,
     // H row bus
     input  wire                                    row_valid,
     input  wire                                    row_hreg,
@@ -35,15 +38,19 @@ module vmd_mac_pe #(
   localparam PROD_W = 2 * `VMD_IQ_W + 1;
   localparam ACC_W = PROD_W + 5;
   localparam IQ = `VMD_IQ_W;
-  localparam integer BEAT_INDEX = PE_INDEX / 16;
-  localparam [1:0] BEAT = BEAT_INDEX[1:0];
+  localparam [5:0] INDEX = PE_INDEX;
 
-  // H registers, loaded one row per cycle
+  // H registers, loaded one row per cycle. Row r also fills every PE whose
+  // index matches r in the bits up to r's leading one, so each copy of S
+  // PEs ends up with its own rows as long as rows arrive in ascending order.
   reg [511:0] h0_reg;
   reg [511:0] h1_reg;
 
+  wire [5:0] row_span = row_index | (row_index >> 1) | (row_index >> 2) | (row_index >> 3) |
+      (row_index >> 4) | (row_index >> 5);
+
   always @(posedge clk) begin
-    if (row_valid && (row_index == PE_INDEX)) begin
+    if (row_valid && ((INDEX & row_span) == row_index)) begin
       if (row_hreg) begin
         h1_reg <= row_data;
       end else begin
@@ -58,8 +65,10 @@ module vmd_mac_pe #(
   reg        commit_reg;
 
   always @(posedge clk) begin
-    if (y_valid && (y_tag[1:0] == BEAT)) begin
-      y_load_reg <= y_data;
+    if (y_load_lo) begin
+      y_load_reg <= y_lo;
+    end else if (y_load_hi) begin
+      y_load_reg <= y_hi;
     end
     if (commit_reg) begin
       y_use_reg <= y_load_reg;
@@ -70,15 +79,17 @@ module vmd_mac_pe #(
     if (!rst_n) begin
       commit_reg <= 1'b0;
     end else begin
-      commit_reg <= y_valid && y_tag[2];
+      commit_reg <= y_commit;
     end
   end
 
-  // Op decode at the read cycle
+  // Op decode at the read cycle; Gram passes use the first copy only
   wire [511:0] h_sel = op_hreg ? h1_reg : h0_reg;
-  wire active = (PE_INDEX < op_antennas);
+  wire [5:0] copy_mask = ~(6'h3F << op_span_log);
+  wire [6:0] copy_antenna = {1'b0, INDEX & copy_mask};
   wire is_re = (op_type == `VMD_PASS_RE);
   wire is_filter = (op_type == `VMD_PASS_FILTER);
+  wire active = (copy_antenna < op_antennas);
 
   // Filter control, one entry per stage after the read cycle
   reg [2:0] fvalid_reg;

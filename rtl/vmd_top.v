@@ -15,7 +15,7 @@ module vmd_top #(
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
     parameter       SB_DEPTH        = 1024,
-    parameter [4:0] FEATURES        = 5'b00000
+    parameter [4:0] FEATURES        = 5'b10000
 ) (
     input wire clk,
     input wire rst_n,
@@ -194,9 +194,9 @@ module vmd_top #(
   wire [                                5:0] h_row_index;
   wire [                              511:0] h_row_data;
   wire                                       lane_pop;
-  wire [                                2:0] lane_pop_tag;
+  wire [            `VMD_LANE_POP_TAG_W-1:0] lane_pop_tag;
   wire                                       lane_valid;
-  wire [                                2:0] lane_tag;
+  wire [                `VMD_LANE_TAG_W-1:0] lane_tag;
   wire [                              511:0] lane_data;
 
   // Array passes

@@ -22,6 +22,7 @@ module vmd_chan_cond_checker (
     input logic        buf_rd_block,
     input logic [ 1:0] block_ready,
     input logic        lane_pop,
+    input logic        lane_emit,
     input logic        lane_valid
 );
 
@@ -79,13 +80,15 @@ module vmd_chan_cond_checker (
   a_free_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) freed <= releasing);
 
-  // Data lane latency
+  // Data lane latency; every pop emits a beat
+  a_lane_pop_emits :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_pop |-> lane_emit);
   a_lane_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_pop |-> ##(`VMD_SB_RD_LATENCY + 1) lane_valid);
+      lane_emit |-> ##(`VMD_LANE_LATENCY) lane_valid);
   a_lane_no_stray :
   assert property (@(posedge clk) disable iff (!rst_n) lane_valid |-> $past(
-      lane_pop, `VMD_SB_RD_LATENCY + 1
+      lane_emit, `VMD_LANE_LATENCY
   ));
 
 endmodule

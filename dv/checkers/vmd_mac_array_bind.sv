@@ -18,6 +18,7 @@ bind vmd_mac_array vmd_mac_array_checker u_mac_array_checker (
     .h_row_valid(h_row_valid),
     .h_row_hreg(h_row_hreg),
     .lane_pop(lane_pop),
+    .lane_pop_tag(lane_pop_tag),
     .lane_valid(lane_valid),
     .gram_valid(gram_valid),
     .gram_index(gram_index),

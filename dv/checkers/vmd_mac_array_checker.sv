@@ -3,7 +3,7 @@
 `include "vmd_defs.vh"
 
 module vmd_mac_array_checker #(
-    parameter LANE_LATENCY = `VMD_SB_RD_LATENCY + 1,
+    parameter LANE_LATENCY = `VMD_LANE_LATENCY,
     parameter W_WRITE_LATENCY = 5
 ) (
     input logic                    clk,
@@ -23,6 +23,7 @@ module vmd_mac_array_checker #(
     input logic                    h_row_valid,
     input logic                    h_row_hreg,
     input logic                    lane_pop,
+    input logic [`VMD_LANE_POP_TAG_W-1:0] lane_pop_tag,
     input logic                    lane_valid,
     input logic                    gram_valid,
     input logic [             7:0] gram_index,
@@ -60,12 +61,15 @@ module vmd_mac_array_checker #(
   a_hload_register_free :
   assert property (@(posedge clk) disable iff (!rst_n) h_row_valid |-> !hreg_busy[h_row_hreg]);
 
-  // Samples return a fixed latency after each pop
+  // Beats leave the lane a fixed latency after each emit; every pop emits
+  a_pop_emits :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_pop |-> lane_pop_tag[`VMD_LPT_EMIT]);
   a_lane_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_pop |-> ##LANE_LATENCY lane_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_pop_tag[`VMD_LPT_EMIT] |-> ##LANE_LATENCY lane_valid);
   a_lane_no_stray :
   assert property (@(posedge clk) disable iff (!rst_n) lane_valid |-> $past(
-      lane_pop, LANE_LATENCY
+      lane_pop_tag[`VMD_LPT_EMIT], LANE_LATENCY
   ));
 
   // An RE op reads a W slot only after the filter's write to it has landed
@@ -120,25 +124,49 @@ module vmd_mac_array_checker #(
   a_gram_order :
   assert property (@(posedge clk) disable iff (!rst_n) gram_valid |-> gram_index == next_gram);
 
-  // Estimates of a group leave in RE order, then layer order
-  logic [7:0] next_estimate;
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_estimate <= 8'd0;
-    end else if (est_valid[0]) begin
-      next_estimate <= est_last ? 8'd0 : {est_re[3:0], est_layer[3:0]} + 8'd1;
+  // Every estimate of a group leaves exactly once, 12 REs by the pass's layers
+  logic [`VMD_RE_PER_PRB*`VMD_MAX_LAYERS-1:0] seen;
+  logic [`VMD_RE_PER_PRB*`VMD_MAX_LAYERS-1:0] beat_entries;
+  logic beat_repeat;
+  int re_layers[$];
+  int seen_count;
+
+  always_comb begin
+    int entry;
+    beat_entries = '0;
+    beat_repeat  = 1'b0;
+    for (int port = 0; port < `VMD_EST_PORTS; port++) begin
+      entry = est_re[4*port+:4] * `VMD_MAX_LAYERS + est_layer[4*port+:4];
+      if (est_valid[port]) begin
+        if (est_re[4*port+:4] >= `VMD_RE_PER_PRB || seen[entry] || beat_entries[entry]) begin
+          beat_repeat = 1'b1;
+        end else begin
+          beat_entries[entry] = 1'b1;
+        end
+      end
     end
   end
-  a_estimate_order :
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen <= '0;
+      re_layers.delete();
+    end else begin
+      if (accept && pass_type == `VMD_PASS_RE) re_layers.push_back(int'(pass_layers));
+      seen <= est_last ? '0 : (seen | beat_entries);
+      if (est_last && re_layers.size() != 0) void'(re_layers.pop_front());
+    end
+  end
+
+  assign seen_count = $countones(seen | beat_entries);
+
+  a_estimate_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_repeat);
+  a_estimate_layers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      est_valid[0] |-> {est_re[3:0], est_layer[3:0]} >= next_estimate);
-  a_estimate_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      est_valid != 16'd0 |-> est_valid[0] && est_valid[15:4] == 12'd0 &&
-                             est_layer[7:4] == est_layer[3:0] + 4'd1 &&
-                             est_re[7:4] == est_re[3:0]);
+      est_valid != 16'd0 |-> re_layers.size() != 0);
   a_estimate_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      est_last |-> est_valid[0] && est_re[3:0] == `VMD_RE_PER_PRB - 1);
+      est_last |-> est_valid != 16'd0 && seen_count == `VMD_RE_PER_PRB * re_layers[0]);
 
 endmodule

@@ -49,11 +49,11 @@ module tb_chan_cond;
   wire    [                       5:0] h_row_index;
   wire    [                     511:0] h_row_data;
   reg                                  lane_pop;
-  reg     [                       2:0] lane_pop_tag;
+  reg     [   `VMD_LANE_POP_TAG_W-1:0] lane_pop_tag;
   wire                                 sb_rd_en;
   reg     [                     511:0] sb_rd_data;
   wire                                 lane_valid;
-  wire    [                       2:0] lane_tag;
+  wire    [       `VMD_LANE_TAG_W-1:0] lane_tag;
   wire    [                     511:0] lane_data;
 
   vmd_chan_cond dut (
@@ -118,7 +118,7 @@ module tb_chan_cond;
   integer lane_seen = 0;
   always @(posedge clk) begin
     if (rst_n && lane_valid) begin
-      if (lane_data[31:0] != lane_seen || lane_tag != lane_seen[2:0]) begin
+      if (lane_data[31:0] != lane_seen || lane_tag[`VMD_LT_LO_DEST] != lane_seen[2:0]) begin
         $display("FAIL: data lane beat %0d carries %0d, tag %0d", lane_seen, lane_data[31:0],
                  lane_tag);
         errors++;
@@ -200,11 +200,12 @@ module tb_chan_cond;
     for (int pop = 0; pop < 200; pop++) begin
       @(negedge clk);
       lane_pop = ($urandom % 2 == 0);
-      lane_pop_tag = pop[2:0];
+      lane_pop_tag = {lane_pop, 3'b001, pop[2:0], 12'd0};
       if (!lane_pop) pop--;
     end
     @(negedge clk);
     lane_pop = 1'b0;
+    lane_pop_tag = '0;
   endtask
 
   // Stream one block and part of the next, start a load, then reset or flush
@@ -289,6 +290,7 @@ module tb_chan_cond;
     chan_beat_valid = 1'b0;
     hload_valid = 1'b0;
     lane_pop = 1'b0;
+    lane_pop_tag = '0;
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
     if (!$value$plusargs("out=%s", out_path)) out_path = "out.txt";
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;

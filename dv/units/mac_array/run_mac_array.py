@@ -28,6 +28,7 @@ def cplx_parts(words):
 def reference(item):
     """Gram entries and estimates of one item from the model's array stages."""
     layers, antennas = item["layers"], item["antennas"]
+    weights = item["weights"][:antennas]
     h_re, h_im = cplx_parts(item["h"][:antennas, :])
     a_re, a_im = cplx_parts(item["ainv"])
     g_re, g_im = numerics.gram(h_re, h_im, layers)
@@ -38,7 +39,7 @@ def reference(item):
     w_re, w_im = numerics.filter_w(a_re, a_im, h_re, h_im, layers, item["fshift"])
     estimates = {}
     for group, samples in enumerate(item["y"]):
-        y_re, y_im = cplx_parts(samples[:, :antennas].T)
+        y_re, y_im = numerics.whiten_samples(*cplx_parts(samples[:, :antennas].T), weights)
         x_re, x_im = numerics.estimates(w_re, w_im, y_re, y_im, item["eshift"])
         for re in range(RES):
             for layer in range(layers):
@@ -46,17 +47,26 @@ def reference(item):
     return gram, estimates
 
 
-def make_items(rng, pe_count, count, groups, period=False):
+def make_items(rng, pe_count, count, groups, period=False, antenna_list=None):
     items = []
-    antenna_choices = [a for a in (16, 32, 48, 64) if a <= pe_count] or [pe_count]
+    antenna_choices = list(range(8, pe_count + 1, 8)) or [pe_count]
     for number in range(count):
         layers = LAYERS if number % 3 == 0 else int(rng.integers(1, LAYERS + 1))
         antennas = pe_count if number % 2 == 0 else int(rng.choice(antenna_choices))
+        if antenna_list:
+            antennas = antenna_list[number % len(antenna_list)]
         layers = min(layers, antennas)
         if period:
             layers, antennas = min(LAYERS, pe_count), pe_count
         word = lambda *shape: rng.integers(0, 1 << 32, size=shape, dtype=np.int64)
+        # Whitening is off for every third item and for the period test
+        if period or number % 3 == 1:
+            weights = [numerics.WEIGHT_ONE] * pe_count
+        else:
+            weights = [int(w) for w in rng.integers(1, numerics.WEIGHT_ONE + 1, size=pe_count)]
+            weights[int(rng.integers(0, pe_count))] = numerics.WEIGHT_ONE
         items.append({
+            "weights": weights,
             "layers": layers,
             "antennas": antennas,
             "fshift": (int(rng.integers(15, 20)) if period or number % 5 != 4
@@ -76,6 +86,7 @@ def write_stimulus(path, items):
         for item in items:
             handle.write(f"{item['layers']} {item['antennas']} {item['fshift']} "
                          f"{item['eshift']} {len(item['y'])}\n")
+            handle.write(" ".join(f"{w:05x}" for w in item["weights"]) + "\n")
             for block in [item["h"], item["ainv"]] + item["y"]:
                 handle.write("\n".join(" ".join(f"{w:08x}" for w in row) for row in block))
                 handle.write("\n")
@@ -148,6 +159,8 @@ def main():
     parser.add_argument("--gap", type=int, default=0)
     parser.add_argument("--reset-at", type=int, default=0,
                         help="reset this many cycles into an RE pass before the run")
+    parser.add_argument("--antennas", default="",
+                        help="comma-separated antenna counts, used in turn by the items")
     parser.add_argument("--period", action="store_true",
                         help="items of 16 layers at full antennas with 13 groups each")
     args = parser.parse_args()
@@ -164,7 +177,8 @@ def main():
     for seed in [int(s) for s in args.seeds.split(",")]:
         print(f"seed {seed}: {args.items} items at {args.pe} PEs", flush=True)
         rng = np.random.default_rng(seed)
-        items = make_items(rng, args.pe, args.items, args.groups, args.period)
+        antenna_list = [int(a) for a in args.antennas.split(",") if a]
+        items = make_items(rng, args.pe, args.items, args.groups, args.period, antenna_list)
         stim = os.path.join(workdir, f"stim_{seed}.txt")
         out = os.path.join(workdir, f"out_{seed}.txt")
         write_stimulus(stim, items)

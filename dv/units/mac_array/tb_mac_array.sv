@@ -25,6 +25,7 @@ module tb_mac_array;
   integer                    item_fshift        [MAX_ITEMS];
   integer                    item_eshift        [MAX_ITEMS];
   integer                    item_groups        [MAX_ITEMS];
+  reg     [            16:0] weight_mem         [MAX_ITEMS] [  PE_COUNT];
   reg     [            31:0] h_mem              [MAX_ITEMS] [  PE_COUNT][ 16];
   reg     [            31:0] ainv_mem           [MAX_ITEMS] [        16][ 16];
   reg     [            31:0] y_mem              [MAX_ITEMS] [MAX_GROUPS][RES] [PE_COUNT];
@@ -57,9 +58,11 @@ module tb_mac_array;
   wire    [             5:0] ainv_rd_index;
   reg     [           127:0] ainv_rd_data;
   wire                       lane_pop;
-  wire    [             2:0] lane_pop_tag;
+  wire    [`VMD_LANE_POP_TAG_W-1:0] lane_pop_tag;
   wire                       lane_valid;
-  wire    [             2:0] lane_tag;
+  wire    [`VMD_LANE_TAG_W-1:0] lane_tag;
+  reg     [`VMD_SLOTS*`VMD_MAX_ANT*`VMD_WEIGHT_W-1:0] lane_weights;
+  reg     [  `VMD_SLOT_W-1:0] pass_slot;
   wire    [           511:0] lane_data;
   wire                       sb_rd_en;
   reg     [           511:0] sb_rd_data;
@@ -82,7 +85,7 @@ module tb_mac_array;
       .pass_valid(pass_valid),
       .pass_ready(pass_ready),
       .pass_type(pass_type),
-      .pass_slot(2'd0),
+      .pass_slot(pass_slot),
       .pass_hreg(pass_hreg),
       .pass_layers(pass_layers),
       .pass_antennas(pass_antennas),
@@ -122,6 +125,7 @@ module tb_mac_array;
       .rst_n(rst_n),
       .lane_pop(lane_pop),
       .lane_pop_tag(lane_pop_tag),
+      .lane_weights(lane_weights),
       .sb_rd_en(sb_rd_en),
       .sb_rd_data(sb_rd_data),
       .sb_rd_err(1'b0),
@@ -218,27 +222,33 @@ module tb_mac_array;
     pass_valid = 1'b1;
     pass_type = kind[`VMD_PASS_W-1:0];
     pass_hreg = item[0];
+    pass_slot = item % `VMD_SLOTS;
     pass_layers = item_layers[item][`VMD_LAYER_W-1:0];
     pass_antennas = item_antennas[item][`VMD_ANT_W-1:0];
     pass_ainv_buf = item[0];
     pass_shift = (kind == `VMD_PASS_FILTER) ? item_fshift[item][5:0] : item_eshift[item][5:0];
+    // Lay the group out as memory holds it, REs back to back in whole octets of antennas
     if (kind == `VMD_PASS_RE) begin
-      int beats = (item_antennas[item] + 15) / 16;
-      for (int re = 0; re < RES; re++) begin
-        for (int beat = 0; beat < beats; beat++) begin
-          reg [511:0] data = 512'd0;
-          for (int a = 0; a < 16; a++) begin
-            if (16 * beat + a < item_antennas[item]) begin
-              data[32*a+:32] = y_mem[item][group][re][16*beat+a];
-            end
-          end
+      int stride = 8 * ((item_antennas[item] + 7) / 8);
+      int words = RES * stride;
+      reg [511:0] data = 512'd0;
+      for (int word = 0; word < words; word++) begin
+        int re = word / stride;
+        int a = word % stride;
+        data[32*(word%16)+:32] = (a < item_antennas[item]) ? y_mem[item][group][re][a] : 32'd0;
+        if (word % 16 == 15) begin
           sb_queue.push_back(data);
+          data = 512'd0;
         end
       end
       est_queue.push_back(item * 100 + group);
     end
     if (kind == `VMD_PASS_GRAM) gram_queue.push_back(item);
     if (kind == `VMD_PASS_FILTER) begin
+      for (int a = 0; a < `VMD_MAX_ANT; a++) begin
+        lane_weights[((item%`VMD_SLOTS)*`VMD_MAX_ANT+a)*`VMD_WEIGHT_W+:`VMD_WEIGHT_W] =
+            (a < PE_COUNT) ? weight_mem[item][a] : `VMD_WEIGHT_ONE;
+      end
       buf_item[item%2] = item;
       filter_item_queue.push_back(item);
     end
@@ -261,7 +271,7 @@ module tb_mac_array;
 
   // Load an item's H rows, one per cycle, into its register
   task automatic load_h(input int item);
-    for (int row = 0; row < PE_COUNT; row++) begin
+    for (int row = 0; row < item_antennas[item]; row++) begin
       reg [511:0] data;
       for (int k = 0; k < 16; k++) data[32*k+:32] = h_mem[item][row][k];
       if (row > 0 || clk) @(negedge clk);
@@ -408,6 +418,7 @@ module tb_mac_array;
           item_eshift[item],
           item_groups[item]
       );
+      for (int a = 0; a < PE_COUNT; a++) code = $fscanf(file, "%h", weight_mem[item][a]);
       for (int a = 0; a < PE_COUNT; a++)
       for (int k = 0; k < 16; k++) code = $fscanf(file, "%h", h_mem[item][a][k]);
       for (int l = 0; l < 16; l++)
@@ -423,7 +434,9 @@ module tb_mac_array;
     string stim_path, out_path;
     longint watchdog;
     pass_valid  = 1'b0;
+    pass_slot   = 2'd0;
     h_row_valid = 1'b0;
+    lane_weights = {`VMD_SLOTS * `VMD_MAX_ANT{`VMD_WEIGHT_ONE}};
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
     if (!$value$plusargs("out=%s", out_path)) out_path = "out.txt";
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
