@@ -44,6 +44,8 @@ Sequencer      vmd_array_seq    Item and group walk, read requests, pass
                                 issue, W slot and buffer credits
 Direct solver  vmd_ldl_solver   LDL^H, Newton-Raphson pivots, A^-1, SINR,
                                 1/mu, pivot flag
+Iterative      vmd_iter_ctrl    Item parameters, Aq write, Richardson
+control                         recurrence, group state, SINR, 1/mu
 Demapper       vmd_demapper     Estimate FIFO, unbiasing, max-log LLRs
 Write engine   vmd_wr_engine    LLR staging and packing, SINR and completion
                                 records, AXI4 write master, BRESP errors
@@ -65,7 +67,8 @@ reservation and LLR chunks.
 
 Jobs are processed PRB-major. For each block the sequencer walks its items
 in symbol order, and for each item the groups of every PRB of the block in
-every data symbol of the interval.
+every data symbol of the interval. An iterative item gets one Gram matrix
+and one parameter set instead of a solve and a filter.
 
 Array passes
 ------------
@@ -115,6 +118,7 @@ Channel buffer           4 banks of 128 beats                            one-por
 Solver input and A^-1    one input matrix, two A^-1 buffers              flops
 PE state                 two H registers, 16 W, two y per PE             flops
 Estimate FIFO            two groups of 12 REs x 16 layers                flops
+Iterative state          see Iterative mode                              flops
 Write staging            64 beats                                        1R1W register files
 Job table                three 512-byte descriptors                      flops
 ======================== =============================================== =====================
@@ -160,10 +164,225 @@ Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
 
 The antenna count does not change these figures, because fewer antennas
 shorten the data lane as much as the packed copies share the demapper.
-Iterative mode is not built. Its plan budget at 16 layers and two
-iterations is 126 cycles per PRB and symbol including the first-order
-step of the numerics chapter, so 150 PRBs of 13 symbols take 245,700
-cycles, which meets the fast-fading figure with no margin.
+
+Iterative mode
+--------------
+
+An iterative item replaces the solve and FILTER of direct mode with
+``vmd_iter_ctrl``, which runs the Richardson recurrence of the numerics
+chapter on the array's exact sums. Per item the array runs one Gram pass.
+Per group it runs one MF pass and ITERS + 1 ITER passes, and the final
+estimates leave ``vmd_iter_ctrl`` for the estimate FIFO.
+
+============ ===================================== ========================= ==================
+Pass         Operation                             Cycles at 64 x 16         Results go to
+============ ===================================== ========================= ==================
+Gram         Lower triangle of H^H H               34 per item               ``vmd_iter_ctrl``
+MF           ``y_MF = Hn^H yw``, 4 layers a cycle  48 per group (4 per RE)   ``vmd_iter_ctrl``
+ITER         ``Aq X_k``, 16 layers a cycle         12 per group (1 per RE)   ``vmd_iter_ctrl``
+============ ===================================== ========================= ==================
+
+The MF pass is the RE pass with the conjugated H entry in place of W.
+It reads H and the samples as the RE pass does, with the same RE
+packing, so it takes ``12 max(A/16, ceil(L/4)/C)`` cycles per group.
+
+The ITER pass uses the array in a 16 x 16 shape. Aq sits in one W slot:
+PE ``16g + k``, lane ``L`` holds ``Aq[4g + L][k]``, so PE group ``g``
+and lane ``L`` form row ``4g + L``. Every PE ``16g + k`` multiplies by
+the operand entry ``X[k]``, and the adder trees split at 16 PEs, so each
+cycle gives the 16 rows of ``Aq X`` for one RE. Rows and columns at or
+above the layer count are zero. The ITER pass needs all 64 PEs, and the
+layout builds with fewer PEs are never run in iterative mode.
+
+``vmd_iter_ctrl`` writes Aq into the W slot on its own write port, one
+column a cycle, so the write costs no issue cycles. A column reaches the
+PEs through the broadcast stages of the op bus and is visible to every
+pass accepted after its last column.
+
+Item parameters
+~~~~~~~~~~~~~~~
+
+The Gram entries of an iterative item go to ``vmd_iter_ctrl`` instead
+of the solver. It keeps the exact lower triangle, tracks ``dmax`` as the
+diagonal passes, and derives every value of the numerics chapter's item
+rule in a feed-forward pipeline that takes a new item every 4 cycles
+(four layers a cycle):
+
+=================== ========================================= ===============
+Step                Work                                      Cycles after the
+                                                              last Gram entry
+=================== ========================================= ===============
+Shift               ``sA``, ``Ad_l``, ``sf``                  4
+Step sizes          denominators, four reciprocals a cycle,   19
+                    ``a_l`` and ``n_l`` for all 16 layers
+Aq write            16 columns rounded and saturated          24
+gamma               kappa, rho, rsqrt, gamma (a chain of      60
+                    three reciprocals and one rsqrt)
+SINR, ``u_l``,      ``recip(sf)``, SINR, four reciprocals a   45
+``s_l``             cycle for ``1/SINR``
+=================== ========================================= ===============
+
+The latencies are fixed, so ``vmd_iter_ctrl`` accepts the command of
+the item's first group ``VMD_MF_SUM_MIN`` (12) cycles before its step
+sizes are complete, because the array never delivers the first sum of a
+MF pass sooner after accepting it. With 15 cycles from the Gram pass's
+last issue cycle to its last entry, a MF pass can then start 22 cycles
+after its Gram pass ended, within the 24 of the schedule below. gamma is needed only by the results of the
+second ITER pass, and the demapper values only when the item's first
+group is drained, and ``iter_x_ready`` and the item port wait for them.
+
+Group update
+~~~~~~~~~~~~
+
+MF sums are rounded into ``Y`` as they arrive, and ``X_0 = sat_16(step(Y))``
+is computed in the same pipeline, so ``X_0`` is complete a fixed time
+after the last sum of the MF pass. Each ITER sum ``P = Aq X_k`` then
+passes these stages, one RE of 16 layers a cycle:
+
+===== ===========================================================
+Stage Work
+===== ===========================================================
+1     Register the sums; read ``Y``, ``X_k`` and ``X_(k-1)`` of the RE
+2     ``R = Y - P``; ``X_k - X_(k-1)``
+3-4   ``R a_l`` (40 x 17 bits, two stages)
+5     Add the rounding bias of ``n_l - 1``
+6     Shift by ``n_l - 1``
+7     Saturate the step to 22 bits
+8     Add ``X_k - X_(k-1)``, or ``X_0`` for the first-order step
+9     Multiply by gamma
+10    Add ``2^14 + 2^15 X_(k-1)``
+11    Shift by 15 and saturate to 16 bits
+12    Write ``X_(k+1)`` over ``X_(k-1)``, or send it to the estimate port
+===== ===========================================================
+
+The first-order step bypasses stages 9 to 11 with the same latency. The
+saturations of ``Y`` (39 bits) and of the step (22 bits) never change a
+result of the model, because a value beyond either bound drives every
+later estimate to the same saturated value in the model and in the RTL.
+
+Recurrence latency
+~~~~~~~~~~~~~~~~~~
+
+The recurrence of a group runs from an ITER pass's last issue cycle
+through the array and ``vmd_iter_ctrl`` to the first cycle in which the
+next ITER pass of the group can be accepted. Its budget is 32 cycles:
+
+========================================================= ======
+Segment                                                   Cycles
+========================================================= ======
+Array, last issue cycle to last sum on the sum port       at most 18
+``vmd_iter_ctrl``, stages 1 to 12                         12
+``iter_x_ready`` rises after the last write               1
+Margin                                                    1
+========================================================= ======
+
+From the last issue cycle of a MF pass to its group's ``iter_x_ready``
+the same budget is 30 cycles.
+
+Schedule
+~~~~~~~~
+
+The sequencer chooses passes by one rule. Among the passes whose inputs
+are present it takes, in order of priority:
+
+#. an ITER pass of the oldest group whose ``iter_x_ready`` is high,
+#. the MF pass of the next group, once ``vmd_iter_ctrl`` has accepted the
+   group command (a free group context and the item's step sizes),
+#. the Gram pass of the next item, once its H is loaded and
+   ``vmd_iter_ctrl`` has accepted the item command.
+
+Passes of one kind go in item and group order, so the groups finish in
+order and their estimates reach the FIFO in order. With one group per
+item (per-symbol channel, 1-PRB blocks) at ITERS 2 the steady state
+repeats every 118 cycles with no idle cycle:
+
+======== ================= ======= ================================================
+Start    Pass              Cycles  Note
+======== ================= ======= ================================================
+0        ITER0(n)          12      58 cycles after MF(n) ended
+12       MF(n+1)           48      24 cycles after Gram(n+1) ended
+60       ITER1(n)          12      48 cycles after ITER0(n) ended
+72       Gram(n+2)         34      H(n+2) is in the register that MF(n) freed
+106      ITER2(n)          12      34 cycles after ITER1(n) ended, the final pass
+======== ================= ======= ================================================
+
+The gaps between the ITER passes of one group (48 and 34 cycles) cover
+the 32-cycle recurrence. Aq(n+2) is written during MF(n+2), about 90
+cycles before ITER0(n+2) reads it. At most three W slots (Aq of n, n+1
+and n+2) and three group contexts are in use.
+
+A cycle-level model of this rule, with the budgets above, gives these
+cycles per item at 64 x 16 (``G`` groups per item, four group contexts):
+
+=========== ========= ========= ========= =========
+Groups      ITERS 1   ITERS 2   ITERS 3   ITERS 4
+=========== ========= ========= ========= =========
+1           117       118       130       145
+4 (hold)    323       371       419       467
+13 (hold)   972       1,129     1,285     1,440
+=========== ========= ========= ========= =========
+
+The array's work per item is ``34 + G (48 + 12 (ITERS + 1))`` cycles.
+The rule loses at most 1 percent against it, except at ITERS 1 with one
+group per item (117 against 106 cycles), where the item period is bound
+by the path from one Gram pass through the item parameters, the MF pass
+and two ITER passes. The model assumes the budgets of this chapter and
+a 26-cycle spacing of Gram passes, which frees the Gram buffer. Fewer layers shorten the Gram
+pass, and fewer antennas the MF pass, and the same rule applies. The
+rate target's case (64 x 16, 256QAM, ITERS 2, per-symbol channel, 150
+PRBs by 13 symbols) needs 1,950 items at 118 cycles, 230,100 cycles of
+the 245,760.
+
+W slots
+~~~~~~~
+
+An iterative item holds one W slot for Aq, from its item command to the
+``pass_done`` of its final ITER pass. The sequencer grants slots in item
+order: an item command is sent only after every earlier item has its
+slots (a direct item at its FILTER, an iterative one at its item
+command), and only for a slot whose last reader has reported
+``pass_done``, because the Aq write does not follow the op pipeline. A
+direct FILTER takes its slots as before, once the final ITER pass of
+every iterative item holding one of them has been accepted, since the
+FILTER writes W after its own issue cycles. A direct job followed by an
+iterative one therefore starts the first Gram of the iterative job only
+when its W slot is free, which costs one item's latency per hand-over.
+
+Group contexts and storage
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``vmd_iter_ctrl`` has four group contexts. Groups take them in turn, and
+a context is free again once its final estimates have left. A context
+holds ``Y`` and two x buffers. The result of an ITER pass overwrites
+``X_(k-1)`` in place, because the update reads ``X_(k-1)`` of an RE in
+stage 1 and writes the same RE in stage 12, and no pass reads
+``X_(k-1)`` after that.
+
+========================== ============================================ ==========
+Storage                    Size                                         Form
+========================== ============================================ ==========
+Gram buffer                136 exact entries of 2 x 40 bits             flops
+Item parameters            four items: ``sA``, ``a_l``, ``n_l``, gamma, flops
+                           SINR, ``u_l``, ``s_l``
+Y                          four contexts of 12 REs x 16 layers x 2 x 39 flops
+                           bits
+X                          four contexts x two buffers of 12 REs x 16   flops
+                           layers x 32 bits
+========================== ============================================ ==========
+
+Every buffer is read by RE, 16 layers at a time, and written by RE, so
+it is a bank of registers with a row select and no inferred memory.
+The x buffers have two read ports, one for the array and one for the
+update.
+
+Pivot rule
+~~~~~~~~~~
+
+An iterative item is pivot-flagged when ``dmax`` is 0 or some layer has
+``Ad_l < 2^11`` (numerics chapter). Its estimates, SINR, ``u_l`` and
+``s_l`` are zero and its LLRs are zero, as in direct mode, and it counts
+in the completion record's pivot count. Its passes still run, so the
+sample buffer drains as usual.
 
 Contracts between units
 -----------------------
@@ -312,14 +531,18 @@ pass_layers     Layers of the job (1 to 16)
 pass_antennas   Antennas of the job (8 to 64)
 pass_ainv_buf   A^-1 buffer read by a FILTER pass
 pass_shift      FILTER: W requantization shift; RE: estimate shift
+pass_iter       GRAM: the item is iterative, its entries go to
+                ``vmd_iter_ctrl``
+pass_ctx        MF, ITER: group context in ``vmd_iter_ctrl`` (0 to 3)
+pass_wslot      ITER: W slot that holds Aq
 =============== ======================================================
 
 The array pulses ``pass_done_valid`` with ``pass_done_type`` and
 ``pass_done_hreg`` once per pass, in acceptance order, in the cycle after
 the pass's last read of H, W and A^-1. ``hreg_busy[1:0]`` is high from the
-acceptance of a Gram or FILTER on a register until its ``pass_done``. W
-slots are released when the last RE pass of the item is accepted; a later
-FILTER writes W only after its own issue cycles.
+acceptance of a Gram, FILTER or MF pass on a register until its
+``pass_done``. W slots are released when the last RE pass of the item is
+accepted; a later FILTER writes W only after its own issue cycles.
 
 Gram entries leave the array on ``gram_valid`` with ``gram_index[7:0]``
 (the lower-triangle index ``i(i+1)/2 + j`` of lane 0's entry, lanes 1 to 3
@@ -334,10 +557,94 @@ A FILTER pass reads A^-1 through ``ainv_rd_valid``, ``ainv_rd_buf`` and
 ``(A^-1)[4j+L][k]`` for lanes ``L`` 0 to 3 (16-bit complex, lane ``L``
 at ``[32L +: 32]``), zero for layers at or above the job's layer count.
 
+The Gram port also carries ``gram_iter``, the pass's ``pass_iter``. The
+solver takes only entries with ``gram_iter`` low, and ``vmd_iter_ctrl``
+only those with it high.
+
 Estimates leave the array on a 16-wide port: ``est_valid[15:0]``,
 ``est_re`` and ``est_layer`` (4 bits each per port), ``est_data`` (32
 bits each, I low) and ``est_last`` on the final beat of a group. Direct
 passes at 64 antennas use ports 0 to 3.
+
+Iterative passes
+~~~~~~~~~~~~~~~~
+
+The array and ``vmd_iter_ctrl`` share three ports. None has a ready
+signal.
+
+======================= ========== ==================================================
+Signal                  Direction  Meaning
+======================= ========== ==================================================
+sum_valid[15:0]         array>iter Exact sums of a MF or ITER pass, one per port
+sum_iter                array>iter The sums are of an ITER pass
+sum_ctx[1:0]            array>iter Group context of the pass
+sum_re, sum_layer       array>iter RE and layer of each port, 4 bits each
+sum_data                array>iter ``VMD_SUM_W`` (40) bits signed per component,
+                                   port ``p`` at ``[80p +: 80]``, real part low
+sum_last                array>iter Last sums of the pass
+x_rd_valid              array>iter Read the operand of one RE of an ITER pass
+x_rd_ctx[1:0]           array>iter Group context
+x_rd_re[3:0]            array>iter RE
+x_rd_data[511:0]        iter>array ``X_k`` of the RE, ``VMD_X_RD_LATENCY`` (2) cycles
+                                   later, layer ``k`` at ``[32k +: 32]``, I low, Q3.12
+aq_valid                iter>array Write one column of Aq into a W slot
+aq_wslot[1:0]           iter>array W slot
+aq_col[3:0]             iter>array Column ``k``
+aq_data[511:0]          iter>array ``Aq[r][k]`` at ``[32r +: 32]``, I low
+======================= ========== ==================================================
+
+In an ITER pass port ``l`` carries layer ``l`` of one RE, one RE a
+cycle. In a MF pass port ``p`` carries a layer ``l`` with ``l mod 4 = p
+mod 4``, and ports from ``4C`` up are idle. The first sum of a pass
+arrives at least ``VMD_MF_SUM_MIN`` (12) cycles after its acceptance,
+and the last at most 18 cycles after its last issue cycle. The array
+reads the operand of every RE of an ITER pass exactly once. Entries for
+layers at or above the layer count are zero on ``x_rd_data`` and
+``aq_data``.
+
+The sequencer commands ``vmd_iter_ctrl`` and reads its state:
+
+======================= ========== ==================================================
+Signal                  Direction  Meaning
+======================= ========== ==================================================
+it_item_valid/ready     seq>iter   One iterative item, before its Gram pass; ready
+                                   when a parameter entry and the Gram buffer are free
+it_item_slot            seq>iter   Job slot (``vmd_iter_ctrl`` reads ANTENNAS,
+                                   LAYERS, ITERS and LAYER_MOD from its descriptor)
+it_item_sigma2[39:0]    seq>iter   Normalized sigma^2, as ``solve_sigma2``
+it_item_exp[3:0]        seq>iter   Block exponent ``e``, from ``hload_done_exp``
+it_item_wslot[1:0]      seq>iter   Free W slot for Aq
+it_group_valid/ready    seq>iter   One group, before its MF pass; ready when a group
+                                   context is free and the step sizes of the group's
+                                   item will be complete when its first sum arrives
+it_group_item_first     seq>iter   The group opens the next item
+it_group_ctx[1:0]       iter>seq   Context of the next group; the sequencer copies it
+                                   into ``pass_ctx`` of the group's passes
+iter_x_ready[3:0]       iter>seq   Level per context: the operand of the context's
+                                   next ITER pass is complete, with Aq and gamma;
+                                   low from that pass's acceptance
+iter_busy               iter>seq   Some group context is in use
+======================= ========== ==================================================
+
+``vmd_iter_ctrl`` also sees ``pass_valid``, ``pass_ready``, ``pass_type``
+and ``pass_ctx``, to clear ``iter_x_ready`` and to count the ITER passes
+of each context. The sequencer issues ITERS + 1 ITER passes per group
+and sends the group's estimate FIFO command (``grp_*``) before it
+accepts the final one. It accepts a RE pass only while ``iter_busy`` is
+low, so the estimates of a direct job never meet those of an iterative
+job before it. A pivot-flagged iterative item runs its passes as usual.
+
+Towards the demapper ``vmd_iter_ctrl`` drives a second estimate port
+(``iter_est_*``, in the format of the array's) and a second item port
+(``iter_item_*``, in the format of the solver's ``item_*``, in item
+order). The top ORs the two estimate ports, which are never valid in
+the same cycle. The demapper takes the item of a group with
+``grp_item_first`` from the solver or from ``vmd_iter_ctrl`` by the
+MODE of the group's job, so each source stays in its own item order.
+A pivot-flagged iterative item is reported on
+``iter_pivot_valid``/``iter_pivot_ready`` with ``iter_pivot_slot``. The
+top counts it for the scheduler like a solver pivot and holds it off in
+a cycle with ``solve_done_valid`` and ``solve_done_pivot``.
 
 Solver
 ~~~~~~

@@ -443,11 +443,11 @@ The constants of ``(B, U)`` come from a table, each ``round(2^16 * v)``:
 ``2 sqrt(beta)`` and ``KC`` for ``(B - U + 1) / B``. From the exact
 ``A = G + sigma2 * I``:
 
-#. ``dmax = max_l A_ll``. If it is 0 the item is pivot-flagged, with
-   zero estimates, SINR, ``u_l`` and ``s_l``.
+#. ``dmax = max_l A_ll``. If it is 0 the item is pivot-flagged.
 #. ``sA = bitlen(dmax) - 15`` and ``Aq_ij = sat_16(rnd(A_ij, sA))`` (both
    triangles). This is the 16-bit matrix of the ITER pass.
-#. ``Ad_l = rnd(A_ll, sA - 16)`` and ``sf = rnd(sigma2, sA - 16)``.
+#. ``Ad_l = rnd(A_ll, sA - 16)`` and ``sf = rnd(sigma2, sA - 16)``. If
+   some ``Ad_l`` is below ``2^11`` the item is pivot-flagged.
 #. Step of layer ``l``: ``(y, n_l) = recip(max(1, rnd(Ad_l * K1B - sf * KB, 16)))``
    and ``a_l = rnd(y, 15)`` (17 bits).
 #. ``(y, n) = recip(max_l Ad_l)``, ``kappa = min(2^16, rnd(sf * y, n + 14))``.
@@ -457,6 +457,15 @@ The constants of ``(B, U)`` come from a table, each ``round(2^16 * v)``:
    ``(y, n) = rsqrt(w)``, ``root = rnd(w * y, 30 + n/2)`` (UQ0.16).
 #. ``(y, n) = recip(2^16 + root)`` and
    ``gamma = min(2^16 - 1, rnd(y, n - 2))`` (UQ1.15).
+
+A pivot-flagged item has zero estimates, SINR, ``u_l`` and ``s_l``, and
+its LLRs are zero, as in direct mode. ``Ad_l`` holds ``dmax`` in
+``[2^30, 2^31]``, so the threshold is the direct solver's ``PIVOT_MIN``
+at the same scale, applied to the diagonal. A dead layer with zero
+noise variance is flagged. A rank-deficient channel whose columns are
+all nonzero is not, because the iteration factors nothing. Its SINR
+with zero noise variance is at the top of the range, and its estimates
+stay bounded by the saturation to 16 bits.
 
 ``gamma`` is computed rather than read from a table indexed by ``rho``,
 because near ``U = B`` ``rho`` is close to 1, where a 256-entry table
@@ -488,9 +497,16 @@ a vector ``R``, ``step(R)_l = rnd(R_l * a_l, n_l - 1)``:
 #. For ``k = 1`` to ITERS:
    ``X_(k+1) = sat_16(X_(k-1) + rnd(gamma * (step(Y - Aq X_k) + X_k - X_(k-1)), 15))``
 
-``Aq X`` is the exact sum of the ITER pass (at most 36 bits). ``Y - Aq X``
+``Aq X`` is the exact sum of the ITER pass (at most 37 bits). ``Y - Aq X``
 is in units of ``2^(sA - 12 - e)`` Gram units, and ``step`` multiplies it
 by ``alpha_l 2^sA``, which brings it to Q3.12.
+
+The RTL saturates ``Y`` to 39 bits and every ``step`` result to 22 bits,
+and neither changes a result. Because ``a_l >= 2^15`` and ``n_l <= 33``,
+``|step(R)| >= |R| / 2^17``. A ``Y`` beyond 39 bits leaves
+``|Y - Aq X| > 2^37``, and a step beyond 22 bits exceeds
+``2^17 + 2^15``. Either drives ``X`` to the same saturated value with and
+without the bound, since ``gamma >= 1`` and ``|X_k - X_(k-1)| < 2^16``.
 
 Why this rule
 ~~~~~~~~~~~~~

@@ -263,5 +263,21 @@
 // Fixed latencies between units
 `define VMD_SB_RD_LATENCY       2
 `define VMD_AINV_RD_LATENCY     2
+`define VMD_X_RD_LATENCY        2
+`define VMD_MF_SUM_MIN          12
+
+// Iterative mode
+`define VMD_ITER_CTX            4
+`define VMD_ITER_CTX_W          2
+`define VMD_ITER_ITEMS          4
+`define VMD_ITERS_W             3
+`define VMD_SUM_W               40
+`define VMD_ITER_Y_W            39
+`define VMD_ITER_STEP_W         22
+`define VMD_ITER_A_W            17
+`define VMD_ITER_N_W            6
+`define VMD_ITER_GAMMA_W        16
+`define VMD_ITER_FRAC           16
+`define VMD_ITER_PIVOT_MIN      32'd2048
 
 `endif

@@ -7,6 +7,19 @@ import numpy as np
 # entry and starts with one first-order step from x_0 = alpha y_MF.
 
 
+# A layer whose diagonal entry is below this fraction of the largest
+# flags the item, as Ad_l < 2^11 does in the bit-accurate rule (where the
+# largest Ad_l lies in [2^30, 2^31]).
+PIVOT_RATIO = 2.0 ** -20
+
+
+def pivot_flagged(a):
+    """True when the item is pivot-flagged: zero estimates, SINR and LLRs."""
+    diag = np.real(np.diag(a))
+    top = np.max(diag)
+    return top <= 0 or np.min(diag) < PIVOT_RATIO * top
+
+
 def parameters(a, sigma2, antennas, rule):
     """Step sizes alpha (vector, one per layer) and gamma."""
     layers = a.shape[0]
@@ -28,6 +41,8 @@ def parameters(a, sigma2, antennas, rule):
 
 def richardson(a, y_mf, sigma2, antennas, iters, rule="layer"):
     """Estimates x after iters second-order passes; y_mf is [layer][re]."""
+    if pivot_flagged(a):
+        return np.zeros_like(y_mf)
     alphas, gamma = parameters(a, sigma2, antennas, rule)
     step = alphas[:, None]
     if rule == "plan":
@@ -43,8 +58,10 @@ def richardson(a, y_mf, sigma2, antennas, iters, rule="layer"):
 
 
 def sinr_from_diagonal(a, sigma2, antennas):
-    """SINR_l = (A_ll - sigma2)(B - U + 1) / (B sigma2)."""
+    """SINR_l = (A_ll - sigma2)(B - U + 1) / (B sigma2), zero when pivot-flagged."""
     layers = a.shape[0]
+    if pivot_flagged(a):
+        return np.zeros(layers)
     diag = np.real(np.diag(a))
     return (diag - sigma2) * (antennas - layers + 1) / (antennas * sigma2)
 

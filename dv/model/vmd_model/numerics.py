@@ -426,6 +426,7 @@ def sinr_db(value):
 # Iterative mode
 
 ITER_FRAC = 16                    # fraction bits of beta, 1 + beta, 2 sqrt(beta), (B - U + 1)/B
+ITER_PIVOT_MIN = PIVOT_MIN << 1   # smallest Ad_l, the direct threshold at the Ad scale
 
 
 def iter_constants(antennas, layers):
@@ -480,6 +481,9 @@ def iter_prepare(g_re, g_im, sigma2, layers, antennas, mods):
     # Keep the diagonal and noise with 16 more fraction bits
     ad = [shift_round(d, s - 16) for d in diag]
     sf = shift_round(sigma2, s - 16)
+    if min(ad) < ITER_PIVOT_MIN:
+        res.pivot = True
+        return res
 
     # Take the step of each layer, 2^16 / (Ad (1 + beta) - sigma beta)
     for l in range(n):
