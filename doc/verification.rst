@@ -42,7 +42,17 @@ Piece                            Role
 ``dv/tb/vmd_tb_pkg.sv``          Hex image class and a seeded random source
 ``dv/tb/vmd_regs_dpi.cpp``       Register offsets taken from ``sw/vmd_regs.h`` through DPI
 ``dv/tb/run_tb.py``              Generates the case folder, builds and runs
+``dv/tb/unequal_power.py``       Runs the strong-UE iterative case and compares each
+                                 layer's error with exact MMSE
 ================================ ===========================================================
+
+The build rejects some descriptor features with field code UNSUPPORTED
+until they are implemented. ``BUILD_UNSUPPORTED`` in ``dv/tb/run_tb.py``
+lists them, and it is the one place to change when a feature lands. A case
+run with ``--as-built`` expects UNSUPPORTED for the listed features, so the
+tests that use it follow the build. Every other case expects every feature
+to work, and its test stays in ``dv/known_failures.txt`` with the reason
+"feature not built yet" until the feature is built.
 
 A case run goes as follows:
 
@@ -62,7 +72,8 @@ A case run goes as follows:
    STATUS is idle and that the counters, LAST_TAG and LAST_STATUS match the
    records.
 
-Options move both rings to a nonzero start entry (the descriptors are
+When every record has arrived, the testbench prints the span from the
+doorbell to the last write response of the run. Options move both rings to a nonzero start entry (the descriptors are
 moved in the image, and DESC_INDEX is expected at the new entries), shrink
 the completion ring and keep it full for a number of cycles after each
 record, so that ring wrap and a full completion ring are tested with the
@@ -99,10 +110,21 @@ Never fetched      No byte of its regions or its record was written
 
 Error injection places the fault from the job's descriptor: ``data`` at an
 offset into the first data symbol's samples of the job, ``chan`` into its
-channel records, ``llr`` into the stream of UE 0 (write response) and
-``desc`` into the descriptor itself. A descriptor read error must complete
-the jobs before it and halt with FATAL_CAUSE 1 and FATAL_INDEX set to the
-failing entry, with DESC_CONS at that entry.
+channel records, ``llr`` into the stream of UE 0 and ``sinr`` into its SINR
+records (write responses), ``desc`` into the descriptor itself and ``cpl``
+on the job's completion record. A descriptor read error must complete the
+jobs before it and halt with FATAL_CAUSE 1 and FATAL_INDEX set to the
+failing entry, with DESC_CONS at that entry. A completion write error must
+leave the records before it, halt with FATAL_CAUSE 2 and FATAL_INDEX set to
+the failing completion entry, and keep CPL_PROD at that entry with
+DESC_CONS past it. The failing job and the jobs after it are then not
+checked, because the halt stops them at any point and they get no record.
+
+With ``--abort-at-record N`` the testbench writes CTRL.ABORT once N records
+have arrived, waits for CTRL.ABORT to read 0 and STATUS.ABORT_DONE, and
+enables the block again, so that the rest of the ring is fetched from
+DESC_CONS. At least one job must have completed ABORTED, and those jobs are
+compared by identity as above.
 
 Tests
 -----
@@ -141,8 +163,9 @@ Top level
 ~~~~~~~~~
 
 These run from ``dv/tb/tests.txt``. Each line is a ``run_tb.py``
-command unless it names another script. All run in direct mode at 64 antennas
-unless the case says otherwise.
+command unless it names another script. The tests of this first table run
+with ``--as-built``, in direct mode at 64 antennas unless the case says
+otherwise.
 
 ======================== ================================================= ==========================================
 Test                     Command                                           Covers
@@ -194,7 +217,82 @@ top_cpl_full             ``case tb_back_to_back --cpl-log2 1               A two
 top_throughput (long)    ``case tb_throughput``                            Two back-to-back slots of 273 PRBs at 64
                                                                            x 16, 256QAM, 13 data symbols, each
                                                                            record's CYCLES at most 245,760
+top_slverr_sinr          ``case tb_errors --inject sinr:1:0x20``           SLVERR on a SINR record write
+top_decerr_data          ``case tb_errors --inject data:0:0x3000:3``       DECERR on samples
+top_decerr_chan          ``case tb_errors --inject chan:2:0x0:3``          DECERR on the first channel beat
+top_slverr_cpl           ``case tb_errors --inject cpl:1:0``               Fatal completion write error on job 1
+top_hold_intervals       ``case tb_hold --backpressure 10``                Hold over 1 to 4 DMRS intervals, indices
+                                                                           that go back and forth
 ======================== ================================================= ==========================================
+
+Features
+~~~~~~~~
+
+The tests below expect every feature to work. Each case names the
+features it needs in its title, so that a test passes as soon as those
+features are built.
+
+=========================== ============================================ ==============================================
+Test                        Case and options                             Covers
+=========================== ============================================ ==============================================
+top_antennas                ``tb_antennas``                              Every antenna count from 8 to 64, up to
+                                                                         min(16, antennas) layers, 16 x 16, 256QAM
+                                                                         over 13 symbols at 8 and 16 antennas
+top_exponent_packed         ``tb_exponent_packed``                       Full scale and 40 dB below at 8 and 16
+                                                                         antennas
+top_blocks                  ``tb_blocks --backpressure 20``              2- and 4-PRB blocks with a short last block,
+                                                                         64 x 16 at 256QAM, a block shorter than its
+                                                                         size, starts near PRB 272
+top_interp                  ``tb_interp``                                Interpolation with weights 0 and 32768 at
+                                                                         both ends of the mask, full mask
+top_blocks_interp           ``blocks_interp``                            Blocks, interpolation and packing together
+top_whiten                  ``tb_whiten``                                Unequal variances, one dead antenna among 63
+                                                                         at variance 10,000 (whitened and not), every
+                                                                         variance zero, with a pivot on a
+                                                                         rank-deficient channel
+top_iterative               ``tb_iterative``                             Iterative at 1, 2, 4, 8 and 16 layers, all
+                                                                         modulations, ITERS 1 to 4, up to 8 UEs
+top_iterative_time          ``tb_iter_time``                             Iterative with interpolation and with hold
+                                                                         over 3 and 4 intervals
+top_iterative_mixed         ``iterative``                                Iterative with interpolation, 2-PRB blocks,
+                                                                         whitening and 16 and 24 antennas
+top_iterative_unequal_power ``unequal_power.py``                         64 x 8, eight UEs, UE 0 10 dB above the
+                                                                         others, ITERS 3: every layer of the model
+                                                                         within 0.3 dB of exact MMSE error, RTL bytes
+                                                                         and estimates equal to the model
+top_direct_then_iterative   ``tb_direct_iter --backpressure 30``         Direct 16-layer 1-PRB jobs of one data
+                                                                         symbol, each followed by an iterative job
+top_iterative_then_direct   ``tb_iter_direct --backpressure 30``         The reverse order
+top_iter_* and top_packed_* ``tb_errors_iter``, ``tb_errors_packed``     In iterative mode and at 16, 24 and 40
+                                                                         antennas: every field code
+                                                                         (``tb_invalid_*``), SLVERR and DECERR on
+                                                                         descriptor, channel and sample reads and on
+                                                                         LLR, SINR and completion writes, abort with
+                                                                         32 reads outstanding (``tb_abort_*``), pivot
+                                                                         underflow (``tb_pivot_*``) and reset in
+                                                                         mid-traffic with an ID read in the first
+                                                                         cycle after it
+top_sweep_1 to _4           ``sweep:<seed>``, 10 to 30 percent stalls    Three to six jobs per seed drawn across the
+                                                                         whole range: antennas, layers, UE grouping
+                                                                         and modulations, PRB start and count, masks,
+                                                                         blocks, hold indices and interpolation
+                                                                         weights, whitening and noise profiles, per-UE
+                                                                         power, direct and iterative with ITERS 1 to
+                                                                         4, unaligned addresses and invalid fields
+top_slot40                  ``tb_slot40 --inject data:3:0x40             40 sweep jobs in one ring, SLVERR on job 3,
+                            --abort-at-record 20 --backpressure 10``     an abort after 20 records, then the rest of
+                                                                         the ring; every region byte for byte,
+                                                                         nothing written outside, span reported
+top_slot_16ues (long)       ``tb_slot_16ues``                            273 PRBs, 64 x 16, 256QAM, 13 symbols, 16
+                                                                         one-layer UEs, CYCLES at most 245,760
+top_fast_fading (long)      ``tb_fast_fading``                           150 PRBs, 64 x 16, 256QAM, ITERS 2,
+                                                                         interpolated per symbol, 13 symbols, CYCLES
+                                                                         at most 245,760 with 300-cycle read latency
+top_sweep_long (long)       ``sweep:100:24``, 20 percent stalls          24 sweep jobs
+=========================== ============================================ ==============================================
+
+Each random draw prints one line per job with the keys it drew, so a
+failing seed can be turned into a case file.
 
 Cover points
 ------------
@@ -209,21 +307,28 @@ Cover point                         Bins                                        
 Layers                              1, 2, 3, 4, 8, 16                                    top_layers, top_unaligned
 Modulation                          QPSK, 16QAM, 64QAM, 256QAM, mixed in one job         top_mods, top_ues
 UEs per job                         1, 2, 3, 8, 16                                       top_ues, top_smoke
-Antennas                            8, 16, 24, 32, 40, 48, 56, 64                        top_random, top_corners
+Antennas                            8, 16, 24, 32, 40, 48, 56, 64                        top_antennas
 PRB start and count                 count 1, count above 4, START + COUNT = 273          top_prbs
 Symbol mask                         full, one symbol, sparse, DMRS gap                   top_masks
-Block size and time mode            1, 2, 4 PRBs; hold with 1 to 4 estimates; interp.    top_random, blocks_interp
-Whitening                           off, on, one zero variance, all zero                 top_whitening, top_corners
-Channel level                       full scale, 40 dB below, zero                        top_exponent, top_corners
+Block size and time mode            1, 2, 4 PRBs; short last block; hold with 1 to 4     top_blocks, top_hold_intervals,
+                                    estimates; interpolation weights 0 and 32768         top_interp
+Whitening                           off, on, one zero variance, dead antenna, all zero   top_whiten
+Channel level                       full scale, 40 dB below, zero; at 8, 16 and 64       top_exponent, top_corners,
+                                    antennas                                             top_exponent_packed
+Mode                                direct, iterative with ITERS 1 to 4, direct and      top_iterative,
+                                    iterative jobs in turn, one UE 10 dB stronger        top_direct_then_iterative,
+                                                                                         top_iterative_unequal_power
 Alignment                           sample, channel, LLR, SINR base off 64 bytes         top_unaligned
 Status                              OK, DESC_INVALID, READ_ERROR, WRITE_ERROR, ABORTED   top_invalid, top_slverr_*,
                                                                                          top_decerr_llr, top_abort_*
 Field code                          1 to 14                                              top_invalid
-Error stream and response           data, channel, write; SLVERR, DECERR                 top_slverr_*, top_decerr_llr
-Fatal halt                          descriptor read error                                top_desc_read_error
+Error stream and response           descriptor, data, channel, LLR, SINR, completion;    top_slverr_*, top_decerr_*,
+                                    SLVERR, DECERR; direct, iterative, packed            top_iter_*, top_packed_*
+Fatal halt                          descriptor read error, completion write error        top_desc_read_error,
+                                                                                         top_slverr_cpl
 Pivot flag                          rank-deficient block, zero channel                   top_corners
-Abort                               while idle, with 32 reads outstanding                top_regs,
-                                                                                         top_abort_outstanding
+Abort                               while idle, with 32 reads outstanding, in mid-slot   top_regs, top_*abort_*,
+                                    followed by the rest of the ring                     top_slot40
 Reset                               alone, in mid-traffic, first-cycle access            top_reset_*, every case
 Ring registers                      written while enabled, SIZE write clears indices     top_regs
 Rings                               wrap of both rings, completion ring full             top_ring_wrap, top_cpl_full
@@ -251,5 +356,4 @@ The following requests that meet in one cycle cannot be timed from the
 ports and are left to the register unit's own testbench: an IRQ_STATUS
 clear in the cycle an event sets the bit, a CNT_CLEAR in the cycle the
 counter increments, and an AXI4-Lite read and write reaching one register
-in one cycle. A fatal completion write error has no test yet. Iterative mode is not in
-the list because the shipped build reports it as UNSUPPORTED.
+in one cycle.

@@ -96,6 +96,22 @@ def rebuild_case(name, folder):
     return image, raw, truth
 
 
+def mmse_estimates(memory, desc, prb, sigma2):
+    """Unbiased double-precision MMSE of one 1-PRB block on its 16-bit inputs,
+    as a function of the symbol."""
+    layers = desc["LAYERS"]
+    h_re, h_im = job.read_channel(memory, desc, prb, 0)
+    h = (h_re + 1j * h_im)[:, :layers].astype(complex)
+    a = h.conj().T @ h + sigma2 * np.eye(layers)
+    mu = 1 - sigma2 * np.real(np.diag(np.linalg.inv(a)))
+
+    def estimate(symbol):
+        y_re, y_im = job.read_group(memory, desc, symbol, prb)
+        y = (y_re + 1j * y_im).astype(complex)
+        return np.linalg.solve(a, h.conj().T @ y) / mu[:, None]
+    return estimate
+
+
 def point_errors(memory, raw, truth, rtl):
     """MMSE error and RTL error in dB, as the model's accuracy run computes them."""
     desc = unpack(raw)
@@ -114,15 +130,9 @@ def point_errors(memory, raw, truth, rtl):
     rtl_err = []
     for prb in range(desc["PRB_COUNT"]):
         unbias = items[prb]["solve"].unbias
-        h_re, h_im = job.read_channel(memory, desc, prb, 0)
-        h = (h_re + 1j * h_im)[:, :layers].astype(complex)
-        a = h.conj().T @ h + sigma2 * np.eye(layers)
-        mu = 1 - sigma2 * np.real(np.diag(np.linalg.inv(a)))
+        mmse = mmse_estimates(memory, desc, prb, sigma2)
         for d, s in enumerate(data_symbols):
-            # Unbias double-precision MMSE on the same 16-bit inputs
-            y_re, y_im = job.read_group(memory, desc, s, prb)
-            y = (y_re + 1j * y_im).astype(complex)
-            z_true = np.linalg.solve(a, h.conj().T @ y) / mu[:, None]
+            z_true = mmse(s)
 
             # Unbias the RTL's estimates with the model's per-layer gains
             x_re = np.array([[x[(prb, d, re, l)][0] for re in range(12)] for l in range(layers)])

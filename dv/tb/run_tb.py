@@ -22,14 +22,15 @@ def top_sources():
 
 
 # Features that vmd_top reports as UNSUPPORTED with its default FEATURES
-# parameter; the model expects the same field code for them.
+# parameter. Cases run with --as-built expect the same field code for them,
+# and every other case expects the feature to work.
 BUILD_UNSUPPORTED = "iterative,whiten,interp,block,packing"
 
 
-def generate_case(name, out):
+def generate_case(name, out, unsupported):
     """Write the case folder with the model's generator into out and return its path."""
     result = subprocess.run([sys.executable, os.path.join(simlib.ROOT, "dv", "model", "gen_cases.py"),
-                             name, "--out", out, "--unsupported", BUILD_UNSUPPORTED],
+                             name, "--out", out, "--unsupported", unsupported],
                             cwd=simlib.ROOT)
     folder = os.path.join(out, name.replace(":", "_"))
     if result.returncode != 0 or not os.path.isdir(folder):
@@ -42,7 +43,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mode", choices=["selftest", "case", "regs", "reset-alone"])
     parser.add_argument("case", nargs="?", default="",
-                        help="case name in dv/tests/cases, or random:<seed>[:<jobs>]")
+                        help="case name in dv/tests/cases, random:<seed>[:<jobs>], "
+                        "built:<seed>[:<jobs>] or sweep:<seed>[:<jobs>]")
+    parser.add_argument("--as-built", action="store_true",
+                        help="expect UNSUPPORTED for the features of BUILD_UNSUPPORTED")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--backpressure", type=int, default=0)
     parser.add_argument("--reset-traffic", action="store_true",
@@ -50,7 +54,9 @@ def main():
     parser.add_argument("--abort-outstanding", type=int, default=0,
                         help="abort once this many reads are outstanding")
     parser.add_argument("--inject", default="",
-                        help="kind:job:offset[:resp], kind data, chan, llr or desc")
+                        help="kind:job:offset[:resp], kind data, chan, desc, llr, sinr or cpl")
+    parser.add_argument("--abort-at-record", type=int, default=-1,
+                        help="abort once this many records have arrived, then enable again")
     parser.add_argument("--ring-start", type=int, default=0,
                         help="start both rings at this entry, so that they wrap")
     parser.add_argument("--cpl-log2", type=int, default=0,
@@ -86,7 +92,9 @@ def main():
         if not args.case:
             print("FAIL: no case named")
             return 1
-        plusargs.append(f"+case={generate_case(args.case, os.path.join(out, 'cases'))}")
+        unsupported = BUILD_UNSUPPORTED if args.as_built else ""
+        print(f"expecting UNSUPPORTED for: {unsupported or 'nothing'}", flush=True)
+        plusargs.append(f"+case={generate_case(args.case, os.path.join(out, 'cases'), unsupported)}")
         if args.reset_traffic:
             plusargs.append("+reset_kind=traffic")
         for option, value in (("ring_start", args.ring_start), ("cpl_log2", args.cpl_log2),
@@ -95,6 +103,8 @@ def main():
                 plusargs.append(f"+{option}={value}")
         if args.abort_outstanding:
             plusargs.append(f"+abort_outstanding={args.abort_outstanding}")
+        if args.abort_at_record >= 0:
+            plusargs.append(f"+abort_at_record={args.abort_at_record}")
         if args.inject:
             fields = args.inject.split(":")
             plusargs += [f"+inject_kind={fields[0]}", f"+inject_job={int(fields[1])}",

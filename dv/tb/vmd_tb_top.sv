@@ -218,10 +218,13 @@ module vmd_tb_top;
   longint unsigned        cycle = 0;
   logic            [31:0] attr_expected = 32'h0000_0303;
   bit                     irq_seen = 0;
+  longint unsigned        doorbell_cycle = 0;
+  longint unsigned        last_response_cycle = 0;
 
   always @(posedge clk) begin
     cycle++;
     if (irq) irq_seen = 1;
+    if (m_axi_bvalid && m_axi_bready) last_response_cycle = cycle;
   end
 
   function automatic void fail(string message);
@@ -338,6 +341,7 @@ module vmd_tb_top;
   int              ring_start = 0;
   int              cpl_log2_override = 0;
   int              cpl_hold = 0;
+  int              abort_at_record = -1;
   beat_t           collected[$];
   int              backpressure = 0;
 
@@ -467,6 +471,7 @@ module vmd_tb_top;
     write_register("IRQ_ENABLE", IRQ_ALL);
     write_register("CTRL", CTRL_ENABLE);
     write_register("DESC_PROD", desc_entry(jobs));
+    doorbell_cycle = cycle;
     $display("case: doorbell for %0d jobs from ring entry %0d at cycle %0d", jobs, desc_entry(0),
              cycle);
   endtask
@@ -482,14 +487,16 @@ module vmd_tb_top;
     bit          abort_done;
     bit          abort_signalled;
     bit          halted;
+    bit          resume_pending;
 
     collected.delete();
+    resume_pending = 0;
     taken = ring_start & cpl_mask();
     records = 0;
     abort_done = 0;
     abort_signalled = 0;
     halted = 0;
-    while (records < expected_records ||
+    while (records < expected_records || resume_pending ||
            (aborting && (!abort_done || records != expected_records)) ||
            (halting && !halted)) begin
       for (int waited = 0; waited < 2000 && !irq; waited++) @(posedge clk);
@@ -513,6 +520,26 @@ module vmd_tb_top;
       irq_seen = 0;
       if (status & IRQ_FATAL) halted = 1;
 
+      // Abort once enough records are in, then enable again when it is done
+      if (abort_at_record >= 0 && records >= abort_at_record) begin
+        $display("case: abort after %0d records at cycle %0d with %0d reads outstanding", records,
+                 cycle, mem.reads_outstanding);
+        write_register("CTRL", CTRL_ABORT);
+        abort_at_record = -1;
+        resume_pending  = 1;
+      end
+      if (resume_pending && (status & IRQ_ABORT_DONE)) begin
+        control = CTRL_ABORT;
+        for (int waited = 0; waited < 100 && (control & CTRL_ABORT); waited++)
+          read_register("CTRL", control);
+        check(control == 0, $sformatf("CTRL %h after ABORT_DONE, expected 0", control));
+        read_register("STATUS", consumed);
+        check((consumed & STATUS_ABORT_DONE) != 0, "STATUS.ABORT_DONE after the abort");
+        write_register("CTRL", CTRL_ENABLE);
+        resume_pending = 0;
+        $display("case: abort done, enabled again at cycle %0d", cycle);
+      end
+
       // An abort ends with ABORT_DONE and CTRL.ABORT clear
       if (status & IRQ_ABORT_DONE) abort_signalled = 1;
       if (aborting && abort_signalled) begin
@@ -532,7 +559,8 @@ module vmd_tb_top;
   typedef enum int {
     JOB_EXACT,
     JOB_RELAXED,
-    JOB_ABSENT
+    JOB_ABSENT,
+    JOB_UNCHECKED
   } job_mode_t;
 
   job_mode_t       job_mode[int];
@@ -594,6 +622,14 @@ module vmd_tb_top;
         inject_address = descriptor_field(inject_job, 128, 8) + inject_offset;
         mem.inject_bresp(inject_address, inject_resp);
       end
+      "sinr": begin
+        inject_address = descriptor_field(inject_job, 48, 8) + inject_offset;
+        mem.inject_bresp(inject_address, inject_resp);
+      end
+      "cpl": begin
+        inject_address = cpl_base + 64 * ((ring_start + inject_job) & cpl_mask());
+        mem.inject_bresp(inject_address, inject_resp);
+      end
       "desc": begin
         inject_address = desc_base + 512 * desc_entry(inject_job) + inject_offset;
         mem.inject_rresp(inject_address, inject_resp);
@@ -609,12 +645,14 @@ module vmd_tb_top;
     logic [63:0] error_address;
     int          stream;
     int          status;
-    if (!(inject_kind == "data" || inject_kind == "chan" || inject_kind == "llr")) return;
+    if (!(inject_kind == "data" || inject_kind == "chan" || inject_kind == "llr" ||
+          inject_kind == "sinr"))
+      return;
     if (inject_job >= collected.size()) begin
       fail($sformatf("no record for job %0d", inject_job));
       return;
     end
-    status = inject_kind == "llr" ? 3 : 2;
+    status = inject_kind == "llr" || inject_kind == "sinr" ? 3 : 2;
     stream = inject_kind == "data" ? 2 : inject_kind == "chan" ? 1 : 3;
     for (int b = 0; b < 8; b++) error_address[8*b+:8] = record_byte(inject_job, 16 + b);
     check(record_byte(inject_job, 4) == status,
@@ -622,8 +660,9 @@ module vmd_tb_top;
                     status));
     check(record_byte(inject_job, 5) == (stream << 2 | inject_resp),
           $sformatf("job %0d detail %h", inject_job, record_byte(inject_job, 5)));
-    if (inject_kind == "llr")
-      check(error_address[5:0] == 0 && error_address <= inject_address &&
+    // A write burst may start at any byte of a chunk, and the fault sits on a beat
+    if (status == 3)
+      check((error_address & ~64'h3F) <= (inject_address & ~64'h3F) &&
             error_address + 64 * BURST_BEATS > inject_address,
             $sformatf("job %0d error address %h for a fault at %h", inject_job, error_address,
                       inject_address));
@@ -670,6 +709,9 @@ module vmd_tb_top;
         offset = (a - region_base[r]) % 64;
         job = region_kind[r] == "cpl" ? (a - region_base[r]) / 64 : owner;
         mode = job >= 0 && job_mode.exists(job) ? job_mode[job] : JOB_EXACT;
+
+        // Jobs stopped by a halt have no record and any part of their outputs
+        if (mode == JOB_UNCHECKED) continue;
 
         // Jobs never fetched leave their outputs untouched
         if (mode == JOB_ABSENT) begin
@@ -771,6 +813,7 @@ module vmd_tb_top;
     int          records;
     int          expected_records;
     bit          aborting;
+    bit          resumed_abort;
     int          beats;
     logic [31:0] status;
 
@@ -809,9 +852,17 @@ module vmd_tb_top;
       expected_records = inject_job;
       for (int job = inject_job; job < jobs; job++) job_mode[job] = JOB_ABSENT;
     end
-    if (inject_kind == "data" || inject_kind == "chan" || inject_kind == "llr")
+    if (inject_kind == "data" || inject_kind == "chan" || inject_kind == "llr" ||
+        inject_kind == "sinr")
       job_mode[inject_job] = JOB_RELAXED;
 
+    // A completion write error halts at once and stops the jobs after it
+    if (inject_kind == "cpl") begin
+      expected_records = inject_job;
+      for (int job = inject_job; job < jobs; job++) job_mode[job] = JOB_UNCHECKED;
+    end
+
+    resumed_abort = abort_at_record >= 0;
     aborting = abort_after >= 0 || abort_outstanding > 0;
     if (aborting) begin
       if (abort_outstanding > 0) begin
@@ -828,7 +879,7 @@ module vmd_tb_top;
       write_register("CTRL", CTRL_ABORT);
     end
 
-    collect(expected_records, aborting, inject_kind == "desc", records);
+    collect(expected_records, aborting, inject_kind == "desc" || inject_kind == "cpl", records);
     clocks(1000);
     expect_register("CPL_PROD", (ring_start + records) & cpl_mask());
     read_register("STATUS", status);
@@ -841,6 +892,14 @@ module vmd_tb_top;
                  expected.get_byte(cpl_base + 64 * job + 4) != ST_ABORTED)
           job_mode[job] = JOB_RELAXED;
       end
+    end else if (inject_kind == "cpl") begin
+      check(status[3] == 1 && status[5:4] == 2 &&
+                status[31:16] == ((ring_start + inject_job) & cpl_mask()),
+            $sformatf("STATUS %h after a completion write error on job %0d", status, inject_job));
+      expect_register("CTRL", 0);
+      read_register("DESC_CONS", status);
+      check(((status - ring_start) & ((1 << desc_log2) - 1)) > inject_job,
+            $sformatf("DESC_CONS %0d does not count the failing job %0d", status, inject_job));
     end else if (inject_kind == "desc") begin
       check(status[3] == 1 && status[5:4] == 1 && status[31:16] == desc_entry(inject_job),
             $sformatf("STATUS %h after a descriptor read error on job %0d", status, inject_job));
@@ -850,6 +909,23 @@ module vmd_tb_top;
       check(status == STATUS_IDLE, $sformatf("STATUS %h at the end, expected idle", status));
       expect_register("DESC_CONS", desc_entry(jobs));
     end
+
+    // Jobs that an abort in mid-slot stopped are compared by identity only
+    if (resumed_abort) begin
+      int aborted;
+      aborted = 0;
+      for (int job = 0; job < records; job++)
+        if (record_byte(job, 4) == ST_ABORTED &&
+            expected.get_byte(cpl_base + 64 * job + 4) != ST_ABORTED) begin
+          job_mode[job] = JOB_RELAXED;
+          aborted++;
+        end
+      $display("case: %0d jobs aborted in mid-slot", aborted);
+      check(aborted > 0, "the abort in mid-slot stopped no job");
+    end
+    if (last_response_cycle > doorbell_cycle)
+      $display("case: span %0d cycles from the doorbell to the last write response",
+               last_response_cycle - doorbell_cycle);
     compare_outputs();
     check_error_record();
     check_counters();
@@ -1020,6 +1096,7 @@ module vmd_tb_top;
     void'($value$plusargs("ring_start=%d", ring_start));
     void'($value$plusargs("cpl_log2=%d", cpl_log2_override));
     void'($value$plusargs("cpl_hold=%d", cpl_hold));
+    void'($value$plusargs("abort_at_record=%d", abort_at_record));
     rng = new(seed);
     mem.reseed(seed + 1000);
     axil.reseed(seed + 2000);

@@ -7,6 +7,7 @@ A case definition is a text file of lines:
     unsupported <feature...>        features the build rejects (default: iterative)
     job key=value ...               one descriptor, keys as in JOB_DEFAULTS
     random <jobs>                   that many jobs drawn from the seed
+    sweep <jobs>                    that many jobs drawn across the whole range
 
 A name of the form random:<seed> or random:<seed>:<jobs> draws a mixed
 slot from the seed instead.
@@ -28,6 +29,7 @@ JOB_DEFAULTS = {
     "prb_start": 0, "prb_count": 1, "mask": "0x3ffb", "block": 1, "time": "hold",
     "est": 1, "cfg": "", "whiten": 0, "noise": "flat", "snr": 30.0, "channel": "rayleigh",
     "level": 0.0, "fullscale": 0, "unaligned": 0, "invalid": "", "tag": -1,
+    "power": "", "variance": 0.0,
 }
 
 BLOCK_CODE = {1: 0, 2: 1, 4: 2}
@@ -67,6 +69,8 @@ def parse_case(path):
                 case["unsupported"] = rest.split()
             elif key == "random":
                 case["jobs"] += random_case(case["seed"], int(rest))["jobs"]
+            elif key == "sweep":
+                case["jobs"] += sweep_case(case["seed"], int(rest))["jobs"]
             elif key == "job":
                 params = dict(JOB_DEFAULTS)
                 for token in rest.split():
@@ -80,6 +84,17 @@ def parse_case(path):
     return case
 
 
+def _draw_ue_sizes(rng, layers):
+    """Layers per UE, drawn in order until every layer has a UE."""
+    sizes = []
+    left = layers
+    while left:
+        size = int(rng.integers(1, left + 1))
+        sizes.append(size)
+        left -= size
+    return sizes
+
+
 def random_case(seed, jobs=None, avoid=()):
     """A mixed slot drawn from a seed, drawing no job that uses a feature in avoid."""
     rng = np.random.default_rng([seed, 0x5EED])
@@ -90,12 +105,7 @@ def random_case(seed, jobs=None, avoid=()):
         params = dict(JOB_DEFAULTS)
         antennas = int(rng.choice([8, 16, 24, 32, 40, 48, 56, 64]))
         layers = int(rng.integers(1, min(16, antennas) + 1))
-        sizes = []
-        left = layers
-        while left:
-            size = int(rng.integers(1, left + 1))
-            sizes.append(size)
-            left -= size
+        sizes = _draw_ue_sizes(rng, layers)
         mask = 0
         while mask == 0:
             mask = int(rng.integers(0, 1 << 14)) & int(rng.integers(0, 1 << 14))
@@ -128,6 +138,77 @@ def random_case(seed, jobs=None, avoid=()):
     return case
 
 
+def sweep_case(seed, jobs=None):
+    """Jobs drawn across the whole parameter range, iterative mode included."""
+    rng = np.random.default_rng([seed, 0x5A1E])
+    jobs = jobs or int(rng.integers(3, 7))
+    case = {"seed": seed, "setup": [], "unsupported": [], "jobs": []}
+    carrier = int(rng.integers(0, 273))
+    for _ in range(jobs):
+        params = dict(JOB_DEFAULTS)
+        antennas = int(rng.choice([8, 16, 24, 32, 40, 48, 56, 64]))
+        layers = int(rng.integers(1, min(16, antennas) + 1))
+        sizes = _draw_ue_sizes(rng, layers)
+
+        # Draw the PRB range, sometimes ending at the top of the carrier
+        count = int(rng.integers(1, 7))
+        start = carrier % 273
+        if rng.random() < 0.2 or start + count > 273:
+            start = 273 - count
+        carrier = start + count
+
+        # Draw the symbols and their channel selection
+        mask = 0
+        while mask == 0:
+            mask = int(rng.integers(0, 1 << 14)) & int(rng.integers(0, 1 << 14))
+        data_symbols = [s for s in range(14) if mask >> s & 1]
+        time_mode = str(rng.choice(["hold", "hold", "interp"]))
+        est = 2 if time_mode == "interp" else int(rng.integers(1, 5))
+        if time_mode == "interp":
+            cfg = [int(rng.choice([0, 32768, int(rng.integers(0, 32769))])) for _ in data_symbols]
+        else:
+            cfg = [int(rng.integers(0, est)) for _ in data_symbols]
+
+        noise = str(rng.choice(["flat", "flat", "spread", "one_zero", "dead", "zero"]))
+        mode = str(rng.choice(["direct", "iterative"]))
+        params.update({
+            "mode": mode, "iters": int(rng.integers(1, 5)),
+            "antennas": antennas, "layers": layers, "ues": ",".join(map(str, sizes)),
+            "mods": ",".join(str(int(rng.integers(1, 5))) for _ in sizes),
+            "prb_start": start, "prb_count": count, "mask": hex(mask),
+            "block": int(rng.choice([1, 2, 4])), "time": time_mode, "est": est,
+            "cfg": ",".join(map(str, cfg)),
+            "whiten": int(rng.integers(0, 2)), "noise": noise,
+            "snr": float(rng.choice([10, 20, 30])),
+            "channel": str(rng.choice(["rayleigh", "rayleigh", "corr0.3", "corr0.5"])),
+            "level": float(rng.choice([0, -10, -40])),
+            "fullscale": int(rng.random() < 0.1),
+            "unaligned": int(rng.integers(0, 2)),
+        })
+        if len(sizes) > 1 and rng.random() < 0.3:
+            params["power"] = ",".join(str(int(rng.choice([-6, 0, 0, 10]))) for _ in sizes)
+        if rng.random() < 0.1:
+            params["invalid"] = str(rng.choice(INVALID_FIELDS))
+        case["jobs"].append(params)
+    return case
+
+
+def describe(params):
+    """One line naming what a job definition draws."""
+    keys = ["mode", "iters", "antennas", "layers", "ues", "mods", "prb_start", "prb_count", "mask",
+            "block", "time", "est", "cfg", "whiten", "noise", "snr", "channel", "level",
+            "fullscale", "unaligned", "power", "variance", "invalid"]
+    fields = []
+    for key in keys:
+        value = params[key]
+        if key == "iters" and params["mode"] != "iterative":
+            continue
+        if value != JOB_DEFAULTS[key] or key in ("mode", "iters", "antennas", "layers", "prb_count",
+                                                 "mask"):
+            fields.append(f"{key}={value}")
+    return " ".join(fields)
+
+
 INVALID_FIELDS = ["MODE", "ITERS", "BLOCK", "TIME_MODE", "EST_COUNT", "ANTENNAS", "LAYERS",
                   "PRB", "SYMBOL_MASK", "SYMBOL_CFG", "LAYER_MOD", "LAYER_UE", "STRIDE"]
 
@@ -143,6 +224,16 @@ def _ue_sizes(params, layers):
     if len(mods) == 1:
         mods = mods * len(sizes)
     return sizes, mods
+
+
+def _layer_gains(params, sizes):
+    """Amplitude of every layer from the per-UE power offsets in dB."""
+    if not params["power"]:
+        return np.ones(sum(sizes))
+    offsets = [float(v) for v in str(params["power"]).split(",")]
+    if len(offsets) != len(sizes):
+        raise SystemExit(f"{len(offsets)} power offsets for {len(sizes)} UEs")
+    return np.concatenate([np.full(size, 10 ** (db / 20)) for size, db in zip(sizes, offsets)])
 
 
 def _symbol_cfg(rng, params, data_symbols, est):
@@ -210,8 +301,15 @@ def build_job(rng, params, alloc, memory, tag, record=None):
         profile = np.zeros(antennas)
     elif params["noise"] == "one_zero":
         profile[int(rng.integers(0, antennas))] = 0.0
-    signal_rms = math.sqrt(layers + noise_unit * float(np.mean(profile)))
+    dead = -1
+    if params["noise"] == "dead":
+        dead = int(rng.integers(0, antennas))
+        profile[dead] = 0.0
+    gains = _layer_gains(params, sizes)
+    signal_rms = math.sqrt(float(np.sum(gains ** 2)) + noise_unit * float(np.mean(profile)))
     scale = SAMPLE_RMS * 10 ** (float(params["level"]) / 20) / signal_rms
+    if float(params["variance"]):
+        scale = math.sqrt(float(params["variance"]) / noise_unit)
 
     # Draw channels per block and estimate
     kind = params["channel"]
@@ -225,10 +323,16 @@ def build_job(rng, params, alloc, memory, tag, record=None):
                 h = ch.rayleigh(rng, antennas, layers)
                 if layers > 1:
                     h[:, 1] = h[:, 0]
+            elif kind == "deadlayer":
+                h = ch.rayleigh(rng, antennas, layers)
+                h[:, layers - 1] = 0
             elif kind == "zero":
                 h = np.zeros((antennas, layers), dtype=complex)
             else:
                 raise SystemExit(f"unknown channel '{kind}'")
+            h = h * gains[None, :]
+            if dead >= 0:
+                h[dead, :] = 0
             estimates.append(h)
         truth.append(estimates)
     if int(params["fullscale"]):
@@ -336,6 +440,7 @@ def generate(case, folder, log=print):
     descriptors = []
     for index, params in enumerate(jobs):
         tag = int(params["tag"]) if int(params["tag"]) >= 0 else 0x1000 + index
+        log(f"draw {index}: {describe(params)}")
         desc = build_job(rng, params, alloc, memory, tag)
         raw = pack(desc)
         memory.write(desc_base + 512 * index, raw)

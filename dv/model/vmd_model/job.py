@@ -197,11 +197,12 @@ def run_job(memory, raw, desc_index=0, unsupported=(), keep_items=False):
                 solved = nm.solve(g_re, g_im, sigma2, layers, mods)
             flagged = solved.pivot
             assert solved.pivot or not zero
+            if flagged:
+                result.pivot_items += 1
             filter_shift = estimate_shift = 0
             if iterative:
                 w_re = w_im = None
             elif flagged:
-                result.pivot_items += 1
                 w_re = np.zeros((layers, antennas), dtype=np.int64)
                 w_im = np.zeros((layers, antennas), dtype=np.int64)
             else:
