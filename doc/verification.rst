@@ -251,9 +251,13 @@ top_whiten                  ``tb_whiten``                                Unequal
                                                                          variance zero, with a pivot on a
                                                                          rank-deficient channel
 top_iterative               ``tb_iterative``                             Iterative at 1, 2, 4, 8 and 16 layers, all
-                                                                         modulations, ITERS 1 to 4, up to 8 UEs
+                                                                         modulations, ITERS 1 to 4 (4 also at 16
+                                                                         layers), up to 8 UEs
 top_iterative_time          ``tb_iter_time``                             Iterative with interpolation and with hold
                                                                          over 3 and 4 intervals
+top_iterative_blocks        ``tb_iter_blocks --backpressure 20``         Iterative with 2- and 4-PRB blocks, 64 x 16
+                                                                         at 256QAM with a short last block
+top_iterative_square        ``tb_iter_square``                           Iterative at 8 x 8, 16 x 16 and 24 x 16
 top_iterative_mixed         ``iterative``                                Iterative with interpolation, 2-PRB blocks,
                                                                          whitening and 16 and 24 antennas
 top_iterative_unequal_power ``unequal_power.py``                         64 x 8, eight UEs, UE 0 10 dB above the
@@ -288,6 +292,9 @@ top_slot_16ues (long)       ``tb_slot_16ues``                            273 PRB
 top_fast_fading (long)      ``tb_fast_fading``                           150 PRBs, 64 x 16, 256QAM, ITERS 2,
                                                                          interpolated per symbol, 13 symbols, CYCLES
                                                                          at most 245,760 with 300-cycle read latency
+top_rate_hold_two (long)    ``tb_rate_hold2``                            205 PRBs at 64 x 16, 256QAM, 13 symbols, two
+                                                                         hold intervals per 1-PRB block, CYCLES at
+                                                                         most 245,760 (the rate table's figure)
 top_sweep_long (long)       ``sweep:100:24``, 20 percent stalls          24 sweep jobs
 =========================== ============================================ ==============================================
 
@@ -339,15 +346,21 @@ Read depth                          32 bursts outstanding                       
 Status
 ~~~~~~
 
-The memory model, the driver and the header check run in CI. The
-top-level testbench has not run against ``vmd_top``, which does not exist
-yet. It was compiled by Verilator in a copy with the block's outputs tied
-low, and in that copy its case reading, region attribution, error-record
-checks and comparison were run on generated cases (tb_layers, also with
-both rings moved to entry 6, tb_errors with each injection kind,
-tb_unaligned, tb_ues, invalid, corners): a clean image passed, and one
-changed LLR byte, one changed DESC_INDEX and one stray write each failed
-the run.
+Every test of the first top-level table passes against the shipped
+build, which rejects the features of ``BUILD_UNSUPPORTED``. The tests of
+the feature table and the error tests in iterative mode and with packed
+antennas fail on those rejections and are listed in
+``dv/known_failures.txt``. Their cases were generated, and their records
+were seen to carry field code UNSUPPORTED, but they have not run against
+an implementation of the features. The testbench's abort-and-resume path
+ran in top_slot40, where no job was in flight at the abort because every
+job but the invalid ones was rejected, so that test's check that the abort
+stopped a job has not yet been met.
+
+The unequal-power check of the model runs in top_iterative_unequal_power
+before the RTL comparison. With seed 209 (24 PRBs, 8 data symbols) every
+layer's error is within 0.07 to 0.15 dB of exact MMSE, the strong layer
+0.10 dB.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
