@@ -180,7 +180,8 @@ top_reset_alone          ``reset-alone --seed 2``                          Five 
                                                                            registers written between them, first-
                                                                            cycle ID read after each
 top_reset_traffic        ``case tb_errors --reset-traffic``                Reset 500 to 4,000 cycles after the
-                                                                           doorbell, then the full case again
+                                                                           doorbell with STATUS.BUSY set, then the
+                                                                           full case again
 top_smoke                ``case smoke``                                    64 x 4 and 64 x 16 with two UEs
 top_layers               ``case tb_layers``                                1, 2, 4, 8 and 16 layers
 top_mods                 ``case tb_mods``                                  QPSK, 16QAM, 64QAM, 256QAM
@@ -356,6 +357,11 @@ an implementation of the features. The testbench's abort-and-resume path
 ran in top_slot40, where no job was in flight at the abort because every
 job but the invalid ones was rejected, so that test's check that the abort
 stopped a job has not yet been met.
+
+top_slot_16ues fails its cycle budget. Its bytes equal the model, but the
+job takes 399,173 cycles against 245,760, with 57,945 write bursts of
+113,842 beats in the span, one burst about every 6.9 cycles. The same slot
+with one UE (top_throughput) meets the budget.
 
 The unequal-power check of the model runs in top_iterative_unequal_power
 before the RTL comparison. With seed 209 (24 PRBs, 8 data symbols) every

@@ -220,11 +220,20 @@ module vmd_tb_top;
   bit                     irq_seen = 0;
   longint unsigned        doorbell_cycle = 0;
   longint unsigned        last_response_cycle = 0;
+  longint unsigned        read_bursts = 0;
+  longint unsigned        read_beats = 0;
+  longint unsigned        write_bursts = 0;
+  longint unsigned        write_beats = 0;
 
+  // Count the master's transfers for the span report
   always @(posedge clk) begin
     cycle++;
     if (irq) irq_seen = 1;
     if (m_axi_bvalid && m_axi_bready) last_response_cycle = cycle;
+    if (m_axi_arvalid && m_axi_arready) read_bursts++;
+    if (m_axi_rvalid && m_axi_rready) read_beats++;
+    if (m_axi_awvalid && m_axi_awready) write_bursts++;
+    if (m_axi_wvalid && m_axi_wready) write_beats++;
   end
 
   function automatic void fail(string message);
@@ -472,6 +481,10 @@ module vmd_tb_top;
     write_register("CTRL", CTRL_ENABLE);
     write_register("DESC_PROD", desc_entry(jobs));
     doorbell_cycle = cycle;
+    read_bursts = 0;
+    read_beats = 0;
+    write_bursts = 0;
+    write_beats = 0;
     $display("case: doorbell for %0d jobs from ring entry %0d at cycle %0d", jobs, desc_entry(0),
              cycle);
   endtask
@@ -839,6 +852,8 @@ module vmd_tb_top;
     // Reset in mid-traffic, then run the case again from a fresh image
     if (reset_in_traffic) begin
       clocks(rng.range(500, 4000));
+      read_register("STATUS", status);
+      check((status & STATUS_BUSY) != 0, "no job in flight at the reset in mid-traffic");
       $display("case: reset in mid-traffic, %0d reads outstanding", mem.reads_outstanding);
       reset_block(rng.range(8, 40));
       expect_register("CTRL", 0);
@@ -923,9 +938,12 @@ module vmd_tb_top;
       $display("case: %0d jobs aborted in mid-slot", aborted);
       check(aborted > 0, "the abort in mid-slot stopped no job");
     end
-    if (last_response_cycle > doorbell_cycle)
+    if (last_response_cycle > doorbell_cycle) begin
       $display("case: span %0d cycles from the doorbell to the last write response",
                last_response_cycle - doorbell_cycle);
+      $display("case: %0d read bursts of %0d beats, %0d write bursts of %0d beats", read_bursts,
+               read_beats, write_bursts, write_beats);
+    end
     compare_outputs();
     check_error_record();
     check_counters();
