@@ -350,7 +350,6 @@ module vmd_chan_cond (
       .lane_weights(job_weights),
       .lane_pop(lane_pop),
       .lane_pop_tag(lane_pop_tag),
-      .lane_weights({`VMD_SLOTS * `VMD_MAX_ANT{`VMD_WEIGHT_ONE}}),
       .sb_rd_en(sb_rd_en),
       .sb_rd_data(sb_rd_data),
       .sb_rd_err(sb_rd_err),
