@@ -217,3 +217,80 @@ and each fix is now in the specification.
        draining.
      - array_seq_rate (726-cycle PRB period with modelled units);
        top_throughput (long suite)
+
+Iterative-mode chapter
+----------------------
+
+The iterative-mode part of the microarchitecture chapter (passes,
+contracts with ``vmd_iter_ctrl``, schedule, W slots, state and pivot rule)
+was reviewed before its RTL by a reviewer who was given only the
+requirements and that chapter. Hand-over between direct and iterative
+jobs, H register and x buffer reuse, back-pressure, read errors, the
+parameter range, the fast-fading budget and the port loads were worked
+through without a fault. The five faults below were found and the
+chapter was changed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - The sum port carries one ``sum_iter`` and one ``sum_ctx`` for all
+       16 ports, and the contract bounded only the first and last sum of
+       a pass. An array whose MF sums take 18 cycles and whose ITER sums
+       take 12 met it, yet put the last MF sums of group n+1 and the
+       first ITER sums of group n on ports 0 to 3 in the same cycles, so
+       Y and X_2 were corrupted.
+     - High
+     - MF and ITER passes have one fixed issue-to-sum latency, and sums
+       of different passes never share a cycle. The iterative checker
+       asserts it.
+     - iter_ctrl unit tests with the checker bound; planned:
+       top_iterative with the feature built
+   * - 18
+     - An abort just after an iterative item's Gram pass, with no group
+       of the item yet, left its parameters up to 60 cycles from
+       complete when flush came. The item then reached the demapper after
+       flush, so every later item was off by one, and each such abort
+       kept one of the four parameter entries until the block hung.
+     - High
+     - Flush clears every item entry, the Gram buffer, the parameter
+       pipeline, the pending item and pivot reports, the group contexts,
+       their ITER pass counts and ``iter_x_ready``, so nothing in
+       ``vmd_iter_ctrl`` outlives it.
+     - iter_ctrl unit tests (flush in mid item); planned:
+       top_iter_abort_outstanding with the feature built
+   * - 19
+     - A rank-deficient channel (two identical columns) with every noise
+       variance zero in an iterative job gave ``Ad_l`` in range, so no
+       pivot flag was raised, and both SINRs were at the top of the
+       range, so the LLRs saturated where the requirements want them zero.
+     - Medium
+     - An iterative item is pivot-flagged when ``sf`` is zero, as well as
+       for ``dmax`` zero or some ``Ad_l`` below ``2^11``. The model
+       follows.
+     - model self-tests; planned: top_iter_pivot with the feature built
+   * - 20
+     - With 1-PRB blocks and a per-symbol channel, the command of item
+       n+2 is accepted while MF sums of item n+1 are still arriving, and
+       the Y shift needs item n+1's block exponent. Held once, it would
+       scale the last REs of the group by the wrong power of two. The
+       pivot flag had the same problem.
+     - Low
+     - Each item entry holds the Y shift ``sA - 12 - e`` and the pivot
+       flag, and every group reads them through its context.
+     - iter_ctrl unit tests (items across blocks with different
+       exponents)
+   * - 21
+     - The chapter claimed at most 1 percent loss of the scheduling rule
+       against the array's work, but its own table gave 145 cycles
+       against 142 at ITERS 4 with one group.
+     - Low
+     - The rates are restated as the RTL and its unit testbench measure
+       them.
+     - iter_ctrl_rate (unit testbench)

@@ -46,7 +46,7 @@ def read_defs():
         for line in handle:
             line = line.split("//")[0]
             match = re.match(r"\s*`define\s+(\w+)\s+(.+?)\s*$", line)
-            if match:
+            if match and VISIBLE.match(match.group(1)):
                 values[match.group(1)] = verilog_value(match.group(2), match.group(1))
     return values
 
