@@ -20,7 +20,9 @@ export TERM   ?= xterm
 
 # Units at their shipped size. The 64-PE array does not fit the machine
 # flat, so its PE, one of its eight adder trees and its control are run
-# alone, and the top is run with the 16-PE array.
+# alone, and the top is run with the 16-PE array. The solver and the top
+# keep their large modules apart so that ABC maps them one by one, because
+# ABC runs out of memory on the flat solver.
 UNITS := vmd_regs \
          vmd_job_sched \
          vmd_rd_engine \
@@ -37,24 +39,29 @@ UNITS := vmd_regs \
 
 # Design, file lists and parameters of each unit that is not its own list
 vmd_sample_buf_LISTS := rtl/vmd_common.f rtl/vmd_rd_engine.f
+vmd_chan_cond_LISTS  := rtl/vmd_common.f rtl/vmd_mac_array.f rtl/vmd_chan_cond.f
+vmd_demapper_LISTS   := rtl/vmd_common.f rtl/vmd_sinr_report.f rtl/vmd_demapper.f
+vmd_ldl_solver_ARGS  := SYNTH_HIERARCHICAL=1
 vmd_mac_pe_LISTS     := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_adder_tree_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_array_ctrl_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_top_pe16_DESIGN  := vmd_top
 vmd_top_pe16_VARIANT := pe16
 vmd_top_pe16_PARAMS  := PE_COUNT 16
+vmd_top_pe16_ARGS    := SYNTH_HIERARCHICAL=1
 
 UNIT          ?= $(DESIGN)
 UNIT_DESIGN   := $(or $($(UNIT)_DESIGN),$(UNIT))
 UNIT_VARIANT  := $(or $($(UNIT)_VARIANT),$(FLOW_VARIANT))
 UNIT_LISTS    := $($(UNIT)_LISTS)
 UNIT_PARAMS   := $($(UNIT)_PARAMS)
+UNIT_ARGS     := $($(UNIT)_ARGS)
 
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
        WORK_HOME=$(WORK_HOME) NUM_CORES=$(NUM_CORES)
 UNIT_FLOW = $(FLOW) DESIGN=$(UNIT_DESIGN) FLOW_VARIANT=$(UNIT_VARIANT) \
             $(if $(UNIT_LISTS),SYNTH_FILELISTS="$(UNIT_LISTS)") \
-            $(if $(UNIT_PARAMS),VERILOG_TOP_PARAMS="$(UNIT_PARAMS)")
+            $(if $(UNIT_PARAMS),VERILOG_TOP_PARAMS="$(UNIT_PARAMS)") $(UNIT_ARGS)
 REPORTS = $(WORK_HOME)/reports/asap7/$(UNIT_DESIGN)/$(UNIT_VARIANT)
 RESULTS = $(WORK_HOME)/results/asap7/$(UNIT_DESIGN)/$(UNIT_VARIANT)
 

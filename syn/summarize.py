@@ -22,7 +22,9 @@ def read_unit(work, unit, design, variant):
     setup = re.search(r"setup WC worst (-?[\d.]+) ps total (-?[\d.]+) ps", text)
     hold = re.search(r"hold  BC worst (-?[\d.]+) ps", text)
     io = re.search(r"input to output paths (\d+)", text)
-    area = re.search(r"Chip area for module '[^']*': ([\d.]+)", stat.read_text())
+    stat_text = stat.read_text()
+    area = (re.search(r"Chip area for top module '[^']*': ([\d.]+)", stat_text) or
+            re.search(r"Chip area for module '[^']*': ([\d.]+)", stat_text))
     if not (head and setup and hold and io and area):
         return None, "a report section is missing"
 
