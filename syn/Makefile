@@ -65,7 +65,7 @@ UNIT_FLOW = $(FLOW) DESIGN=$(UNIT_DESIGN) FLOW_VARIANT=$(UNIT_VARIANT) \
 REPORTS = $(WORK_HOME)/reports/asap7/$(UNIT_DESIGN)/$(UNIT_VARIANT)
 RESULTS = $(WORK_HOME)/results/asap7/$(UNIT_DESIGN)/$(UNIT_VARIANT)
 
-.PHONY: synth synth-unit pnr clean check-flow
+.PHONY: synth synth-unit timing-unit pnr clean check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -91,6 +91,10 @@ synth-unit: check-flow
 	/usr/bin/time -f "peak memory %M kB, wall %e s" $(UNIT_FLOW) synth
 	python3 $(FLOW_HOME)/scripts/mem_dump.py $(RESULTS)/mem.json > $(REPORTS)/synth_memories.txt
 	grep -H "problems" $(REPORTS)/synth_check.txt
+	$(MAKE) --no-print-directory timing-unit UNIT=$(UNIT)
+
+# Timing of a unit that is already synthesized
+timing-unit: check-flow
 	$(UNIT_FLOW) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_synth_timing
 
 pnr: check-flow

@@ -45,15 +45,30 @@ report_checks -corner WC -path_delay max -group_path_count 30 -endpoint_path_cou
   -format end -digits 1 >> $report_file
 report_checks -corner BC -path_delay min -group_path_count 1 -digits 1 >> $report_file
 
-# List the worst combinational path into each output port
-set io_paths [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -corner WC \
-  -path_delay max -group_path_count 10000 -endpoint_path_count 1]
+# List the worst combinational path from an input port into each output port
+set input_names {}
+foreach port [all_inputs -no_clocks] {
+  dict set input_names [get_full_name $port] 1
+}
+set io_lines {}
+foreach output [all_outputs] {
+  set sources {}
+  foreach start [get_fanin -to $output -startpoints_only -flat] {
+    if { [dict exists $input_names [get_full_name $start]] } {
+      lappend sources $start
+    }
+  }
+  if { [llength $sources] > 0 } {
+    set path [lindex [find_timing_paths -from $sources -to $output -corner WC -path_delay max] 0]
+    lappend io_lines [format "io path %s -> %s slack %.1f ps" \
+      [get_full_name [get_property $path startpoint]] [get_full_name $output] \
+      [get_property $path slack]]
+  }
+}
 set report [open $report_file a]
-puts $report "input to output paths [llength $io_paths]"
-foreach path $io_paths {
-  puts $report [format "io path %s -> %s slack %.1f ps" \
-    [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]] [get_property $path slack]]
+puts $report "input to output paths [llength $io_lines]"
+foreach line $io_lines {
+  puts $report $line
 }
 close $report
 
