@@ -33,7 +33,7 @@ def read_unit(work, unit, design, variant):
         peak = re.search(r"peak memory (\d+) kB, wall ([\d.]+) s", log.read_text())
         if peak:
             memory = f"{int(peak.group(1)) / 1e6:.1f} GB, {float(peak.group(2)) / 60:.0f} min"
-    io_paths = re.findall(r"io path (\S+) -> (\S+) slack (-?[\d.]+) ps", text)
+    io_paths = re.findall(r"io path (\S+) -> (\S+) (slack -?[\d.]+ ps|unconstrained)", text)
     return {
         "cells": int(head.group(1)),
         "flops": int(head.group(2)),

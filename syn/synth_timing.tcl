@@ -48,7 +48,9 @@ report_checks -corner BC -path_delay min -group_path_count 1 -digits 1 >> $repor
 # List the worst combinational path from an input port into each output port
 set input_names {}
 foreach port [all_inputs -no_clocks] {
-  dict set input_names [get_full_name $port] 1
+  if { [lsearch -exact $reset_ports $port] < 0 } {
+    dict set input_names [get_full_name $port] 1
+  }
 }
 set io_lines {}
 foreach output [all_outputs] {
@@ -59,10 +61,16 @@ foreach output [all_outputs] {
     }
   }
   if { [llength $sources] > 0 } {
-    set path [lindex [find_timing_paths -from $sources -to $output -corner WC -path_delay max] 0]
-    lappend io_lines [format "io path %s -> %s slack %.1f ps" \
-      [get_full_name [get_property $path startpoint]] [get_full_name $output] \
-      [get_property $path slack]]
+    set paths [find_timing_paths -from $sources -to $output -corner WC -path_delay max]
+    if { [llength $paths] == 0 } {
+      lappend io_lines [format "io path %s -> %s unconstrained" \
+        [get_full_name [lindex $sources 0]] [get_full_name $output]]
+    } else {
+      set path [lindex $paths 0]
+      lappend io_lines [format "io path %s -> %s slack %.1f ps" \
+        [get_full_name [get_property $path startpoint]] [get_full_name $output] \
+        [get_property $path slack]]
+    }
   }
 }
 set report [open $report_file a]
