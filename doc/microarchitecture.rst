@@ -171,7 +171,8 @@ Storage                  Size                                            Form
 Sample buffer            1,024 beats of 512 bits                         8 one-port 256 x 256
                                                                          macros in banks
 Channel buffer           4 banks of 128 beats                            one-port macros
-Solver input and A^-1    one input matrix, two A^-1 buffers              flops
+Solver input matrix      136 Gram entries                                flops
+Solver A^-1              two buffers, lower triangle in four banks       1R1W register files
 PE state                 two H registers, 16 W, two y per PE             flops
 Estimate FIFO            two groups of 12 REs x 16 layers                flops
 Iterative state          see Iterative mode                              flops

@@ -20,9 +20,10 @@ export TERM   ?= xterm
 
 # Units at their shipped size. The 64-PE array does not fit the machine
 # flat, so its PE, one of its eight adder trees and its control are run
-# alone, and the top is run with the 16-PE array. The solver and the top
-# keep their large modules apart so that ABC maps them one by one, because
-# ABC runs out of memory on the flat solver.
+# alone, and the top is run with the 16-PE array. The solver's pieces are
+# also run alone, because the whole solver takes the better part of an
+# hour. The solver and the top keep their large modules apart so that ABC
+# maps them one by one, because ABC runs out of memory on the flat solver.
 UNITS := vmd_regs \
          vmd_job_sched \
          vmd_rd_engine \
@@ -32,6 +33,11 @@ UNITS := vmd_regs \
          vmd_mac_pe \
          vmd_adder_tree \
          vmd_array_ctrl \
+         vmd_ldl_input \
+         vmd_ldl_ainv_buf \
+         vmd_ldl_lane \
+         vmd_ldl_diag \
+         vmd_ldl_report \
          vmd_ldl_solver \
          vmd_demapper \
          vmd_wr_engine \
@@ -41,6 +47,11 @@ UNITS := vmd_regs \
 vmd_sample_buf_LISTS := rtl/vmd_common.f rtl/vmd_rd_engine.f
 vmd_chan_cond_LISTS  := rtl/vmd_common.f rtl/vmd_mac_array.f rtl/vmd_chan_cond.f
 vmd_demapper_LISTS   := rtl/vmd_common.f rtl/vmd_sinr_report.f rtl/vmd_demapper.f
+vmd_ldl_input_LISTS    := rtl/vmd_common.f rtl/vmd_ldl_solver.f
+vmd_ldl_ainv_buf_LISTS := rtl/vmd_common.f rtl/vmd_ldl_solver.f
+vmd_ldl_lane_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
+vmd_ldl_diag_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
+vmd_ldl_report_LISTS   := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_solver_ARGS  := SYNTH_HIERARCHICAL=1
 vmd_mac_pe_LISTS     := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_adder_tree_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f

@@ -13,7 +13,6 @@ def read_unit(work, unit, design, variant):
     reports = work / "reports" / "asap7" / design / variant
     timing = reports / "synth_timing.rpt"
     stat = reports / "synth_stat.txt"
-    log = work / f"{unit}.log"
     if not timing.exists() or not stat.exists():
         return None, f"no timing or cell report in {reports.name}"
 
@@ -28,11 +27,6 @@ def read_unit(work, unit, design, variant):
     if not (head and setup and hold and io and area):
         return None, "a report section is missing"
 
-    memory = "?"
-    if log.exists():
-        peak = re.search(r"peak memory (\d+) kB, wall ([\d.]+) s", log.read_text())
-        if peak:
-            memory = f"{int(peak.group(1)) / 1e6:.1f} GB, {float(peak.group(2)) / 60:.0f} min"
     io_paths = re.findall(r"io path (\S+) -> (\S+) (slack -?[\d.]+ ps|unconstrained)", text)
     return {
         "cells": int(head.group(1)),
@@ -44,7 +38,6 @@ def read_unit(work, unit, design, variant):
         "tns": float(setup.group(2)),
         "hold": float(hold.group(1)),
         "io": io_paths,
-        "run": memory,
     }, None
 
 
@@ -65,7 +58,7 @@ def main():
         row, reason = read_unit(work, unit, design, variant)
         if row is None:
             failures.append(f"{unit}: did not finish ({reason})")
-            rows.append(f"| {unit} | did not finish | | | | | | | |")
+            rows.append(f"| {unit} | did not finish | | | | | | |")
             continue
         if row["setup"] < 0:
             failures.append(f"{unit}: setup slack {row['setup']:.1f} ps at WC")
@@ -75,15 +68,15 @@ def main():
             failures.append(f"{unit}: {len(row['io'])} input to output paths")
         rows.append(
             f"| {unit} | {row['setup']:.1f} | {row['tns']:.1f} | {row['cells']:,} | "
-            f"{row['flops']:,} | {row['macros']} | {row['area']:,.1f} | {len(row['io'])} | {row['run']} |"
+            f"{row['flops']:,} | {row['macros']} | {row['area']:,.1f} | {len(row['io'])} |"
         )
 
     table = [
         f"Setup slack at WC against {CLOCK_PERIOD_PS} ps after synthesis (make synth)",
         "",
         "| Unit | Worst slack ps | Total negative ps | Cells | Flops | Macros | Area um2 "
-        "| In-out paths | Run |",
-        "|---|---|---|---|---|---|---|---|---|",
+        "| In-out paths |",
+        "|---|---|---|---|---|---|---|---|",
     ] + rows
     (work / "summary.md").write_text("\n".join(table) + "\n")
     print("\n".join(table))
