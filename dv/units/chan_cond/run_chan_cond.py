@@ -17,6 +17,7 @@ from vmd_model import numerics  # noqa: E402
 SLOTS = 3
 BLOCKS = 10
 ONE = 32768
+DISTURB = ["none", "reset", "flush", "weights-flush", "weights-restart"]
 
 
 def cplx_parts(words):
@@ -199,8 +200,9 @@ def main():
     parser.add_argument("--gap", type=int, default=0)
     parser.add_argument("--start-delay", type=int, default=0,
                         help="cycles by which the third job's dispatch trails the others")
-    parser.add_argument("--disturb", choices=["none", "reset", "flush"], default="none",
-                        help="reset or flush in mid-traffic before the run")
+    parser.add_argument("--disturb", choices=DISTURB, default="none",
+                        help="reset or flush in mid-traffic, or flush or dispatch again "
+                        "while the weights are computed, before the run")
     args = parser.parse_args()
     sources = ["rtl/vmd_common.f", "rtl/vmd_mac_array.f", "rtl/vmd_chan_cond.f",
                "dv/checkers/vmd_chan_cond.f", "dv/checkers/vmd_rsqrt.f",
@@ -217,7 +219,7 @@ def main():
         write_stimulus(stim, jobs, blocks)
         if os.path.exists(out):
             os.remove(out)
-        disturb = ["none", "reset", "flush"].index(args.disturb)
+        disturb = DISTURB.index(args.disturb)
         plusargs = [f"+stim={stim}", f"+out={out}", f"+gap={args.gap}", f"+disturb={disturb}",
                     f"+start_delay={args.start_delay}"]
         code = simlib.run(binary, plusargs, seed=seed)

@@ -280,6 +280,28 @@ module tb_chan_cond;
     recording = 1'b1;
   endtask
 
+  // Dispatch every job with scrambled variances, then flush or dispatch
+  // again with the real ones while the weights are still being computed
+  task automatic disturb_weights();
+    reg [`VMD_SLOTS*`VMD_DESC_W-1:0] saved = job_desc;
+    for (int slot = 0; slot < `VMD_SLOTS; slot++) begin
+      job_desc[slot*`VMD_DESC_W+37] = 1'b1;
+      for (int a = 0; a < `VMD_MAX_ANT; a++)
+      job_desc[slot*`VMD_DESC_W+`VMD_D_NOISE_LSB+32*a+:32] = 32'd1000 + 32'd77 * a;
+    end
+    start_jobs(0);
+    repeat (40 + $urandom % 80) @(negedge clk);
+    job_desc = saved;
+    if (disturb == 3) begin
+      $display("tb_chan_cond: flush at cycle %0d with weights in progress", cycle);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+    end else begin
+      $display("tb_chan_cond: jobs dispatched again at cycle %0d with weights in progress", cycle);
+    end
+  endtask
+
   // Nothing from before the reset or flush may leave after it
   always @(posedge clk) begin
     if (rst_n && disturb_release >= 0 && cycle < disturb_release + 8 &&
@@ -337,9 +359,11 @@ module tb_chan_cond;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    if (disturb != 0) begin
+    if (disturb == 1 || disturb == 2) begin
       start_jobs(0);
       disturb_traffic();
+    end else if (disturb != 0) begin
+      disturb_weights();
     end
     fork
       start_jobs(start_delay);
