@@ -1,4 +1,3 @@
-rtl/vmd_rsqrt.v
 rtl/vmd_chan_buf.v
 rtl/vmd_chan_peak.v
 rtl/vmd_chan_noise.v

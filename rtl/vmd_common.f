@@ -9,3 +9,4 @@ rtl/vmd_fakeram7_256x32.v
 rtl/vmd_fakeregfile_128x64.v
 rtl/vmd_fakeregfile_64x64.v
 rtl/vmd_fakeregfile_32x46.v
+rtl/vmd_rsqrt.v
