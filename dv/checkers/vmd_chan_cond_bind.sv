@@ -3,6 +3,7 @@
 bind vmd_chan_cond vmd_chan_cond_checker u_chan_cond_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .flush(flush),
     .hload_valid(hload_valid),
     .hload_ready(hload_ready),
     .hload_slot(hload_slot),

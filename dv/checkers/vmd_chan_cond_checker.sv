@@ -5,6 +5,7 @@
 module vmd_chan_cond_checker (
     input logic          clk,
     input logic          rst_n,
+    input logic          flush,
     input logic          hload_valid,
     input logic          hload_ready,
     input logic [   1:0] hload_slot,
@@ -111,6 +112,29 @@ module vmd_chan_cond_checker (
   assert property (@(posedge clk) disable iff (!rst_n) done <= accepted);
   a_free_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) freed <= releasing);
+
+  // No load is taken from a block slot after its releasing load; releases
+  // complete in load order
+  bit [1:0] closing;
+  bit closing_order[$];
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      closing <= 2'b00;
+      closing_order.delete();
+    end else begin
+      if (block_free_valid && closing_order.size() != 0) begin
+        closing[closing_order[0]] <= 1'b0;
+        void'(closing_order.pop_front());
+      end
+      if (hload_valid && hload_ready && hload_release) begin
+        closing[hload_block_slot] <= 1'b1;
+        closing_order.push_back(hload_block_slot);
+      end
+    end
+  end
+  a_no_load_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hload_valid && hload_ready |-> !closing[hload_block_slot]);
 
   // Data lane latency
   a_lane_latency :
