@@ -38,12 +38,12 @@ module vmd_chan_cond (
     output wire [                     511:0] h_row_data,
     // Data lane
     input  wire                              lane_pop,
-    input  wire [                       2:0] lane_pop_tag,
+    input  wire [   `VMD_LANE_POP_TAG_W-1:0] lane_pop_tag,
     output wire                              sb_rd_en,
     input  wire [                     511:0] sb_rd_data,
     input  wire                              sb_rd_err,
     output wire                              lane_valid,
-    output wire [                       2:0] lane_tag,
+    output wire [       `VMD_LANE_TAG_W-1:0] lane_tag,
     output wire [                     511:0] lane_data
 );
 
