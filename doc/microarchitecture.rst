@@ -608,7 +608,7 @@ At each dispatch the conditioner works out the job's noise variance
 variances for ``N_min`` and their sum, takes the reciprocal square root
 of ``N_min`` and then of every antenna's variance through one
 ``vmd_rsqrt``, and writes one weight per cycle, so a job is ready about
-170 cycles after its dispatch. The weights hold still from then until the
+160 cycles after its dispatch. The weights hold still from then until the
 slot's next dispatch, which is what the data lane needs.
 
 Channel rows are stored as they arrive. On the way in, the largest

@@ -127,10 +127,19 @@ module tb_chan_cond;
   end
   assign sb_rd_data = sb_pipe[`VMD_SB_RD_LATENCY-1];
 
+  // The lane whitens antenna 0 of slot 0 by its weight: sat16(rnd(y w, 16))
+  function automatic logic [31:0] whitened(input integer sample, input logic [16:0] weight);
+    longint product = (longint'(sample) * weight + 32768) >>> 16;
+    if (product > 32767) product = 32767;
+    return {16'd0, product[15:0]};
+  endfunction
+
   integer lane_seen = 0;
   always @(posedge clk) begin
     if (rst_n && lane_valid) begin
-      if (lane_data[31:0] != lane_seen || lane_tag[`VMD_LT_LO_DEST] != lane_seen[2:0]) begin
+      if (lane_data[31:0] != whitened(
+              lane_seen, dut.job_weights[16:0]
+          ) || lane_tag[`VMD_LT_LO_DEST] != lane_seen[2:0]) begin
         $display("FAIL: data lane beat %0d carries %0d, tag %0d", lane_seen, lane_data[31:0],
                  lane_tag);
         errors++;
@@ -211,6 +220,8 @@ module tb_chan_cond;
 
   // Pop thread: a stream of data lane pops with gaps
   task automatic pop_thread();
+    repeat (4) @(negedge clk);
+    while (!dut.job_ready[0]) @(negedge clk);
     for (int pop = 0; pop < 200; pop++) begin
       @(negedge clk);
       lane_pop = ($urandom % 2 == 0);
