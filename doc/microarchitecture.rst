@@ -607,9 +607,10 @@ At each dispatch the conditioner works out the job's noise variance
 ``N_job`` and its 64 whitening weights (``vmd_chan_noise``). It scans the
 variances for ``N_min`` and their sum, takes the reciprocal square root
 of ``N_min`` and then of every antenna's variance through one
-``vmd_rsqrt``, and writes one weight per cycle, so a job is ready about
-160 cycles after its dispatch. The weights hold still from then until the
-slot's next dispatch, which is what the data lane needs.
+``vmd_rsqrt``, and writes one weight per cycle. A job is ready 159 cycles
+after its dispatch (``chan_cond_seeds``), and jobs dispatched together are
+served in turn. The weights hold still from then until the slot's next
+dispatch, which is what the data lane needs.
 
 Channel rows are stored as they arrive. On the way in, the largest
 component magnitude of each antenna over the block's estimates is kept

@@ -127,6 +127,22 @@ module tb_chan_cond;
   end
   assign sb_rd_data = sb_pipe[`VMD_SB_RD_LATENCY-1];
 
+  // Report the cycles from each dispatch to the job's weights
+  longint dispatch_cycle[`VMD_SLOTS];
+  logic [`VMD_SLOTS-1:0] ready_seen = '0;
+  always @(posedge clk) begin
+    for (int slot = 0; slot < `VMD_SLOTS; slot++) begin
+      if (job_start_valid && job_start_slot == slot) dispatch_cycle[slot] = cycle;
+      if (rst_n && dut.job_ready[slot] && !ready_seen[slot])
+        $display(
+            "tb_chan_cond: job slot %0d ready %0d cycles after its dispatch",
+            slot,
+            cycle - dispatch_cycle[slot]
+        );
+    end
+    ready_seen <= dut.job_ready;
+  end
+
   // The lane whitens antenna 0 of slot 0 by its weight: sat16(rnd(y w, 16))
   function automatic logic [31:0] whitened(input integer sample, input logic [16:0] weight);
     longint product = (longint'(sample) * weight + 32768) >>> 16;
