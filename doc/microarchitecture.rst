@@ -143,9 +143,9 @@ the array, with ``C`` RE copies when packing), the Gram and FILTER cycles
 per item, and the solver's measured 51, 153, 289 and 597 cycles at 1, 4,
 8 and 16 layers, one solve at a time. A configuration whose item is
 shorter than its solve is bound by the solver. Figures are capped at the
-273 PRBs of the carrier. Only 64 antennas, 1-PRB blocks and hold mode are
-built; the other columns are what the same counts give once packing,
-larger blocks and interpolation land.
+273 PRBs of the carrier. Only 64 antennas and hold mode are built, with
+blocks of 1, 2 and 4 PRBs. The interpolated columns are what the same
+counts give once interpolation lands.
 
 ====== =========== =========== ============ =========== ============
 Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
@@ -227,6 +227,14 @@ channel and data from the sequencer). Each is valid/ready with ``addr``
 A requester issues a request only after reserving ``ceil(len/64)`` beats
 of space in its destination.
 
+Once ``job_fail[s]`` is high, the sequencer presents no new channel or
+data request for slot ``s``, and it drops the data requests of that job
+still inside its address pipeline. A request that was already presented
+when ``job_fail[s]`` rose stays valid until it is accepted, as the
+handshake rule requires. At most one channel request and one data request
+of a failed job are therefore accepted after the rise, and the read engine
+delivers them in full like any other request.
+
 The engine delivers each request, in order per stream, as ``ceil(len/64)``
 realigned beats: beat ``i`` holds request bytes ``64i`` to ``64i+63``
 in byte lanes 0 to 63, and bytes past ``len`` are zero. Delivery ports
@@ -291,6 +299,13 @@ lane_valid              cond>array The popped beat, ``VMD_SB_RD_LATENCY + 1``
 
 An H row may be written into register ``r`` only while the array's
 ``hreg_busy[r]`` is low.
+
+In hold mode an item is one DMRS interval, a run of data symbols with the
+same SYMBOL_CFG, and its load names that estimate in ``hload_est0`` with a
+weight of 0. In interpolation mode every data symbol ``s`` is an item of
+its own, loaded with ``hload_est0`` 0, ``hload_est1`` 1 and
+``hload_weight`` SYMBOL_CFG[s]. The last load of a block carries
+``hload_release``.
 
 Array passes
 ~~~~~~~~~~~~
@@ -371,10 +386,19 @@ The sequencer reserves estimate FIFO space with one group command per
 group (``grp_valid``/``grp_ready``, ``grp_slot``, ``grp_prb_index``,
 ``grp_symbol_index`` counting data symbols, ``grp_item_first`` to take the
 next item parameters, ``grp_drop`` to discard a failed job's group,
-``grp_pivot`` to zero the LLRs of an item whose pass shifts are out of
-range, and ``grp_job_end`` for a marker entry that carries no
-estimates). A group with ``grp_item_first`` consumes an item even when
-``grp_drop`` is set. The FIFO holds two groups of 12 REs by 16 layers, so
+``grp_pivot`` for a pivot-flagged item, and ``grp_job_end`` for a marker
+entry that carries no estimates). A group with ``grp_item_first`` consumes
+an item even when ``grp_drop`` is set. ``grp_prb_index`` counts PRBs from
+the start of the job, so the SINR report finds the block as
+``grp_prb_index`` divided by the block size.
+
+An item is pivot-flagged when the solver reports ``solve_done_pivot`` for
+it, or when its pass shifts fall out of range (the FILTER shift would have
+to go below 0). Its FILTER pass carries ``pass_shift`` 63, which rounds
+every W entry to zero, and ``grp_pivot`` is set on every one of its
+groups, including the one with ``grp_item_first``. The demapper writes
+zero LLRs for such a group, and the SINR report counts the item's SINR as
+zero for every data symbol of the item. The FIFO holds two groups of 12 REs by 16 layers, so
 a group can be reserved while the previous one is still in the array or
 draining.
 

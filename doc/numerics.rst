@@ -225,9 +225,7 @@ the block exponent and places the estimate in Q3.12, because
 large block exponent and a badly conditioned ``A`` (at ``e = 15``, an
 ``A^-1`` about 18 dB above that of the well-conditioned item), and ``W``
 can saturate there. If even ``f = 0`` leaves ``t < e + 12``, which needs
-a pivot near the threshold as well, the estimates come out too small by
-``2^(t - e - 12)``. The LLRs of such an item lose confidence but keep
-their signs.
+a pivot near the threshold as well, the item is pivot-flagged.
 
 Direct solver
 -------------
@@ -342,8 +340,10 @@ Pivot-flagged items
 
 A pivot-flagged item (pivot below threshold or ``dmax`` zero, which
 covers a zero block) has ``M = 0``, ``t = 63``, SINR, ``u_l`` and ``s_l``
-zero. Its W and estimates are therefore zero, and the demapper
-writes zero LLRs for it.
+zero. An item whose pass shifts are out of range (``t < e + 12``) is
+pivot-flagged as well, although the solver returns its values. Either
+way its FILTER shift is 63, so its W and estimates are zero, the demapper
+writes zero LLRs for it and its SINR counts as zero in the report.
 
 Demapper
 --------

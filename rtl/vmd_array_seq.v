@@ -1,6 +1,7 @@
 // Array sequencer
 
 `include "vmd_defs.vh"
+`include "vmd_seq_item.vh"
 
 module vmd_array_seq #(
     parameter SB_DEPTH = 1024
@@ -96,7 +97,7 @@ module vmd_array_seq #(
 );
 
   localparam GROUP_W = 12;
-  localparam ITEM_W = 67;
+  localparam ITEM_W = `VMD_SEQ_ITEM_W;
   localparam PRB_W = `VMD_PRB_W;
 
   // Job queue
@@ -146,6 +147,7 @@ module vmd_array_seq #(
   wire                                        item_valid;
   wire                                        item_ready;
   wire [                          ITEM_W-1:0] item_data;
+  wire [              $clog2(SB_DEPTH+1)+6:0] committed_beats;
   wire [                       2*GROUP_W-1:0] issued_groups;
   wire [                       2*GROUP_W-1:0] retired_groups;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -364,6 +366,7 @@ module vmd_array_seq #(
       .grp_job_end       (grp_job_end),
       .grp_pivot         (grp_pivot),
       .quiet             (seq_quiet),
+      .committed_beats   (committed_beats),
       .issued_groups     (issued_groups),
       .retired_groups    (retired_groups)
   );

@@ -49,11 +49,13 @@ module vmd_seq_data_req #(
   reg  [                          ADDR_W-1:0] mul_base_reg;
   reg  [                                 6:0] mul_beats_reg;
   reg  [                     `VMD_SLOT_W-1:0] mul_slot_reg;
+  reg                                         mul_queue_reg;
   reg                                         sum_valid_reg;
   reg  [                          ADDR_W-1:0] sum_addr_reg;
   reg  [                                20:0] sum_prb_offset_reg;
   reg  [                                 6:0] sum_beats_reg;
   reg  [                     `VMD_SLOT_W-1:0] sum_slot_reg;
+  reg                                         sum_queue_reg;
   reg                                         out_valid_reg;
   reg  [                          ADDR_W-1:0] out_addr_reg;
   reg  [                                 6:0] out_beats_reg;
@@ -86,6 +88,9 @@ module vmd_seq_data_req #(
   wire                                        out_ready;
   wire                                        sum_ready;
   wire                                        mul_ready;
+  wire                                        mul_kill;
+  wire                                        sum_kill;
+  wire                                        sum_pass;
   wire                                        issue;
   wire [                           SYM_W-1:0] first_symbol;
   wire [                           SYM_W-1:0] next_symbol;
@@ -155,6 +160,12 @@ module vmd_seq_data_req #(
   assign out_ready = !out_valid_reg || data_req_ready;
   assign sum_ready = !sum_valid_reg || out_ready;
   assign mul_ready = !mul_valid_reg || sum_ready;
+
+  // Drop the requests of a failed job still inside the pipeline. The one on the port
+  // stays until it is accepted, to keep the handshake.
+  assign mul_kill = mul_valid_reg && queue_fail[mul_queue_reg];
+  assign sum_kill = sum_valid_reg && queue_fail[sum_queue_reg];
+  assign sum_pass = sum_valid_reg && !sum_kill && out_ready;
   assign stop = active && started_reg && (failed || abort);
   assign issue = active && started_reg && !failed && !abort && credit_ok && mul_ready;
 
@@ -195,9 +206,12 @@ module vmd_seq_data_req #(
       // then left (624 beats at 64 antennas and 13 symbols), enough to cover the next
       // descriptor's fetch and validation, and the next job is fetched at most one
       // block period before this one's reads end.
+      // Count a group once its request reaches the port, from where it always issues
+      if (sum_pass) begin
+        count_reg[sum_queue_reg*GROUP_W+:GROUP_W] <= count_reg[sum_queue_reg*GROUP_W+:GROUP_W] + 1'b1;
+      end
+
       if (issue) begin
-        count_reg[queue_index_reg*GROUP_W+:GROUP_W] <=
-            count_reg[queue_index_reg*GROUP_W+:GROUP_W] + 1'b1;
         if (last_block && !hinted_reg) begin
           fetch_hint <= 1'b1;
           hinted_reg <= 1'b1;
@@ -233,6 +247,8 @@ module vmd_seq_data_req #(
       mul_valid_reg <= 1'b0;
     end else if (mul_ready) begin
       mul_valid_reg <= issue;
+    end else if (mul_kill) begin
+      mul_valid_reg <= 1'b0;
     end
   end
 
@@ -243,6 +259,7 @@ module vmd_seq_data_req #(
       mul_base_reg          <= sample_base;
       mul_beats_reg         <= group_beats;
       mul_slot_reg          <= slot;
+      mul_queue_reg         <= queue_index_reg;
     end
   end
 
@@ -251,7 +268,9 @@ module vmd_seq_data_req #(
     if (!rst_n || flush) begin
       sum_valid_reg <= 1'b0;
     end else if (sum_ready) begin
-      sum_valid_reg <= mul_valid_reg;
+      sum_valid_reg <= mul_valid_reg && !mul_kill;
+    end else if (sum_kill) begin
+      sum_valid_reg <= 1'b0;
     end
   end
 
@@ -261,6 +280,7 @@ module vmd_seq_data_req #(
       sum_prb_offset_reg <= mul_prb_offset_reg;
       sum_beats_reg      <= mul_beats_reg;
       sum_slot_reg       <= mul_slot_reg;
+      sum_queue_reg      <= mul_queue_reg;
     end
   end
 
@@ -269,7 +289,7 @@ module vmd_seq_data_req #(
     if (!rst_n || flush) begin
       out_valid_reg <= 1'b0;
     end else if (out_ready) begin
-      out_valid_reg <= sum_valid_reg;
+      out_valid_reg <= sum_valid_reg && !sum_kill;
     end
   end
 
@@ -281,12 +301,14 @@ module vmd_seq_data_req #(
     end
   end
 
-  // Count reserved beats, released on every pop
+  // Count reserved beats, released on every pop and by every dropped request
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       reserved_reg <= {CREDIT_W{1'b0}};
     end else begin
       reserved_reg <= reserved_reg + (issue ? {{(CREDIT_W - 7) {1'b0}}, group_beats} : {CREDIT_W{1'b0}}) -
+                      (mul_kill ? {{(CREDIT_W - 7) {1'b0}}, mul_beats_reg} : {CREDIT_W{1'b0}}) -
+                      (sum_kill ? {{(CREDIT_W - 7) {1'b0}}, sum_beats_reg} : {CREDIT_W{1'b0}}) -
                       {{(CREDIT_W - 1) {1'b0}}, sb_rd_en};
     end
   end

@@ -1,11 +1,12 @@
 // Sequencer pass issue
 
 `include "vmd_defs.vh"
+`include "vmd_seq_item.vh"
 
 module vmd_seq_issue #(
     parameter SB_DEPTH = 1024,
     parameter GROUP_W  = 12,
-    parameter ITEM_W   = 67
+    parameter ITEM_W   = `VMD_SEQ_ITEM_W
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -66,66 +67,37 @@ module vmd_seq_issue #(
     output reg  [  `VMD_SIGMA2_W-1:0] solve_sigma2,
     input  wire                       solve_done_valid,
     input  wire                       solve_done_buf,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The demapper takes the pivot flag with the item parameters
     input  wire                       solve_done_pivot,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`VMD_AINV_EXP_W-1:0] solve_done_shift,
     output reg                        ainv_release_valid,
     output reg                        ainv_release_buf,
 
     // Estimate FIFO reservation
-    output reg                    grp_valid,
+    output wire                   grp_valid,
     input  wire                   grp_ready,
-    output reg  [`VMD_SLOT_W-1:0] grp_slot,
-    output reg  [ `VMD_PRB_W-1:0] grp_prb_index,
-    output reg  [ `VMD_SYM_W-1:0] grp_symbol_index,
-    output reg                    grp_item_first,
-    output reg                    grp_drop,
-    output reg                    grp_job_end,
-    output reg                    grp_pivot,
+    output wire [`VMD_SLOT_W-1:0] grp_slot,
+    output wire [ `VMD_PRB_W-1:0] grp_prb_index,
+    output wire [ `VMD_SYM_W-1:0] grp_symbol_index,
+    output wire                   grp_item_first,
+    output wire                   grp_drop,
+    output wire                   grp_job_end,
+    output wire                   grp_pivot,
 
-    output wire                 quiet,
-    output wire [2*GROUP_W-1:0] issued_groups,
-    output wire [2*GROUP_W-1:0] retired_groups
+    output wire                          quiet,
+    output wire [$clog2(SB_DEPTH+1)+6:0] committed_beats,
+    output wire [         2*GROUP_W-1:0] issued_groups,
+    output wire [         2*GROUP_W-1:0] retired_groups
 );
 
-  localparam SYM_W = `VMD_SYM_W;
   localparam PRB_W = `VMD_PRB_W;
-  localparam COUNT_W = $clog2(SB_DEPTH + 1);
-  localparam CREDIT_W = COUNT_W + 7;
   localparam RELEASE_W = 4 + `VMD_W_SLOTS;
   localparam FLIGHT_DEPTH = 16;
   localparam FLIGHT_PTR_W = 4;
-
-  // Item record fields
-  localparam F_QUEUE = 0;
-  localparam F_SLOT = 1;
-  localparam F_BLOCK = 3;
-  localparam F_BLOCK_PRB = 12;
-  localparam F_PRBS = 21;
-  localparam F_SYMBOL = 24;
-  localparam F_DATA_SYMBOL = 28;
-  localparam F_GROUP = 32;
-  localparam F_EST0 = 44;
-  localparam F_EST1 = 46;
-  localparam F_WEIGHT = 48;
-  localparam F_RELEASE = 64;
-  localparam F_JOB_LAST = 65;
-  localparam F_END = 66;
 
   // Gram stage states
   localparam G_IDLE = 2'd0;
   localparam G_SOLVE = 2'd1;
   localparam G_PASS = 2'd2;
-
-  // Equalization stage states
-  localparam R_IDLE = 3'd0;
-  localparam R_FILTER = 3'd1;
-  localparam R_GROUP = 3'd2;
-  localparam R_GRP = 3'd3;
-  localparam R_PASS = 3'd4;
-  localparam R_END = 3'd5;
 
   // Item ring
   reg  [                        4*ITEM_W-1:0] ring_reg;
@@ -149,6 +121,7 @@ module vmd_seq_issue #(
   reg  [                                 1:0] buf_busy_reg;
   reg  [                                 1:0] ainv_ready_reg;
   reg  [               2*`VMD_AINV_EXP_W-1:0] ainv_shift_reg;
+  reg  [                                 1:0] ainv_pivot_reg;
   reg  [                    `VMD_W_SLOTS-1:0] w_busy_reg;
 
   // Releases that wait for the end of the pass reading them
@@ -161,23 +134,12 @@ module vmd_seq_issue #(
 
   // Stage state
   reg  [                                 1:0] gram_state_reg;
-  reg  [                                 2:0] re_state_reg;
-  reg  [                           SYM_W-1:0] re_symbol_reg;
-  reg  [                           SYM_W-1:0] re_data_symbol_reg;
-  reg  [                                 1:0] re_prb_reg;
-  reg  [                         GROUP_W-1:0] re_group_reg;
-  reg                                         re_first_reg;
-  reg  [                    `VMD_SHIFT_W-1:0] re_shift_reg;
-  reg                                         re_pivot_reg;
-  reg  [                        CREDIT_W-1:0] committed_reg;
-  reg  [                       2*GROUP_W-1:0] issued_reg;
-  reg  [                       2*GROUP_W-1:0] retired_reg;
-  reg  [                                 7:0] flight_queue_reg;
-  reg  [                                 3:0] flight_count_reg;
 
-  // Item views
+  // Item views, each stage reading its own fields
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                          ITEM_W-1:0] load_item;
   wire [                          ITEM_W-1:0] gram_item;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                          ITEM_W-1:0] re_item;
   wire                                        load_has;
   wire                                        gram_has;
@@ -202,32 +164,20 @@ module vmd_seq_issue #(
   wire [                    `VMD_LAYER_W-1:0] gram_layers;
   wire [                      `VMD_ANT_W-1:0] gram_antennas;
 
-  wire                                        re_queue;
-  wire                                        re_failed;
   wire                                        re_solved;
   wire                                        re_hreg;
   wire                                        re_buf;
+  wire                                        re_advance;
   wire [                     `VMD_SLOT_W-1:0] re_slot;
   wire [                    `VMD_LAYER_W-1:0] re_layers;
   wire [                      `VMD_ANT_W-1:0] re_antennas;
-  wire [                    `VMD_SYMBOLS-1:0] re_mask;
-  wire                                        re_time_mode;
-  wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] re_cfg;
+  wire [                    `VMD_SHIFT_W-1:0] re_pass_shift;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                                15:0] re_cfg_next;
-  wire [                                 7:0] filter_pulled;
   wire [                       RELEASE_W-1:0] done_release;
+  wire                                        re_present;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                           SYM_W-1:0] re_next_symbol;
-  wire                                        re_next_valid;
-  wire                                        re_run_more;
-  wire                                        re_last_prb;
   wire                                        re_last_group;
   wire [                    `VMD_W_SLOTS-1:0] re_w_need;
-  wire [                                 6:0] re_beats;
-  wire                                        re_requested;
-  wire [                          CREDIT_W:0] re_need;
-  wire                                        re_present;
   wire                                        filter_offer;
   wire                                        group_offer;
   wire                                        re_offer;
@@ -236,13 +186,6 @@ module vmd_seq_issue #(
   wire                                        pass_load;
   wire                                        take_gram;
   wire                                        take_re;
-  wire [                      `VMD_EXP_W-1:0] item_exp;
-  wire [                 `VMD_AINV_EXP_W-1:0] item_ainv_shift;
-  wire [                    `VMD_SHIFT_W-1:0] filter_shift;
-  wire [                    `VMD_SHIFT_W-1:0] filter_base;
-  wire [                                 7:0] est_base;
-  wire                                        shift_pivot;
-  wire [                    `VMD_SHIFT_W-1:0] est_shift;
 
   wire [                       RELEASE_W-1:0] attach_release;
   wire [                    `VMD_W_SLOTS-1:0] loose_w;
@@ -254,19 +197,19 @@ module vmd_seq_issue #(
   wire [                    `VMD_W_SLOTS-1:0] free_w;
   wire                                        gram_free_hreg;
   wire                                        re_item_done;
-  wire                                        est_done;
-  wire                                        grp_fire;
-  wire                                        retire_fire;
-  wire                                        re_all_retired;
 
   // Unused job fields
-  wire [31:0] unused_tag_a, unused_tag_b, unused_stride_a, unused_stride_b;
-  wire [63:0] unused_sbase_a, unused_sbase_b, unused_cbase_a, unused_cbase_b;
-  wire [`VMD_PRB_W-1:0] unused_start_a, unused_start_b, unused_count_a, unused_count_b;
-  wire [`VMD_SYMBOLS-1:0] unused_mask_a;
-  wire [2:0] unused_bp_a, unused_bp_b, unused_ec_a, unused_ec_b;
-  wire unused_tm_a;
-  wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] unused_cfg_a;
+  wire [                                31:0] unused_tag;
+  wire [                                31:0] unused_stride;
+  wire [                                63:0] unused_sbase;
+  wire [                                63:0] unused_cbase;
+  wire [                      `VMD_PRB_W-1:0] unused_start;
+  wire [                      `VMD_PRB_W-1:0] unused_count;
+  wire [                    `VMD_SYMBOLS-1:0] unused_mask;
+  wire [                                 2:0] unused_bp;
+  wire [                                 2:0] unused_ec;
+  wire                                        unused_tm;
+  wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] unused_cfg;
 
   // Ring access
   assign load_item = ring_reg[load_ptr_reg[1:0]*ITEM_W+:ITEM_W];
@@ -279,25 +222,25 @@ module vmd_seq_issue #(
   assign item_ready = !ring_full;
 
   // H load stage
-  assign load_queue = load_item[F_QUEUE];
+  assign load_queue = load_item[`VMD_SEQ_F_QUEUE];
   assign load_failed = queue_fail[load_queue];
-  assign load_block_requested = load_item[F_BLOCK+:PRB_W] < requested_blocks[load_queue*PRB_W+:PRB_W];
+  assign load_block_requested = load_item[`VMD_SEQ_F_BLOCK+:PRB_W] < requested_blocks[load_queue*PRB_W+:PRB_W];
   assign load_skip            = load_has && !hload_valid &&
-                                (load_item[F_END] || (load_failed && !load_block_requested));
+                                (load_item[`VMD_SEQ_F_END] || (load_failed && !load_block_requested));
   assign load_start           = load_has && !hload_valid && !load_skip && load_block_requested &&
                                 !hreg_busy_reg[next_hreg_reg] && !abort;
   assign load_fire = hload_valid && hload_ready;
 
   // Gram stage
-  assign gram_queue = gram_item[F_QUEUE];
+  assign gram_queue = gram_item[`VMD_SEQ_F_QUEUE];
   assign gram_failed = queue_fail[gram_queue];
   assign gram_hreg = item_hreg_reg[gram_ptr_reg[1:0]];
-  assign gram_slot = gram_item[F_SLOT+:`VMD_SLOT_W];
-  assign gram_gate = gram_item[F_GROUP+:GROUP_W] < requested_groups[gram_queue*GROUP_W+:GROUP_W];
+  assign gram_slot = gram_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
+  assign gram_gate = gram_item[`VMD_SEQ_F_GROUP+:GROUP_W] < requested_groups[gram_queue*GROUP_W+:GROUP_W];
   assign gram_skip            = gram_has && (gram_state_reg == G_IDLE) &&
-                                (gram_item[F_END] || !loaded_item_reg[gram_ptr_reg[1:0]] ||
+                                (gram_item[`VMD_SEQ_F_END] || !loaded_item_reg[gram_ptr_reg[1:0]] ||
                                  (gram_failed && hreg_loaded_reg[gram_hreg]));
-  assign gram_free_hreg       = gram_has && (gram_state_reg == G_IDLE) && !gram_item[F_END] &&
+  assign gram_free_hreg       = gram_has && (gram_state_reg == G_IDLE) && !gram_item[`VMD_SEQ_F_END] &&
                                 loaded_item_reg[gram_ptr_reg[1:0]] && gram_failed &&
                                 hreg_loaded_reg[gram_hreg];
   assign gram_start           = gram_has && (gram_state_reg == G_IDLE) && !gram_skip &&
@@ -308,96 +251,83 @@ module vmd_seq_issue #(
   vmd_seq_job_fields gram_fields (
       .job_desc     (job_desc),
       .slot         (gram_slot),
-      .tag          (unused_tag_a),
+      .tag          (unused_tag),
       .antennas     (gram_antennas),
       .layers       (gram_layers),
-      .prb_start    (unused_start_a),
-      .prb_count    (unused_count_a),
-      .symbol_mask  (unused_mask_a),
-      .block_prbs   (unused_bp_a),
-      .time_mode    (unused_tm_a),
-      .est_count    (unused_ec_a),
-      .symbol_stride(unused_stride_a),
-      .sample_base  (unused_sbase_a),
-      .channel_base (unused_cbase_a),
-      .symbol_cfg   (unused_cfg_a)
+      .prb_start    (unused_start),
+      .prb_count    (unused_count),
+      .symbol_mask  (unused_mask),
+      .block_prbs   (unused_bp),
+      .time_mode    (unused_tm),
+      .est_count    (unused_ec),
+      .symbol_stride(unused_stride),
+      .sample_base  (unused_sbase),
+      .channel_base (unused_cbase),
+      .symbol_cfg   (unused_cfg)
   );
 
   // Equalization stage
-  assign re_queue  = re_item[F_QUEUE];
-  assign re_failed = queue_fail[re_queue];
   assign re_solved = solved_item_reg[re_ptr_reg[1:0]];
   assign re_hreg   = item_hreg_reg[re_ptr_reg[1:0]];
   assign re_buf    = item_buf_reg[re_ptr_reg[1:0]];
-  assign re_slot   = re_item[F_SLOT+:`VMD_SLOT_W];
+  assign re_offer  = filter_offer || group_offer;
 
-  vmd_seq_job_fields re_fields (
-      .job_desc     (job_desc),
-      .slot         (re_slot),
-      .tag          (unused_tag_b),
-      .antennas     (re_antennas),
-      .layers       (re_layers),
-      .prb_start    (unused_start_b),
-      .prb_count    (unused_count_b),
-      .symbol_mask  (re_mask),
-      .block_prbs   (unused_bp_b),
-      .time_mode    (re_time_mode),
-      .est_count    (unused_ec_b),
-      .symbol_stride(unused_stride_b),
-      .sample_base  (unused_sbase_b),
-      .channel_base (unused_cbase_b),
-      .symbol_cfg   (re_cfg)
+  vmd_seq_equalize #(
+      .SB_DEPTH(SB_DEPTH),
+      .GROUP_W (GROUP_W),
+      .ITEM_W  (ITEM_W)
+  ) equalize (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .abort           (abort),
+      .job_desc        (job_desc),
+      .queue_fail      (queue_fail),
+      .requested_groups(requested_groups),
+      .job_retire      (job_retire),
+      .re_has          (re_has),
+      .re_item         (re_item),
+      .re_solved       (re_solved),
+      .re_advance      (re_advance),
+      .re_exp          (hreg_exp_reg[re_hreg*`VMD_EXP_W+:`VMD_EXP_W]),
+      .re_ainv_ready   (ainv_ready_reg[re_buf]),
+      .re_ainv_shift   (ainv_shift_reg[re_buf*`VMD_AINV_EXP_W+:`VMD_AINV_EXP_W]),
+      .re_ainv_pivot   (ainv_pivot_reg[re_buf]),
+      .w_busy          (w_busy_reg),
+      .sb_count        (sb_count),
+      .sb_rd_en        (sb_rd_en),
+      .filter_offer    (filter_offer),
+      .group_offer     (group_offer),
+      .take_re         (take_re),
+      .re_slot         (re_slot),
+      .re_layers       (re_layers),
+      .re_antennas     (re_antennas),
+      .re_pass_shift   (re_pass_shift),
+      .re_w_need       (re_w_need),
+      .re_last_group   (re_last_group),
+      .re_item_done    (re_item_done),
+      .re_present      (re_present),
+      .est_valid       (est_valid),
+      .est_last        (est_last),
+      .grp_valid       (grp_valid),
+      .grp_ready       (grp_ready),
+      .grp_slot        (grp_slot),
+      .grp_prb_index   (grp_prb_index),
+      .grp_symbol_index(grp_symbol_index),
+      .grp_item_first  (grp_item_first),
+      .grp_drop        (grp_drop),
+      .grp_job_end     (grp_job_end),
+      .grp_pivot       (grp_pivot),
+      .committed_beats (committed_beats),
+      .issued_groups   (issued_groups),
+      .retired_groups  (retired_groups)
   );
-
-  vmd_seq_next_symbol re_next_finder (
-      .mask      (re_mask),
-      .symbol    (re_symbol_reg),
-      .from_start(1'b0),
-      .next      (re_next_symbol),
-      .found     (re_next_valid)
-  );
-
-  // Group position within the item
-  assign re_cfg_next = re_cfg[re_next_symbol*`VMD_D_SYMBOL_CFG_W+:`VMD_D_SYMBOL_CFG_W];
-  assign re_run_more   = re_next_valid && (re_time_mode == `VMD_TIME_HOLD) &&
-                         (re_cfg_next[1:0] == re_item[F_EST0+:2]);
-  assign re_last_prb = ({1'b0, re_prb_reg} + 3'd1) >= re_item[F_PRBS+:3];
-  assign re_last_group = re_last_prb && !re_run_more;
-
-  // Direct filters fill the low W slots, four layers per slot
-  assign re_w_need     = (re_layers > 5'd12) ? 4'b1111 :
-                         (re_layers > 5'd8) ? 4'b0111 :
-                         (re_layers > 5'd4) ? 4'b0011 : 4'b0001;
-  assign re_beats = {2'd0, re_antennas[6:2]} + {1'd0, re_antennas[6:2], 1'b0};
-  assign re_requested = re_group_reg < requested_groups[re_queue*GROUP_W+:GROUP_W];
-  assign re_need = {1'b0, committed_reg} + {{(CREDIT_W - 6) {1'b0}}, re_beats};
-  assign re_present = re_need <= {{(CREDIT_W - COUNT_W + 1) {1'b0}}, sb_count};
-  assign filter_offer  = (re_state_reg == R_FILTER) && ainv_ready_reg[re_buf] &&
-                         ((w_busy_reg & re_w_need) == {`VMD_W_SLOTS{1'b0}});
-  assign group_offer = re_state_reg == R_PASS;
-  assign re_offer = filter_offer || group_offer;
-  assign re_item_done  = ((re_state_reg == R_PASS) && take_re && re_last_group) ||
-                         ((re_state_reg == R_GROUP) && !re_requested && re_failed);
-
-  // Shifts from the A^-1 exponent and the block exponent
-  assign item_exp = hreg_exp_reg[re_hreg*`VMD_EXP_W+:`VMD_EXP_W];
-  assign item_ainv_shift = ainv_shift_reg[re_buf*`VMD_AINV_EXP_W+:`VMD_AINV_EXP_W];
-  assign filter_base = (item_ainv_shift >= 6'd14) ? {1'b0, item_ainv_shift[5:1]} - 6'd7 : 6'd0;
-  assign est_base = {2'b00, item_ainv_shift} - {4'd0, item_exp} - 8'd12 - {2'b00, filter_base};
-  assign filter_pulled = {2'b00, filter_base} + est_base;
-
-  // A negative estimate shift moves into the filter shift; when that goes negative
-  // too, the item is flagged like a pivot underflow
-  assign filter_shift    = !est_base[7] ? filter_base :
-                           !filter_pulled[7] ? filter_pulled[`VMD_SHIFT_W-1:0] : {`VMD_SHIFT_W{1'b0}};
-  assign est_shift = !est_base[7] ? est_base[`VMD_SHIFT_W-1:0] : {`VMD_SHIFT_W{1'b0}};
-  assign shift_pivot = est_base[7] && filter_pulled[7];
 
   // Pass arbitration, Gram first
   assign pass_fire = pass_valid && pass_ready;
   assign pass_load = (!pass_valid || pass_ready) && !abort;
   assign take_gram = pass_load && gram_offer;
-  assign take_re = pass_load && !gram_offer && re_offer;
+  assign take_re   = pass_load && !gram_offer && re_offer;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -425,7 +355,7 @@ module vmd_seq_issue #(
       pass_layers   <= re_layers;
       pass_antennas <= re_antennas;
       pass_ainv_buf <= re_buf;
-      pass_shift    <= filter_offer ? filter_shift : re_shift_reg;
+      pass_shift    <= re_pass_shift;
     end
   end
 
@@ -490,6 +420,7 @@ module vmd_seq_issue #(
     if (!rst_n || flush) begin
       write_ptr_reg       <= 3'd0;
       load_ptr_reg        <= 3'd0;
+      re_ptr_reg          <= 3'd0;
       loaded_item_reg     <= 4'd0;
       item_hreg_reg       <= 4'd0;
       next_hreg_reg       <= 1'b0;
@@ -502,12 +433,14 @@ module vmd_seq_issue #(
       buf_busy_reg        <= 2'b00;
       ainv_ready_reg      <= 2'b00;
       ainv_shift_reg      <= {2 * `VMD_AINV_EXP_W{1'b0}};
+      ainv_pivot_reg      <= 2'b00;
       w_busy_reg          <= {`VMD_W_SLOTS{1'b0}};
       hload_valid         <= 1'b0;
       ainv_release_valid  <= 1'b0;
       ainv_release_buf    <= 1'b0;
     end else begin
       if (item_valid && item_ready) write_ptr_reg <= write_ptr_reg + 3'd1;
+      if (re_advance) re_ptr_reg <= re_ptr_reg + 3'd1;
 
       // Issue H loads in item order
       if (load_skip) begin
@@ -547,6 +480,7 @@ module vmd_seq_issue #(
       if (solve_done_valid) begin
         ainv_ready_reg[solve_done_buf]                                  <= 1'b1;
         ainv_shift_reg[solve_done_buf*`VMD_AINV_EXP_W+:`VMD_AINV_EXP_W] <= solve_done_shift;
+        ainv_pivot_reg[solve_done_buf]                                  <= solve_done_pivot;
       end
 
       // Releases at the end of a pass, W slots taken by a filter
@@ -575,13 +509,13 @@ module vmd_seq_issue #(
   // H load command
   always @(posedge clk) begin
     if (load_start) begin
-      hload_slot       <= load_item[F_SLOT+:`VMD_SLOT_W];
+      hload_slot       <= load_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
       hload_block_slot <= next_block_slot_reg;
-      hload_est0       <= load_item[F_EST0+:2];
-      hload_est1       <= load_item[F_EST1+:2];
-      hload_weight     <= load_item[F_WEIGHT+:16];
+      hload_est0       <= load_item[`VMD_SEQ_F_EST0+:2];
+      hload_est1       <= load_item[`VMD_SEQ_F_EST1+:2];
+      hload_weight     <= load_item[`VMD_SEQ_F_WEIGHT+:16];
       hload_hreg       <= next_hreg_reg;
-      hload_release    <= load_item[F_RELEASE];
+      hload_release    <= load_item[`VMD_SEQ_F_RELEASE];
     end
   end
 
@@ -632,168 +566,6 @@ module vmd_seq_issue #(
     end
   end
 
-  // Filter, then the groups of the item, then the job end marker
-  assign grp_fire    = grp_valid && grp_ready;
-  assign retire_fire = grp_fire && grp_job_end;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      re_state_reg       <= R_IDLE;
-      re_ptr_reg         <= 3'd0;
-      re_symbol_reg      <= {SYM_W{1'b0}};
-      re_data_symbol_reg <= {SYM_W{1'b0}};
-      re_prb_reg         <= 2'd0;
-      re_group_reg       <= {GROUP_W{1'b0}};
-      re_first_reg       <= 1'b0;
-      re_shift_reg       <= {`VMD_SHIFT_W{1'b0}};
-      re_pivot_reg       <= 1'b0;
-      grp_valid          <= 1'b0;
-      grp_pivot          <= 1'b0;
-      grp_slot           <= {`VMD_SLOT_W{1'b0}};
-      grp_prb_index      <= {PRB_W{1'b0}};
-      grp_symbol_index   <= {SYM_W{1'b0}};
-      grp_item_first     <= 1'b0;
-      grp_drop           <= 1'b0;
-      grp_job_end        <= 1'b0;
-    end else begin
-      case (re_state_reg)
-        R_IDLE: begin
-          if (re_has) begin
-            re_pivot_reg       <= 1'b0;
-            re_symbol_reg      <= re_item[F_SYMBOL+:SYM_W];
-            re_data_symbol_reg <= re_item[F_DATA_SYMBOL+:SYM_W];
-            re_prb_reg         <= 2'd0;
-            re_group_reg       <= re_item[F_GROUP+:GROUP_W];
-            re_first_reg       <= 1'b1;
-            if (re_item[F_END]) begin
-              re_state_reg <= R_END;
-            end else if (re_solved) begin
-              re_state_reg <= R_FILTER;
-            end else begin
-              re_state_reg <= R_GROUP;
-            end
-          end
-        end
-        R_FILTER: begin
-          if (take_re) begin
-            re_shift_reg <= est_shift;
-            re_pivot_reg <= shift_pivot;
-            re_state_reg <= R_GROUP;
-          end
-        end
-        R_GROUP: begin
-          if (re_requested && re_present && !abort) begin
-            grp_valid        <= 1'b1;
-            grp_slot         <= re_slot;
-            grp_prb_index    <= re_item[F_BLOCK_PRB+:PRB_W] + {7'd0, re_prb_reg};
-            grp_symbol_index <= re_data_symbol_reg;
-            grp_item_first   <= re_first_reg && re_solved;
-            grp_drop         <= re_failed || !re_solved;
-            grp_job_end      <= 1'b0;
-            grp_pivot        <= re_pivot_reg;
-            re_state_reg     <= R_GRP;
-          end else if (re_item_done) begin
-            re_state_reg <= re_item[F_JOB_LAST] ? R_END : R_IDLE;
-            if (!re_item[F_JOB_LAST]) re_ptr_reg <= re_ptr_reg + 3'd1;
-          end
-        end
-        R_GRP: begin
-          if (grp_ready) begin
-            grp_valid    <= 1'b0;
-            re_state_reg <= R_PASS;
-          end
-        end
-        R_PASS: begin
-          if (take_re) begin
-            re_first_reg <= 1'b0;
-            re_group_reg <= re_group_reg + 1'b1;
-            if (!re_last_prb) begin
-              re_prb_reg <= re_prb_reg + 2'd1;
-            end else begin
-              re_prb_reg         <= 2'd0;
-              re_symbol_reg      <= re_next_symbol;
-              re_data_symbol_reg <= re_data_symbol_reg + 1'b1;
-            end
-            if (re_last_group) begin
-              re_state_reg <= re_item[F_JOB_LAST] ? R_END : R_IDLE;
-              if (!re_item[F_JOB_LAST]) re_ptr_reg <= re_ptr_reg + 3'd1;
-            end else begin
-              re_state_reg <= R_GROUP;
-            end
-          end
-        end
-        R_END: begin
-          if (!grp_valid && re_all_retired) begin
-            grp_valid   <= 1'b1;
-            grp_slot    <= re_slot;
-            grp_drop    <= 1'b0;
-            grp_pivot   <= 1'b0;
-            grp_job_end <= 1'b1;
-            grp_item_first <= 1'b0;
-          end else if (grp_fire) begin
-            grp_valid    <= 1'b0;
-            grp_job_end  <= 1'b0;
-            re_ptr_reg   <= re_ptr_reg + 3'd1;
-            re_state_reg <= R_IDLE;
-          end
-        end
-        default: re_state_reg <= R_IDLE;
-      endcase
-    end
-  end
-
-  // The end marker follows the estimates of every group of the job
-  assign re_all_retired = issued_reg[re_queue*GROUP_W+:GROUP_W] ==
-                          retired_reg[re_queue*GROUP_W+:GROUP_W];
-  assign job_retire = retire_fire ? (2'b01 << re_queue) : 2'b00;
-
-  // Count reserved samples not yet popped, and groups issued and retired per job
-  assign est_done = est_last && |est_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      committed_reg    <= {CREDIT_W{1'b0}};
-      issued_reg       <= {2 * GROUP_W{1'b0}};
-      retired_reg      <= {2 * GROUP_W{1'b0}};
-      flight_queue_reg <= 8'd0;
-      flight_count_reg <= 4'd0;
-    end else begin
-      committed_reg <= committed_reg +
-                       ((take_re && group_offer) ? {{(CREDIT_W - 7) {1'b0}}, re_beats} : {CREDIT_W{1'b0}}) -
-                       {{(CREDIT_W - 1) {1'b0}}, sb_rd_en};
-      if (retire_fire) begin
-        issued_reg[re_queue*GROUP_W+:GROUP_W]  <= {GROUP_W{1'b0}};
-        retired_reg[re_queue*GROUP_W+:GROUP_W] <= {GROUP_W{1'b0}};
-      end
-      if (take_re && group_offer) begin
-        issued_reg[re_queue*GROUP_W+:GROUP_W] <= issued_reg[re_queue*GROUP_W+:GROUP_W] + 1'b1;
-      end
-      if (est_done) begin
-        retired_reg[flight_queue_reg[0]*GROUP_W+:GROUP_W] <=
-            retired_reg[flight_queue_reg[0]*GROUP_W+:GROUP_W] + 1'b1;
-      end
-      case ({
-        take_re && group_offer, est_done
-      })
-        2'b10: begin
-          flight_queue_reg[flight_count_reg[2:0]] <= re_queue;
-          flight_count_reg                        <= flight_count_reg + 4'd1;
-        end
-        2'b01: begin
-          flight_queue_reg <= {1'b0, flight_queue_reg[7:1]};
-          flight_count_reg <= flight_count_reg - 4'd1;
-        end
-        2'b11: begin
-          flight_queue_reg <= {1'b0, flight_queue_reg[7:1]};
-          flight_queue_reg[flight_count_reg[2:0]-3'd1] <= re_queue;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  assign quiet          = abort && !pass_valid;
-  assign issued_groups  = issued_reg;
-  assign retired_groups = retired_reg;
+  assign quiet = abort && !pass_valid;
 
 endmodule

@@ -1,10 +1,11 @@
 // Sequencer item walk
 
 `include "vmd_defs.vh"
+`include "vmd_seq_item.vh"
 
 module vmd_seq_items #(
     parameter GROUP_W = 12,
-    parameter ITEM_W  = 67
+    parameter ITEM_W  = `VMD_SEQ_ITEM_W
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -76,6 +77,7 @@ module vmd_seq_items #(
   wire                                        push;
   wire                                        push_end;
   wire [                                15:0] item_weight;
+  wire [                                 1:0] item_est0;
   wire [                                 1:0] item_est1;
 
   assign slot = queue_slot[queue_index_reg*`VMD_SLOT_W+:`VMD_SLOT_W];
@@ -131,7 +133,10 @@ module vmd_seq_items #(
   assign item_group = open_reg ? open_group_reg : group_reg;
   assign run_end          = !next_symbol_valid || (time_mode == `VMD_TIME_INTERP) ||
                             (cfg_next[1:0] != item_est);
+
+  // Interpolate every data symbol between estimates 0 and 1 at its own weight
   assign item_weight = (time_mode == `VMD_TIME_INTERP) ? cfg_now : 16'd0;
+  assign item_est0 = (time_mode == `VMD_TIME_INTERP) ? 2'd0 : item_est;
   assign item_est1 = (time_mode == `VMD_TIME_INTERP) ? 2'd1 : item_est;
 
   // Stop early once a failed job has nothing requested left
@@ -211,7 +216,7 @@ module vmd_seq_items #(
     run_end && !next_symbol_valid,  // last item of the block
     item_weight,
     item_est1,
-    item_est,
+    item_est0,
     item_group,
     item_data_symbol,
     item_symbol,

@@ -10,14 +10,17 @@ module vmd_array_seq_checker #(
     input logic                         flush,
     input logic                         job_start_valid,
     input logic                         job_start_ready,
+    input logic [       `VMD_SLOTS-1:0] job_fail,
     input logic                         chan_req_valid,
     input logic                         chan_req_ready,
     input logic [                 63:0] chan_req_addr,
     input logic [                 15:0] chan_req_len,
+    input logic [      `VMD_SLOT_W-1:0] chan_req_slot,
     input logic                         data_req_valid,
     input logic                         data_req_ready,
     input logic [                 63:0] data_req_addr,
     input logic [                 15:0] data_req_len,
+    input logic [      `VMD_SLOT_W-1:0] data_req_slot,
     input logic                         hload_valid,
     input logic                         hload_ready,
     input logic [                 26:0] hload_payload,
@@ -80,6 +83,22 @@ module vmd_array_seq_checker #(
   a_grp_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       grp_valid && !grp_ready |=> grp_valid && $stable(grp_payload));
+
+  // No request of a failed job is presented after the cycle in which job_fail rises
+  logic [`VMD_SLOTS-1:0] fail_seen;
+  logic                  chan_held;
+  logic                  data_held;
+  always @(posedge clk) begin
+    fail_seen <= job_fail;
+    chan_held <= rst_n && !flush && chan_req_valid && !chan_req_ready;
+    data_held <= rst_n && !flush && data_req_valid && !data_req_ready;
+  end
+  a_chan_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      chan_req_valid && !chan_held |-> !fail_seen[chan_req_slot]);
+  a_data_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      data_req_valid && !data_held |-> !fail_seen[data_req_slot]);
 
   // Requests are at most 65,535 bytes and never empty
   a_data_len :

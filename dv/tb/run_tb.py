@@ -23,7 +23,7 @@ def top_sources():
 
 # Features that vmd_top reports as UNSUPPORTED with its default FEATURES
 # parameter; the model expects the same field code for them.
-BUILD_UNSUPPORTED = "iterative,whiten,interp,block,packing"
+BUILD_UNSUPPORTED = "iterative,whiten,interp,packing"
 
 
 def generate_case(name, out):

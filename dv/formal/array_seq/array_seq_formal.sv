@@ -23,7 +23,7 @@ module array_seq_formal #(
     input logic       drain_in,
     input logic [5:0] shift_in,
     input logic [3:0] exp_in,
-    input logic [8:0] job_in
+    input logic [9:0] job_in
 );
 
   // Reset in the first cycle only
@@ -39,9 +39,14 @@ module array_seq_formal #(
   logic       est_two;
   logic [2:0] cfg_bits;
   logic       layers_two;
+  logic       block_two;
 
+  // Keep the completion bound to 1-PRB blocks, which keeps its run inside the CI time-out
   always @(posedge clk) begin
-    if (initial_step) {prbs_two, mask_low, est_two, cfg_bits, layers_two} <= job_in;
+    if (initial_step) begin
+      {block_two, prbs_two, mask_low, est_two, cfg_bits, layers_two} <= job_in;
+      if (BOUND != 0) block_two <= 1'b0;
+    end
   end
 
   // Environment timing: free, or immediate for the completion bound
@@ -58,17 +63,18 @@ module array_seq_formal #(
   wire solve_go_done = (BOUND != 0) || solve_done_in;
   wire drain_go = (BOUND != 0) || drain_in;
 
-  // One job in slot 0: 8 antennas, 1 or 2 layers, 1 or 2 PRBs of 1-PRB blocks, up to
-  // three data symbols held on one or two estimates
+  // One job in slot 0: 8 antennas, 1 or 2 layers, 1 or 2 PRBs in blocks of 1 or 2 PRBs,
+  // up to three data symbols held on one or two estimates
   wire [2:0] mask = (mask_low == 3'd0) ? 3'd1 : mask_low;
   wire [1:0] est_count = est_two ? 2'd2 : 2'd1;
   wire [1:0] prb_count = prbs_two ? 2'd2 : 2'd1;
   wire [1:0] data_symbols = {1'b0, mask[0]} + {1'b0, mask[1]} + {1'b0, mask[2]};
+  wire [3:0] group_count = prbs_two ? {1'b0, data_symbols, 1'b0} : {2'd0, data_symbols};
   logic [`VMD_DESC_W-1:0] desc;
   always @(*) begin
     desc = '0;
     desc[`VMD_D_TAG] = 32'h5;
-    desc[`VMD_D_BLOCK] = `VMD_BLOCK_1PRB;
+    desc[`VMD_D_BLOCK] = block_two ? `VMD_BLOCK_2PRB : `VMD_BLOCK_1PRB;
     desc[`VMD_D_TIME_MODE] = `VMD_TIME_HOLD;
     desc[`VMD_D_EST_COUNT] = {1'b0, est_count};
     desc[`VMD_D_ANTENNAS] = 8'd8;
@@ -319,7 +325,7 @@ module array_seq_formal #(
   end
   assign grp_ready = grp_go && held_groups != 2'd2;
 
-  // Expected walk: PRB-major, data symbols in order
+  // Expected walk: block-major, then data symbols in order, then the PRBs of the block
   logic [1:0] expect_prb;
   logic [1:0] expect_symbol;
   logic [3:0] groups_seen;
@@ -339,7 +345,14 @@ module array_seq_formal #(
       if (cycle != 10'h3FF) cycle <= cycle + 10'd1;
       if (grp_fire && !grp_job_end) begin
         groups_seen <= groups_seen + 4'd1;
-        if (expect_symbol + 2'd1 == data_symbols) begin
+        if (block_two) begin
+          if (expect_prb + 2'd1 == prb_count) begin
+            expect_prb <= 2'd0;
+            expect_symbol <= expect_symbol + 2'd1;
+          end else begin
+            expect_prb <= expect_prb + 2'd1;
+          end
+        end else if (expect_symbol + 2'd1 == data_symbols) begin
           expect_symbol <= 2'd0;
           expect_prb <= expect_prb + 2'd1;
         end else begin
@@ -356,11 +369,11 @@ module array_seq_formal #(
     if (rst_n && grp_fire && !grp_job_end) begin
       a_group_order : assert (grp_prb_index == {7'd0, expect_prb} &&
                               grp_symbol_index == {2'd0, expect_symbol});
-      a_group_in_job : assert (expect_prb < prb_count && !job_ended);
+      a_group_in_job : assert (groups_seen < group_count && !job_ended);
       a_group_kept : assert (!grp_drop && grp_slot == 2'd0);
     end
     if (rst_n && grp_fire && grp_job_end) begin
-      a_job_complete : assert (expect_prb == prb_count && expect_symbol == 2'd0 && !job_ended);
+      a_job_complete : assert (groups_seen == group_count && !job_ended);
       a_passes_complete : assert (re_passes == groups_seen);
     end
     if (rst_n && pass_valid && pass_ready && pass_type == `VMD_PASS_RE) begin

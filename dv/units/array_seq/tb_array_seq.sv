@@ -180,6 +180,10 @@ module tb_array_seq;
   int     g_sym         [MAX_JOBS] [$];
   int     g_dsym        [MAX_JOBS] [$];
   bit     g_first       [MAX_JOBS] [$];
+  int     i_est0        [MAX_JOBS] [$];
+  int     i_est1        [MAX_JOBS] [$];
+  int     i_weight      [MAX_JOBS] [$];
+  bit     i_release     [MAX_JOBS] [$];
 
   // Progress per job
   int     seen_data     [MAX_JOBS];
@@ -189,6 +193,7 @@ module tb_array_seq;
   int     seen_solves   [MAX_JOBS];
   int     seen_firsts   [MAX_JOBS];
   int     seen_hints    [MAX_JOBS];
+  int     seen_loads    [MAX_JOBS];
   bit     job_ended     [MAX_JOBS];
   bit     job_failed    [MAX_JOBS];
   longint fail_cycle    [MAX_JOBS];
@@ -203,6 +208,10 @@ module tb_array_seq;
     g_sym[j].delete();
     g_dsym[j].delete();
     g_first[j].delete();
+    i_est0[j].delete();
+    i_est1[j].delete();
+    i_weight[j].delete();
+    i_release[j].delete();
     j_items[j] = 0;
     j_blocks[j] = (j_prb_count[j] + bp - 1) / bp;
     for (b = 0; b < j_blocks[j]; b++) begin
@@ -212,7 +221,13 @@ module tb_array_seq;
       for (s = 0; s < 14; s++) begin
         if (j_mask[j] & (1 << s)) begin
           first_of_item = (j_time[j] == 1) || (j_cfg[j][s] != prev_cfg);
-          if (first_of_item) j_items[j]++;
+          if (first_of_item) begin
+            j_items[j]++;
+            i_est0[j].push_back((j_time[j] == 1) ? 0 : j_cfg[j][s]);
+            i_est1[j].push_back(1);
+            i_weight[j].push_back((j_time[j] == 1) ? j_cfg[j][s] : 0);
+            i_release[j].push_back(0);
+          end
           prev_cfg = j_cfg[j][s];
           for (p = 0; p < n; p++) begin
             g_prb[j].push_back(b * bp + p);
@@ -223,6 +238,7 @@ module tb_array_seq;
           d++;
         end
       end
+      i_release[j][i_release[j].size()-1] = 1;
     end
     j_groups[j] = g_prb[j].size();
   endtask
@@ -335,9 +351,26 @@ module tb_array_seq;
   assign data_req_ready = rst_n && go[0];
   assign chan_req_ready = rst_n && go[1];
 
+  // Requests presented after the cycle in which job_fail rises, and requests dropped inside
+  // the sequencer for a failed job
+  longint data_shown_at = 0;
+  longint chan_shown_at = 0;
+  bit     data_waiting = 0;
+  bit     chan_waiting = 0;
+  int     late_accepts = 0;
+  int     dropped_requests = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) dropped_requests += dut.data_req.mul_kill + dut.data_req.sum_kill;
+  end
+
   always @(posedge clk) begin
     read_t r;
     int j;
+    if (data_req_valid && !data_waiting) data_shown_at = cycle;
+    if (chan_req_valid && !chan_waiting) chan_shown_at = cycle;
+    data_waiting = rst_n && data_req_valid && !data_req_ready;
+    chan_waiting = rst_n && chan_req_valid && !chan_req_ready;
     if (rst_n && data_req_valid && data_req_ready) begin
       j = job_of(data_req_slot);
       if (seen_data[j] >= j_groups[j]) begin
@@ -353,9 +386,10 @@ module tb_array_seq;
                                data_req_addr, data_req_len, expect_addr, 12 * j_ant[j] * 4));
         end
       end
-      if (job_failed[j] && cycle > fail_cycle[j] + 4) begin
-        fail_check($sformatf("job %0d: data request after its failure", j));
+      if (job_failed[j] && data_shown_at > fail_cycle[j] + 1) begin
+        fail_check($sformatf("job %0d: data request presented after its failure", j));
       end
+      if (job_failed[j] && cycle > fail_cycle[j] + 1) late_accepts++;
       seen_data[j]++;
       r.chan = 0;
       r.job = j;
@@ -367,13 +401,18 @@ module tb_array_seq;
       longint expect_addr;
       int len;
       j = job_of(chan_req_slot);
+      // One request per block covers its estimates 0 to EST_COUNT - 1
       len = j_est_count[j] * j_ant[j] * 64;
-      expect_addr = j_channel_base[j] + longint'(seen_chan[j]) * len;
+      expect_addr = j_channel_base[j] + longint'(seen_chan[j] * j_est_count[j]) * j_ant[j] * 64;
       if (seen_chan[j] >= j_blocks[j]) fail_check($sformatf("job %0d: extra channel request", j));
       else if (chan_req_addr != expect_addr || chan_req_len != len) begin
         fail_check($sformatf("job %0d block %0d: channel request %h/%0d, expected %h/%0d", j,
                              seen_chan[j], chan_req_addr, chan_req_len, expect_addr, len));
       end
+      if (job_failed[j] && chan_shown_at > fail_cycle[j] + 1) begin
+        fail_check($sformatf("job %0d: channel request presented after its failure", j));
+      end
+      if (job_failed[j] && cycle > fail_cycle[j] + 1) late_accepts++;
       seen_chan[j]++;
       r.chan = 1;
       r.job = j;
@@ -424,6 +463,7 @@ module tb_array_seq;
   int     hreg_job    [2];
   int     hreg_exp    [2];
   int     buf_t       [2];
+  bit     buf_pivot   [2];
   int     expect_re_shift;
   bit     expect_pivot;
 
@@ -457,6 +497,19 @@ module tb_array_seq;
         end
         if (hreg_state[hload_hreg] != 0 && !job_failed[hreg_job[hload_hreg]]) begin
           fail_check($sformatf("H load into register %0d in use", hload_hreg));
+        end
+        begin
+          int j, k;
+          j = job_of(hload_slot);
+          k = seen_loads[j];
+          if (k >= j_items[j]) fail_check($sformatf("job %0d: extra H load", j));
+          else if (hload_est0 != i_est0[j][k] || hload_weight != i_weight[j][k] ||
+                   (j_time[j] == 1 && hload_est1 != i_est1[j][k]) || hload_release != i_release[j][k]) begin
+            fail_check($sformatf("job %0d item %0d: H load est %0d/%0d weight %0d release %0d, expected %0d/%0d %0d %0d",
+                                 j, k, hload_est0, hload_est1, hload_weight, hload_release, i_est0[j][k],
+                                 i_est1[j][k], i_weight[j][k], i_release[j][k]));
+          end
+          seen_loads[j]++;
         end
         hreg_state[hload_hreg] = 1;
         hreg_job[hload_hreg] = job_of(hload_slot);
@@ -525,8 +578,11 @@ module tb_array_seq;
         buf_state[solving_buf] = 2;
         solve_done_valid <= 1'b1;
         solve_done_buf <= solving_buf;
-        solve_done_pivot <= 1'b0;
-        buf_t[solving_buf] = ($urandom % 4 == 0) ? $urandom % 64 : 14 + $urandom % 30;
+        // A solver pivot comes with the largest A^-1 exponent, as the solver gives it
+        buf_pivot[solving_buf] = mode != MODE_RATE && $urandom % 8 == 0;
+        solve_done_pivot <= buf_pivot[solving_buf];
+        buf_t[solving_buf] = buf_pivot[solving_buf] ? 63 :
+                             ($urandom % 4 == 0) ? $urandom % 64 : 14 + $urandom % 30;
         solve_done_shift <= 6'(buf_t[solving_buf]);
         item_queue.push_back(buf_job[solving_buf]);
       end
@@ -551,6 +607,7 @@ module tb_array_seq;
   longint pop_from;
   int     est_due[$];
   int     filters_done = 0;
+  int     pivot_items = 0;
   int     passes_total = 0;
   longint filter_at[$];
 
@@ -626,6 +683,9 @@ module tb_array_seq;
                 end
               end
               expect_re_shift = x;
+              if (buf_pivot[pass_ainv_buf]) expect_pivot = 1;
+              if (expect_pivot) f = 63;
+              if (expect_pivot) pivot_items++;
               if (pass_shift != f) fail_check($sformatf("filter shift %0d for t %0d e %0d, expected %0d",
                                                         pass_shift, t, e, f));
             end
@@ -758,7 +818,13 @@ module tb_array_seq;
     end
   end
 
-  // Job failures
+  // Job failures, at random times and, more often, while the job's requests sit in the
+  // sequencer's address pipeline
+  function automatic bit in_pipeline(input int s);
+    return (dut.data_req.mul_valid_reg && dut.data_req.mul_slot_reg == s) ||
+           (dut.data_req.sum_valid_reg && dut.data_req.sum_slot_reg == s);
+  endfunction
+
   always @(posedge clk) begin
     int s;
     if (!rst_n || flush) begin
@@ -767,7 +833,7 @@ module tb_array_seq;
       for (s = 0; s < 3; s++) begin
         if (slot_job[s] < 0) job_fail[s] <= 1'b0;
         else if (mode == MODE_FAIL && !job_failed[slot_job[s]] && slot_job[s] % 2 == 1 &&
-                 !job_start_valid && $urandom % 600 == 0) begin
+                 !job_start_valid && ($urandom % 600 == 0 || (in_pipeline(s) && $urandom % 8 == 0))) begin
           job_failed[slot_job[s]] = 1;
           fail_cycle[slot_job[s]] = cycle;
           job_fail[s] <= 1'b1;
@@ -841,12 +907,12 @@ module tb_array_seq;
                resv.size(), sb_beats);
       $display("  ring write %0d load %0d gram %0d re %0d, gram state %0d, re state %0d",
                dut.issue.write_ptr_reg, dut.issue.load_ptr_reg, dut.issue.gram_ptr_reg,
-               dut.issue.re_ptr_reg, dut.issue.gram_state_reg, dut.issue.re_state_reg);
+               dut.issue.re_ptr_reg, dut.issue.gram_state_reg, dut.issue.equalize.re_state_reg);
       $display("  hreg busy %b loaded %b, buf busy %b ready %b, w busy %b, flight %0d",
                dut.issue.hreg_busy_reg, dut.issue.hreg_loaded_reg, dut.issue.buf_busy_reg,
                dut.issue.ainv_ready_reg, dut.issue.w_busy_reg, dut.issue.flight_fill_reg);
       $display("  re group %0d requested %h committed %0d, hload valid %b, cond slots %0d %0d ready %b%b",
-               dut.issue.re_group_reg, dut.requested_groups, dut.issue.committed_reg,
+               dut.issue.equalize.re_group_reg, dut.requested_groups, dut.committed_beats,
                hload_valid, cslot_job[0], cslot_job[1], cslot_ready[0], cslot_ready[1]);
     end
     repeat (200) @(posedge clk);
@@ -857,6 +923,7 @@ module tb_array_seq;
       if (!job_failed[j] && seen_chan[j] != j_blocks[j]) fail_check($sformatf("job %0d: channel requests", j));
     end
     report();
+    if (mode == MODE_FAIL && dropped_requests == 0) fail_check("no failure met a request in the address pipeline");
     if (errors == 0) $display("PASS: array_seq mode %0d, %0d jobs", mode, jobs_total);
     $finish;
   end
@@ -867,6 +934,8 @@ module tb_array_seq;
     failed = 0;
     for (j = 0; j < jobs_total; j++) failed += job_failed[j];
     $display("array_seq: %0d jobs ended, %0d failed, %0d cycles", jobs_done, failed, cycle);
+    $display("array_seq: %0d pivot-flagged filters, %0d requests dropped in the address pipeline, %0d held requests accepted after a failure",
+             pivot_items, dropped_requests, late_accepts);
     if (mode == MODE_RATE) begin
       longint period, array_bound;
       for (j = 0; j < jobs_total; j++) begin

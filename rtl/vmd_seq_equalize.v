@@ -1,0 +1,362 @@
+// Sequencer equalization stage
+
+`include "vmd_defs.vh"
+`include "vmd_seq_item.vh"
+
+module vmd_seq_equalize #(
+    parameter SB_DEPTH = 1024,
+    parameter GROUP_W  = 12,
+    parameter ITEM_W   = `VMD_SEQ_ITEM_W
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              flush,
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                              abort,
+    /* verilator lint_on SYMRSVDWORD */
+    input  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input  wire [                       1:0] queue_fail,
+    input  wire [             2*GROUP_W-1:0] requested_groups,
+    output wire [                       1:0] job_retire,
+
+    // Item at the head of the stage
+    input  wire                       re_has,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [         ITEM_W-1:0] re_item,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       re_solved,
+    output wire                       re_advance,
+    input  wire [     `VMD_EXP_W-1:0] re_exp,
+    input  wire                       re_ainv_ready,
+    input  wire [`VMD_AINV_EXP_W-1:0] re_ainv_shift,
+    input  wire                       re_ainv_pivot,
+    input  wire [   `VMD_W_SLOTS-1:0] w_busy,
+
+    // Sample buffer
+    input wire [$clog2(SB_DEPTH+1)-1:0] sb_count,
+    input wire                          sb_rd_en,
+
+    // Offered pass
+    output wire                      filter_offer,
+    output wire                      group_offer,
+    input  wire                      take_re,
+    output wire [   `VMD_SLOT_W-1:0] re_slot,
+    output wire [  `VMD_LAYER_W-1:0] re_layers,
+    output wire [    `VMD_ANT_W-1:0] re_antennas,
+    output wire [  `VMD_SHIFT_W-1:0] re_pass_shift,
+    output wire [  `VMD_W_SLOTS-1:0] re_w_need,
+    output wire                      re_last_group,
+    output wire                      re_item_done,
+    output wire                      re_present,
+    input  wire [`VMD_EST_PORTS-1:0] est_valid,
+    input  wire                      est_last,
+
+    // Estimate FIFO reservation
+    output reg                    grp_valid,
+    input  wire                   grp_ready,
+    output reg  [`VMD_SLOT_W-1:0] grp_slot,
+    output reg  [ `VMD_PRB_W-1:0] grp_prb_index,
+    output reg  [ `VMD_SYM_W-1:0] grp_symbol_index,
+    output reg                    grp_item_first,
+    output reg                    grp_drop,
+    output reg                    grp_job_end,
+    output reg                    grp_pivot,
+
+    output wire [$clog2(SB_DEPTH+1)+6:0] committed_beats,
+    output wire [         2*GROUP_W-1:0] issued_groups,
+    output wire [         2*GROUP_W-1:0] retired_groups
+);
+
+  localparam SYM_W = `VMD_SYM_W;
+  localparam PRB_W = `VMD_PRB_W;
+  localparam COUNT_W = $clog2(SB_DEPTH + 1);
+  localparam CREDIT_W = COUNT_W + 7;
+
+  // Stage states
+  localparam R_IDLE = 3'd0;
+  localparam R_FILTER = 3'd1;
+  localparam R_GROUP = 3'd2;
+  localparam R_GRP = 3'd3;
+  localparam R_PASS = 3'd4;
+  localparam R_END = 3'd5;
+
+  reg  [                                 2:0] re_state_reg;
+  reg  [                           SYM_W-1:0] re_symbol_reg;
+  reg  [                           SYM_W-1:0] re_data_symbol_reg;
+  reg  [                                 1:0] re_prb_reg;
+  reg  [                         GROUP_W-1:0] re_group_reg;
+  reg                                         re_first_reg;
+  reg  [                    `VMD_SHIFT_W-1:0] re_shift_reg;
+  reg                                         re_pivot_reg;
+  reg  [                        CREDIT_W-1:0] committed_reg;
+  reg  [                       2*GROUP_W-1:0] issued_reg;
+  reg  [                       2*GROUP_W-1:0] retired_reg;
+  reg  [                                 7:0] flight_queue_reg;
+  reg  [                                 3:0] flight_count_reg;
+
+  wire                                        re_queue;
+  wire                                        re_failed;
+  wire [                    `VMD_SYMBOLS-1:0] re_mask;
+  wire                                        re_time_mode;
+  wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] re_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                                15:0] re_cfg_next;
+  wire [                                 7:0] filter_pulled;
+  wire [                                31:0] unused_tag;
+  wire [                                31:0] unused_stride;
+  wire [                                63:0] unused_sample_base;
+  wire [                                63:0] unused_channel_base;
+  wire [                           PRB_W-1:0] unused_start;
+  wire [                           PRB_W-1:0] unused_count;
+  wire [                                 2:0] unused_block_prbs;
+  wire [                                 2:0] unused_est_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                           SYM_W-1:0] re_next_symbol;
+  wire                                        re_next_valid;
+  wire                                        re_run_more;
+  wire                                        re_last_prb;
+  wire [                                 6:0] re_beats;
+  wire                                        re_requested;
+  wire [                          CREDIT_W:0] re_need;
+  wire [                    `VMD_SHIFT_W-1:0] filter_shift;
+  wire [                    `VMD_SHIFT_W-1:0] filter_base;
+  wire [                                 7:0] est_base;
+  wire                                        shift_pivot;
+  wire                                        item_pivot;
+  wire [                    `VMD_SHIFT_W-1:0] est_shift;
+  wire                                        est_done;
+  wire                                        grp_fire;
+  wire                                        retire_fire;
+  wire                                        re_all_retired;
+
+  // Job of the item
+  assign re_queue  = re_item[`VMD_SEQ_F_QUEUE];
+  assign re_failed = queue_fail[re_queue];
+  assign re_slot   = re_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
+
+  vmd_seq_job_fields re_fields (
+      .job_desc     (job_desc),
+      .slot         (re_slot),
+      .tag          (unused_tag),
+      .antennas     (re_antennas),
+      .layers       (re_layers),
+      .prb_start    (unused_start),
+      .prb_count    (unused_count),
+      .symbol_mask  (re_mask),
+      .block_prbs   (unused_block_prbs),
+      .time_mode    (re_time_mode),
+      .est_count    (unused_est_count),
+      .symbol_stride(unused_stride),
+      .sample_base  (unused_sample_base),
+      .channel_base (unused_channel_base),
+      .symbol_cfg   (re_cfg)
+  );
+
+  vmd_seq_next_symbol re_next_finder (
+      .mask      (re_mask),
+      .symbol    (re_symbol_reg),
+      .from_start(1'b0),
+      .next      (re_next_symbol),
+      .found     (re_next_valid)
+  );
+
+  // Group position within the item
+  assign re_cfg_next = re_cfg[re_next_symbol*`VMD_D_SYMBOL_CFG_W+:`VMD_D_SYMBOL_CFG_W];
+  assign re_run_more   = re_next_valid && (re_time_mode == `VMD_TIME_HOLD) &&
+                         (re_cfg_next[1:0] == re_item[`VMD_SEQ_F_EST0+:2]);
+  assign re_last_prb = ({1'b0, re_prb_reg} + 3'd1) >= re_item[`VMD_SEQ_F_PRBS+:3];
+  assign re_last_group = re_last_prb && !re_run_more;
+
+  // Direct filters fill the low W slots, four layers per slot
+  assign re_w_need     = (re_layers > 5'd12) ? 4'b1111 :
+                         (re_layers > 5'd8) ? 4'b0111 :
+                         (re_layers > 5'd4) ? 4'b0011 : 4'b0001;
+  assign re_beats = {2'd0, re_antennas[6:2]} + {1'd0, re_antennas[6:2], 1'b0};
+  assign re_requested = re_group_reg < requested_groups[re_queue*GROUP_W+:GROUP_W];
+  assign re_need = {1'b0, committed_reg} + {{(CREDIT_W - 6) {1'b0}}, re_beats};
+  assign re_present = re_need <= {{(CREDIT_W - COUNT_W + 1) {1'b0}}, sb_count};
+  assign filter_offer  = (re_state_reg == R_FILTER) && re_ainv_ready &&
+                         ((w_busy & re_w_need) == {`VMD_W_SLOTS{1'b0}});
+  assign group_offer = re_state_reg == R_PASS;
+  assign re_item_done  = ((re_state_reg == R_PASS) && take_re && re_last_group) ||
+                         ((re_state_reg == R_GROUP) && !re_requested && re_failed);
+
+  // Shifts from the A^-1 exponent and the block exponent
+  assign filter_base = (re_ainv_shift >= 6'd14) ? {1'b0, re_ainv_shift[5:1]} - 6'd7 : 6'd0;
+  assign est_base = {2'b00, re_ainv_shift} - {4'd0, re_exp} - 8'd12 - {2'b00, filter_base};
+  assign filter_pulled = {2'b00, filter_base} + est_base;
+
+  // A negative estimate shift moves into the filter shift; when that goes negative
+  // too, the item is flagged like a pivot underflow
+  assign filter_shift    = !est_base[7] ? filter_base :
+                           !filter_pulled[7] ? filter_pulled[`VMD_SHIFT_W-1:0] : {`VMD_SHIFT_W{1'b0}};
+  assign est_shift = !est_base[7] ? est_base[`VMD_SHIFT_W-1:0] : {`VMD_SHIFT_W{1'b0}};
+  assign shift_pivot = est_base[7] && filter_pulled[7];
+
+  // A pivot-flagged item filters with the largest shift, which rounds every W entry to zero
+  assign item_pivot = shift_pivot || re_ainv_pivot;
+  assign re_pass_shift = !filter_offer ? re_shift_reg : item_pivot ? {`VMD_SHIFT_W{1'b1}} : filter_shift;
+
+  // Filter, then the groups of the item, then the job end marker
+  assign grp_fire = grp_valid && grp_ready;
+  assign retire_fire = grp_fire && grp_job_end;
+  assign re_advance  = (re_item_done && !re_item[`VMD_SEQ_F_JOB_LAST]) ||
+                       ((re_state_reg == R_END) && grp_fire);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      re_state_reg       <= R_IDLE;
+      re_symbol_reg      <= {SYM_W{1'b0}};
+      re_data_symbol_reg <= {SYM_W{1'b0}};
+      re_prb_reg         <= 2'd0;
+      re_group_reg       <= {GROUP_W{1'b0}};
+      re_first_reg       <= 1'b0;
+      re_shift_reg       <= {`VMD_SHIFT_W{1'b0}};
+      re_pivot_reg       <= 1'b0;
+      grp_valid          <= 1'b0;
+      grp_pivot          <= 1'b0;
+      grp_slot           <= {`VMD_SLOT_W{1'b0}};
+      grp_prb_index      <= {PRB_W{1'b0}};
+      grp_symbol_index   <= {SYM_W{1'b0}};
+      grp_item_first     <= 1'b0;
+      grp_drop           <= 1'b0;
+      grp_job_end        <= 1'b0;
+    end else begin
+      case (re_state_reg)
+        R_IDLE: begin
+          if (re_has) begin
+            re_pivot_reg       <= 1'b0;
+            re_symbol_reg      <= re_item[`VMD_SEQ_F_SYMBOL+:SYM_W];
+            re_data_symbol_reg <= re_item[`VMD_SEQ_F_DATA_SYMBOL+:SYM_W];
+            re_prb_reg         <= 2'd0;
+            re_group_reg       <= re_item[`VMD_SEQ_F_GROUP+:GROUP_W];
+            re_first_reg       <= 1'b1;
+            if (re_item[`VMD_SEQ_F_END]) begin
+              re_state_reg <= R_END;
+            end else if (re_solved) begin
+              re_state_reg <= R_FILTER;
+            end else begin
+              re_state_reg <= R_GROUP;
+            end
+          end
+        end
+        R_FILTER: begin
+          if (take_re) begin
+            re_shift_reg <= est_shift;
+            re_pivot_reg <= item_pivot;
+            re_state_reg <= R_GROUP;
+          end
+        end
+        R_GROUP: begin
+          if (re_requested && re_present && !abort) begin
+            grp_valid        <= 1'b1;
+            grp_slot         <= re_slot;
+            grp_prb_index    <= re_item[`VMD_SEQ_F_BLOCK_PRB+:PRB_W] + {7'd0, re_prb_reg};
+            grp_symbol_index <= re_data_symbol_reg;
+            grp_item_first   <= re_first_reg && re_solved;
+            grp_drop         <= re_failed || !re_solved;
+            grp_job_end      <= 1'b0;
+            grp_pivot        <= re_pivot_reg;
+            re_state_reg     <= R_GRP;
+          end else if (re_item_done) begin
+            re_state_reg <= re_item[`VMD_SEQ_F_JOB_LAST] ? R_END : R_IDLE;
+          end
+        end
+        R_GRP: begin
+          if (grp_ready) begin
+            grp_valid    <= 1'b0;
+            re_state_reg <= R_PASS;
+          end
+        end
+        R_PASS: begin
+          if (take_re) begin
+            re_first_reg <= 1'b0;
+            re_group_reg <= re_group_reg + 1'b1;
+            if (!re_last_prb) begin
+              re_prb_reg <= re_prb_reg + 2'd1;
+            end else begin
+              re_prb_reg         <= 2'd0;
+              re_symbol_reg      <= re_next_symbol;
+              re_data_symbol_reg <= re_data_symbol_reg + 1'b1;
+            end
+            if (re_last_group) begin
+              re_state_reg <= re_item[`VMD_SEQ_F_JOB_LAST] ? R_END : R_IDLE;
+            end else begin
+              re_state_reg <= R_GROUP;
+            end
+          end
+        end
+        R_END: begin
+          if (!grp_valid && re_all_retired) begin
+            grp_valid   <= 1'b1;
+            grp_slot    <= re_slot;
+            grp_drop    <= 1'b0;
+            grp_pivot   <= 1'b0;
+            grp_job_end <= 1'b1;
+            grp_item_first <= 1'b0;
+          end else if (grp_fire) begin
+            grp_valid    <= 1'b0;
+            grp_job_end  <= 1'b0;
+            re_state_reg <= R_IDLE;
+          end
+        end
+        default: re_state_reg <= R_IDLE;
+      endcase
+    end
+  end
+
+  // The end marker follows the estimates of every group of the job
+  assign re_all_retired = issued_reg[re_queue*GROUP_W+:GROUP_W] ==
+                          retired_reg[re_queue*GROUP_W+:GROUP_W];
+  assign job_retire = retire_fire ? (2'b01 << re_queue) : 2'b00;
+
+  // Count reserved samples not yet popped, and groups issued and retired per job
+  assign est_done = est_last && |est_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      committed_reg    <= {CREDIT_W{1'b0}};
+      issued_reg       <= {2 * GROUP_W{1'b0}};
+      retired_reg      <= {2 * GROUP_W{1'b0}};
+      flight_queue_reg <= 8'd0;
+      flight_count_reg <= 4'd0;
+    end else begin
+      committed_reg <= committed_reg +
+                       ((take_re && group_offer) ? {{(CREDIT_W - 7) {1'b0}}, re_beats} : {CREDIT_W{1'b0}}) -
+                       {{(CREDIT_W - 1) {1'b0}}, sb_rd_en};
+      if (retire_fire) begin
+        issued_reg[re_queue*GROUP_W+:GROUP_W]  <= {GROUP_W{1'b0}};
+        retired_reg[re_queue*GROUP_W+:GROUP_W] <= {GROUP_W{1'b0}};
+      end
+      if (take_re && group_offer) begin
+        issued_reg[re_queue*GROUP_W+:GROUP_W] <= issued_reg[re_queue*GROUP_W+:GROUP_W] + 1'b1;
+      end
+      if (est_done) begin
+        retired_reg[flight_queue_reg[0]*GROUP_W+:GROUP_W] <=
+            retired_reg[flight_queue_reg[0]*GROUP_W+:GROUP_W] + 1'b1;
+      end
+      case ({
+        take_re && group_offer, est_done
+      })
+        2'b10: begin
+          flight_queue_reg[flight_count_reg[2:0]] <= re_queue;
+          flight_count_reg                        <= flight_count_reg + 4'd1;
+        end
+        2'b01: begin
+          flight_queue_reg <= {1'b0, flight_queue_reg[7:1]};
+          flight_count_reg <= flight_count_reg - 4'd1;
+        end
+        2'b11: begin
+          flight_queue_reg <= {1'b0, flight_queue_reg[7:1]};
+          flight_queue_reg[flight_count_reg[2:0]-3'd1] <= re_queue;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign committed_beats = committed_reg;
+  assign issued_groups   = issued_reg;
+  assign retired_groups  = retired_reg;
+
+endmodule
