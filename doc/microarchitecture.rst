@@ -141,9 +141,43 @@ The lane also whitens every sample, ``yw = sat_16(rnd(y * w_a, 16))``,
 with the weight of the half's job slot and antenna. It realigns,
 multiplies and rounds in three register stages after the buffer read, so
 a beat leaves ``VMD_LANE_LATENCY = VMD_SB_RD_LATENCY + 3`` cycles after
-the array asked for it. Every antenna count from 8 to 64 is run against
-the model by ``mac_array_pe64_antennas``, and 16 layers on 16 antennas by
-``mac_array_pe16``.
+the array asked for it. Every antenna count from 8 to 64, with 16 layers
+on 16 antennas among them, is run against the model by
+``mac_array_pe64_antennas``.
+
+MF and ITER passes in the array
+-------------------------------
+
+A MF pass is issued exactly like an RE pass, with the same pops, steps,
+packing and cycle count, but each lane's operand is the conjugated H
+entry of layer ``4j + l`` instead of W. An ITER pass issues one RE a
+cycle for 12 cycles. Its ops read the W slot ``pass_wslot``, take the
+operand ``X[k]`` in PE ``16g + k``, run with every PE active and split
+the trees at 16 PEs, so port ``4g + l`` gives row ``4g + l`` of
+``Aq X``. The operand read has the latency of the A^-1 read and shares
+its field of the broadcast bus, because a cycle's op is either a FILTER
+or an ITER op. Aq columns cross two register stages of their own, and a
+PE writes its entry into the W slot three cycles after ``aq_valid``.
+
+MF and ITER sums leave from the rounding stage with a zero shift, so
+they are exact and need no extra register. Every pass has the same
+latency, so the sums of two passes never share a cycle.
+
+==================================================== ========
+Timing, from the acceptance of a pass                Cycles
+==================================================== ========
+First op at the PEs                                  14
+First Gram entry or MF or ITER sum                   24
+First estimate of an RE pass                         25
+Last sum, after the pass's last booked cycle         24
+``pass_done``, after the pass's last booked cycle    15
+==================================================== ========
+
+These figures are longer than the 18 cycles from the last issue cycle to
+the last sum that the iterative schedule assumes, by the two cycles of
+whitening in the data lane and the six levels of the adder trees, which
+every pass passes through. ``mac_array_pe64_iter`` checks the Gram, MF
+and ITER results against the model at every antenna count.
 
 Direct schedule
 ---------------

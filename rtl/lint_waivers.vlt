@@ -31,6 +31,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'hload_est1'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'chan_beat_err'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_data_lane.v" -match "*'sb_rd_err'*"
 
+// The iterative ports of the array stay open until the iterative control
+// is wired into the top level.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'x_rd_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'gram_iter'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'sum_*"
+
+// Builds below 64 PEs keep only the Aq rows of their PE groups, because
+// they never run iterative mode.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_mac_array.v" -match "*'aq_data'*"
+
 // Bits dropped on purpose: the error address is beat aligned, and the
 // rounding and mean steps keep only their upper bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_job_sched.v" -match "*'rd_err_addr'*"

@@ -21,6 +21,9 @@ module vmd_array_ctrl #(
     input  wire [         `VMD_ANT_W-1:0] pass_antennas,
     input  wire                           pass_ainv_buf,
     input  wire [       `VMD_SHIFT_W-1:0] pass_shift,
+    input  wire                           pass_iter,
+    input  wire [    `VMD_ITER_CTX_W-1:0] pass_ctx,
+    input  wire [                    1:0] pass_wslot,
     output reg                            pass_done_valid,
     output reg  [        `VMD_PASS_W-1:0] pass_done_type,
     output reg                            pass_done_hreg,
@@ -29,6 +32,10 @@ module vmd_array_ctrl #(
     output wire                           ainv_rd_valid,
     output wire                           ainv_rd_buf,
     output wire [                    5:0] ainv_rd_index,
+    // Operand reads of ITER passes
+    output wire                           x_rd_valid,
+    output wire [    `VMD_ITER_CTX_W-1:0] x_rd_ctx,
+    output wire [          `VMD_RE_W-1:0] x_rd_re,
     // Sample pops
     output reg                            lane_pop,
     output reg  [`VMD_LANE_POP_TAG_W-1:0] lane_pop_tag,
@@ -49,13 +56,17 @@ module vmd_array_ctrl #(
     output reg                            op_copy_high,
     output reg                            op_group_last,
     output reg  [                    7:0] op_gram_index,
-    output reg  [          `VMD_RE_W-1:0] op_re
+    output reg  [          `VMD_RE_W-1:0] op_re,
+    output reg  [       `VMD_LAYER_W-1:0] op_layers,
+    output reg                            op_iter,
+    output reg  [    `VMD_ITER_CTX_W-1:0] op_ctx
 );
 
   localparam STEP_CYCLES = `VMD_LANES;
   localparam GROUP_RES = `VMD_RE_PER_PRB;
   localparam OP_READ_DELAY = `VMD_AINV_RD_LATENCY + BCAST_STAGES;
   localparam PE_LOG = $clog2(PE_COUNT);
+  localparam ITER_SPAN_LOG = (PE_LOG > 4) ? 4 : PE_LOG;
 
   // An RE pass pops its first beat two cycles after acceptance and works in
   // steps of four cycles, one group of side-by-side REs per step. Its ops
@@ -75,7 +86,10 @@ module vmd_array_ctrl #(
   localparam GAP4 = W_WRITE_LATENCY - 4;
 
   localparam BOOK_W = 7;
-  localparam CMD_W = 3 + 2 + `VMD_PASS_W + 1 + `VMD_LAYER_W + `VMD_ANT_W + 1 + `VMD_SHIFT_W;
+  localparam CMD_TYPE = `VMD_SHIFT_W + 1 + `VMD_ANT_W + `VMD_LAYER_W + 1;
+  localparam CMD_COPIES = CMD_TYPE + `VMD_PASS_W;
+  localparam CMD_W = 1 + `VMD_ITER_CTX_W + 2 + 3 + 2 + `VMD_PASS_W + 1 + `VMD_LAYER_W + `VMD_ANT_W +
+      1 + `VMD_SHIFT_W;
 
   // Lower-triangle entries L(L+1)/2
   function [7:0] gram_entries;
@@ -145,6 +159,8 @@ module vmd_array_ctrl #(
           5'd15: pass_cycles = 7'd60 + GAP4;
           default: pass_cycles = 7'd64 + GAP4;
         endcase
+      end else if (kind == `VMD_PASS_ITER) begin
+        pass_cycles = GROUP_RES;
       end else begin
         case (copies_log)
           2'd0: pass_cycles = STEP_CYCLES * GROUP_RES;
@@ -217,6 +233,9 @@ module vmd_array_ctrl #(
 
   // Delay accepted commands to their first issue cycle
   wire [CMD_W-1:0] cmd_in = {
+    pass_iter,
+    pass_ctx,
+    pass_wslot,
     pass_span_log,
     pass_copies_log,
     pass_type,
@@ -230,9 +249,11 @@ module vmd_array_ctrl #(
   wire cmd_valid;
   wire [`VMD_LAYER_W-1:0] cmd_layers = cmd_out[`VMD_SHIFT_W+1+`VMD_ANT_W+:`VMD_LAYER_W];
   wire [3:0] cmd_layers_less = cmd_layers[3:0] - 1'b1;
-  wire [`VMD_PASS_W-1:0] cmd_type = cmd_out[CMD_W-6-:`VMD_PASS_W];
+  wire [`VMD_PASS_W-1:0] cmd_type = cmd_out[CMD_TYPE+:`VMD_PASS_W];
   wire [`VMD_SHIFT_W-1:0] cmd_shift = cmd_out[`VMD_SHIFT_W-1:0];
-  wire [1:0] cmd_copies_log = cmd_out[CMD_W-4-:2];
+  wire [1:0] cmd_copies_log = cmd_out[CMD_COPIES+:2];
+  wire cmd_exact = (cmd_type == `VMD_PASS_GRAM) || (cmd_type == `VMD_PASS_MF) ||
+      (cmd_type == `VMD_PASS_ITER);
 
   // Clamp shifts past the sum width; the rounded result is the same
   wire [`VMD_SHIFT_W-1:0] shift_max = (cmd_type == `VMD_PASS_FILTER) ?
@@ -257,6 +278,9 @@ module vmd_array_ctrl #(
   reg [`VMD_ANT_W-1:0] gen_antennas_reg;
   reg gen_ainv_buf_reg;
   reg [`VMD_SHIFT_W-1:0] gen_shift_reg;
+  reg gen_iter_reg;
+  reg [`VMD_ITER_CTX_W-1:0] gen_ctx_reg;
+  reg [1:0] gen_wslot_reg;
   reg [2:0] gen_span_log_reg;
   reg [1:0] gen_copies_log_reg;
   reg [7:0] gen_entry_reg;
@@ -270,6 +294,8 @@ module vmd_array_ctrl #(
   wire [3:0] layer_last = gen_layers_reg[3:0] - 1'b1;
   wire gen_gram = (gen_type_reg == `VMD_PASS_GRAM);
   wire gen_filter = (gen_type_reg == `VMD_PASS_FILTER);
+  wire gen_iter_pass = (gen_type_reg == `VMD_PASS_ITER);
+  wire gen_mf = (gen_type_reg == `VMD_PASS_MF);
   wire filter_write = (gen_inner_reg == layer_last);
   wire filter_last = filter_write && (gen_outer_reg[1:0] == gen_blocks_reg);
   wire gram_last = ({1'b0, gen_entry_reg} + 9'd4 >= {1'b0, gen_entries_reg});
@@ -281,13 +307,16 @@ module vmd_array_ctrl #(
   wire re_step_end = (gen_inner_reg[1:0] == 2'd3);
   wire re_last = (gen_outer_reg == gen_steps_last_reg) && re_step_end;
   wire group_last = (gen_outer_reg == gen_steps_last_reg) && (gen_inner_reg[1:0] == re_step_last_op);
-  wire gen_last = gen_gram ? gram_last : (gen_filter ? filter_last : re_last);
+  wire iter_last = (gen_outer_reg == GROUP_RES - 1);
+  wire gen_last = gen_gram ? gram_last : (gen_filter ? filter_last :
+      (gen_iter_pass ? iter_last : re_last));
 
   // Per-lane Gram entries
   reg [15:0] gram_row;
   reg [15:0] gram_col;
   reg [3:0] gram_mask;
   reg [3:0] re_mask;
+  reg [15:0] mf_row;
   reg [7:0] lane_entry;
   reg [7:0] lane_rc;
   integer lane;
@@ -300,6 +329,7 @@ module vmd_array_ctrl #(
       gram_col[4*lane+:4] = lane_rc[3:0];
       gram_mask[lane] = (lane_entry < gen_entries_reg);
       re_mask[lane] = ({1'b0, re_wslot, lane[1:0]} < gen_layers_reg);
+      mf_row[4*lane+:4] = {re_wslot, lane[1:0]};
     end
   end
 
@@ -316,9 +346,10 @@ module vmd_array_ctrl #(
 
   always @(posedge clk) begin
     if (cmd_valid) begin
-      {gen_span_log_reg, gen_copies_log_reg, gen_type_reg, gen_hreg_reg, gen_layers_reg,
-       gen_antennas_reg, gen_ainv_buf_reg} <= cmd_out[CMD_W-1:`VMD_SHIFT_W];
-      gen_shift_reg <= cmd_shift_clamped;
+      {gen_iter_reg, gen_ctx_reg, gen_wslot_reg, gen_span_log_reg, gen_copies_log_reg,
+       gen_type_reg, gen_hreg_reg, gen_layers_reg, gen_antennas_reg, gen_ainv_buf_reg} <=
+          cmd_out[CMD_W-1:`VMD_SHIFT_W];
+      gen_shift_reg <= cmd_exact ? {`VMD_SHIFT_W{1'b0}} : cmd_shift_clamped;
       gen_entry_reg <= 8'd0;
       gen_entries_reg <= gram_entries(cmd_layers);
       gen_outer_reg <= 4'd0;
@@ -328,7 +359,7 @@ module vmd_array_ctrl #(
       gen_re_base_reg <= 4'd0;
     end else if (gen_active_reg) begin
       gen_entry_reg <= gen_entry_reg + 8'd4;
-      if (gen_filter ? filter_write : (gen_inner_reg[1:0] == 2'd3)) begin
+      if (gen_filter ? filter_write : (gen_iter_pass || (gen_inner_reg[1:0] == 2'd3))) begin
         gen_inner_reg   <= 4'd0;
         gen_outer_reg   <= gen_outer_reg + 1'b1;
         gen_re_base_reg <= gen_re_base_reg + (4'd1 << gen_copies_log_reg);
@@ -361,6 +392,9 @@ module vmd_array_ctrl #(
     op_first <= (gen_inner_reg == 4'd0);
     op_write <= gen_filter && filter_write;
     op_copies_log <= gen_copies_log_reg;
+    op_layers <= gen_layers_reg;
+    op_iter <= gen_iter_reg;
+    op_ctx <= gen_ctx_reg;
     if (gen_gram) begin
       op_row <= gram_row;
       op_col <= gram_col;
@@ -379,8 +413,20 @@ module vmd_array_ctrl #(
       op_span_log <= gen_span_log_reg;
       op_copy_high <= 1'b0;
       op_re <= 4'd0;
-    end else begin
+    end else if (gen_iter_pass) begin
+      // Run one RE a cycle on all PEs, the trees split at 16 PEs
       op_row <= 16'd0;
+      op_col <= 16'd0;
+      op_wslot <= gen_wslot_reg;
+      op_lane_mask <= 4'b1111;
+      op_group_last <= iter_last;
+      op_span_log <= ITER_SPAN_LOG[2:0];
+      op_copies_log <= PE_LOG[1:0] - ITER_SPAN_LOG[1:0];
+      op_antennas <= `VMD_MAX_ANT;
+      op_copy_high <= 1'b0;
+      op_re <= gen_outer_reg;
+    end else begin
+      op_row <= gen_mf ? mf_row : 16'd0;
       op_col <= 16'd0;
       op_wslot <= re_wslot;
       op_lane_mask <= re_mask;
@@ -392,8 +438,12 @@ module vmd_array_ctrl #(
   end
 
   assign ainv_rd_valid = op_valid && (op_type == `VMD_PASS_FILTER);
-  assign ainv_rd_buf   = op_ainv_buf;
+  assign ainv_rd_buf = op_ainv_buf;
   assign ainv_rd_index = {op_wslot, op_row[3:0]};
+
+  assign x_rd_valid = op_valid && (op_type == `VMD_PASS_ITER);
+  assign x_rd_ctx = op_ctx;
+  assign x_rd_re = op_re;
 
   // Sample pops of RE passes. A step of n REs spans n * ceil(A/8) half
   // beats; its beats are emitted at the end of its four cycles and the last
@@ -431,6 +481,9 @@ module vmd_array_ctrl #(
   wire [2:0] lo_dest = (pop_copy_reg << pop_octet_log_reg) + pop_antenna_reg;
   wire [2:0] hi_dest = (hi_copy << pop_octet_log_reg) + hi_antenna;
 
+  // RE and MF passes read samples
+  wire pass_samples = (pass_type == `VMD_PASS_RE) || (pass_type == `VMD_PASS_MF);
+
   // Antenna octets per RE: A / 8 rounded up
   wire [3:0] pass_octets = {1'b0, pass_antennas[5:3]} + {3'd0, pass_antennas[2:0] != 3'd0} +
       {pass_antennas[6], 3'd0};
@@ -441,7 +494,7 @@ module vmd_array_ctrl #(
       lane_pop <= 1'b0;
       lane_pop_tag <= {`VMD_LANE_POP_TAG_W{1'b0}};
     end else begin
-      if (accept && (pass_type == `VMD_PASS_RE)) begin
+      if (accept && pass_samples) begin
         pop_active_reg <= 1'b1;
       end else if (step_end && (pop_res_left_reg <= (4'd1 << step_res_log))) begin
         pop_active_reg <= 1'b0;
@@ -463,7 +516,7 @@ module vmd_array_ctrl #(
   end
 
   always @(posedge clk) begin
-    if (accept && (pass_type == `VMD_PASS_RE)) begin
+    if (accept && pass_samples) begin
       pop_cycle_reg <= 2'd0;
       pop_res_left_reg <= GROUP_RES[3:0];
       pop_shifted_reg <= 1'b0;
@@ -515,8 +568,9 @@ module vmd_array_ctrl #(
   end
 
   // Count passes that hold each H register
-  wire accept_h = accept && (pass_type != `VMD_PASS_RE);
-  wire done_h = pass_done_valid && (pass_done_type != `VMD_PASS_RE);
+  wire accept_h = accept && (pass_type != `VMD_PASS_RE) && (pass_type != `VMD_PASS_ITER);
+  wire done_h = pass_done_valid && (pass_done_type != `VMD_PASS_RE) &&
+      (pass_done_type != `VMD_PASS_ITER);
   genvar reg_index;
   generate
     for (reg_index = 0; reg_index < 2; reg_index = reg_index + 1) begin : g_hreg

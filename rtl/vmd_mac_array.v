@@ -18,6 +18,9 @@ module vmd_mac_array #(
     input  wire [                  `VMD_ANT_W-1:0] pass_antennas,
     input  wire                                    pass_ainv_buf,
     input  wire [                `VMD_SHIFT_W-1:0] pass_shift,
+    input  wire                                    pass_iter,
+    input  wire [             `VMD_ITER_CTX_W-1:0] pass_ctx,
+    input  wire [                             1:0] pass_wslot,
     output wire                                    pass_done_valid,
     output wire [                 `VMD_PASS_W-1:0] pass_done_type,
     output wire                                    pass_done_hreg,
@@ -32,6 +35,16 @@ module vmd_mac_array #(
     output wire                                    ainv_rd_buf,
     output wire [                             5:0] ainv_rd_index,
     input  wire [                           127:0] ainv_rd_data,
+    // Operand read port of the iterative control
+    output wire                                    x_rd_valid,
+    output wire [             `VMD_ITER_CTX_W-1:0] x_rd_ctx,
+    output wire [                   `VMD_RE_W-1:0] x_rd_re,
+    input  wire [                           511:0] x_rd_data,
+    // Aq column writes into a W slot
+    input  wire                                    aq_valid,
+    input  wire [                             1:0] aq_wslot,
+    input  wire [                             3:0] aq_col,
+    input  wire [                           511:0] aq_data,
     // Data lane
     output wire                                    lane_pop,
     output wire [         `VMD_LANE_POP_TAG_W-1:0] lane_pop_tag,
@@ -40,6 +53,7 @@ module vmd_mac_array #(
     input  wire [                           511:0] lane_data,
     // Gram entries
     output reg                                     gram_valid,
+    output reg                                     gram_iter,
     output reg  [                             7:0] gram_index,
     output reg  [                             3:0] gram_mask,
     output wire [             4*2*`VMD_GRAM_W-1:0] gram_data,
@@ -49,7 +63,15 @@ module vmd_mac_array #(
     output wire [    `VMD_EST_PORTS*`VMD_RE_W-1:0] est_re,
     output wire [`VMD_EST_PORTS*LAYER_INDEX_W-1:0] est_layer,
     output wire [  `VMD_EST_PORTS*`VMD_CPLX_W-1:0] est_data,
-    output reg                                     est_last
+    output reg                                     est_last,
+    // Exact sums of MF and ITER passes
+    output reg  [              `VMD_EST_PORTS-1:0] sum_valid,
+    output reg                                     sum_iter,
+    output reg  [             `VMD_ITER_CTX_W-1:0] sum_ctx,
+    output wire [    `VMD_EST_PORTS*`VMD_RE_W-1:0] sum_re,
+    output wire [`VMD_EST_PORTS*LAYER_INDEX_W-1:0] sum_layer,
+    output wire [ `VMD_EST_PORTS*2*`VMD_SUM_W-1:0] sum_data,
+    output reg                                     sum_last
 );
 
   localparam BCAST_STAGES = 2;
@@ -64,27 +86,58 @@ module vmd_mac_array #(
   localparam OP_READ_DELAY = `VMD_AINV_RD_LATENCY + BCAST_STAGES;
   localparam PE_DELAY = 3;
   localparam TAG_DELAY = OP_READ_DELAY + PE_DELAY + LEVELS;
-  localparam OP_W = 1 + `VMD_PASS_W + 1 + 16 + 16 + 2 + 1 + 1 + `VMD_SHIFT_W + `VMD_ANT_W + 3;
-  localparam TAG_W = 1 + `VMD_PASS_W + 4 + 8 + 1 + `VMD_RE_W + 2 + `VMD_SHIFT_W + 2 + 1;
+
+  // Op bus fields, from the least significant bit
+  localparam OP_SPAN = 0;
+  localparam OP_ANTENNAS = OP_SPAN + 3;
+  localparam OP_SHIFT = OP_ANTENNAS + `VMD_ANT_W;
+  localparam OP_WRITE = OP_SHIFT + `VMD_SHIFT_W;
+  localparam OP_FIRST = OP_WRITE + 1;
+  localparam OP_WSLOT = OP_FIRST + 1;
+  localparam OP_COL = OP_WSLOT + 2;
+  localparam OP_ROW = OP_COL + 16;
+  localparam OP_HREG = OP_ROW + 16;
+  localparam OP_TYPE = OP_HREG + 1;
+  localparam OP_VALID = OP_TYPE + `VMD_PASS_W;
+  localparam OP_W = OP_VALID + 1;
+
+  // Output tag fields, from the least significant bit
+  localparam TAG_CTX = 0;
+  localparam TAG_ITER = TAG_CTX + `VMD_ITER_CTX_W;
+  localparam TAG_LAYERS = TAG_ITER + 1;
+  localparam TAG_COPY_HIGH = TAG_LAYERS + `VMD_LAYER_W;
+  localparam TAG_COPIES = TAG_COPY_HIGH + 1;
+  localparam TAG_SHIFT = TAG_COPIES + 2;
+  localparam TAG_WSLOT = TAG_SHIFT + `VMD_SHIFT_W;
+  localparam TAG_RE = TAG_WSLOT + 2;
+  localparam TAG_LAST = TAG_RE + `VMD_RE_W;
+  localparam TAG_INDEX = TAG_LAST + 1;
+  localparam TAG_MASK = TAG_INDEX + 8;
+  localparam TAG_TYPE = TAG_MASK + 4;
+  localparam TAG_VALID = TAG_TYPE + `VMD_PASS_W;
+  localparam TAG_W = TAG_VALID + 1;
 
   // Pass control
-  wire                    op_valid;
-  wire [ `VMD_PASS_W-1:0] op_type;
-  wire                    op_hreg;
-  wire [            15:0] op_row;
-  wire [            15:0] op_col;
-  wire [             1:0] op_wslot;
-  wire                    op_first;
-  wire                    op_write;
-  wire [             3:0] op_lane_mask;
-  wire [`VMD_SHIFT_W-1:0] op_shift;
-  wire [  `VMD_ANT_W-1:0] op_antennas;
-  wire [             2:0] op_span_log;
-  wire [             1:0] op_copies_log;
-  wire                    op_copy_high;
-  wire                    op_group_last;
-  wire [             7:0] op_gram_index;
-  wire [   `VMD_RE_W-1:0] op_re;
+  wire                       op_valid;
+  wire [    `VMD_PASS_W-1:0] op_type;
+  wire                       op_hreg;
+  wire [               15:0] op_row;
+  wire [               15:0] op_col;
+  wire [                1:0] op_wslot;
+  wire                       op_first;
+  wire                       op_write;
+  wire [                3:0] op_lane_mask;
+  wire [   `VMD_SHIFT_W-1:0] op_shift;
+  wire [     `VMD_ANT_W-1:0] op_antennas;
+  wire [                2:0] op_span_log;
+  wire [                1:0] op_copies_log;
+  wire                       op_copy_high;
+  wire                       op_group_last;
+  wire [                7:0] op_gram_index;
+  wire [      `VMD_RE_W-1:0] op_re;
+  wire [   `VMD_LAYER_W-1:0] op_layers;
+  wire                       op_iter;
+  wire [`VMD_ITER_CTX_W-1:0] op_ctx;
 
   vmd_array_ctrl #(
       .PE_COUNT(PE_COUNT),
@@ -103,6 +156,9 @@ module vmd_mac_array #(
       .pass_antennas(pass_antennas),
       .pass_ainv_buf(pass_ainv_buf),
       .pass_shift(pass_shift),
+      .pass_iter(pass_iter),
+      .pass_ctx(pass_ctx),
+      .pass_wslot(pass_wslot),
       .pass_done_valid(pass_done_valid),
       .pass_done_type(pass_done_type),
       .pass_done_hreg(pass_done_hreg),
@@ -110,6 +166,9 @@ module vmd_mac_array #(
       .ainv_rd_valid(ainv_rd_valid),
       .ainv_rd_buf(ainv_rd_buf),
       .ainv_rd_index(ainv_rd_index),
+      .x_rd_valid(x_rd_valid),
+      .x_rd_ctx(x_rd_ctx),
+      .x_rd_re(x_rd_re),
       .lane_pop(lane_pop),
       .lane_pop_tag(lane_pop_tag),
       .op_valid(op_valid),
@@ -128,10 +187,13 @@ module vmd_mac_array #(
       .op_copy_high(op_copy_high),
       .op_group_last(op_group_last),
       .op_gram_index(op_gram_index),
-      .op_re(op_re)
+      .op_re(op_re),
+      .op_layers(op_layers),
+      .op_iter(op_iter),
+      .op_ctx(op_ctx)
   );
 
-  // Align ops with the A^-1 entries they read
+  // Align ops with the A^-1 entries and operands they read
   wire [OP_W-1:0] op_aligned;
 
   vmd_array_pipe #(
@@ -156,6 +218,10 @@ module vmd_mac_array #(
       .out_data(op_aligned)
   );
 
+  // FILTER ops take A^-1 entries and ITER ops their operand from one field
+  wire op_aligned_iter = (op_aligned[OP_TYPE+:`VMD_PASS_W] == `VMD_PASS_ITER);
+  wire [511:0] operand = op_aligned_iter ? x_rd_data : {384'd0, ainv_rd_data};
+
   // Decode the lane tag into a load enable per PE octet and half beat
   wire [OCTETS-1:0] load_lo;
   wire [OCTETS-1:0] load_hi;
@@ -172,22 +238,19 @@ module vmd_mac_array #(
   endgenerate
 
   // Broadcast to the PE groups through two register stages
-  localparam BUS_W = OP_W + 128 + 512 + 1 + 6 + 512;
   localparam BUS_ROW_INDEX = 512;
   localparam BUS_ROW_HREG = BUS_ROW_INDEX + 6;
   localparam BUS_LANE_DATA = BUS_ROW_HREG + 1;
-  localparam BUS_AINV = BUS_LANE_DATA + 512;
+  localparam BUS_OPERAND = BUS_LANE_DATA + 512;
+  localparam BUS_OP = BUS_OPERAND + 512;
+  localparam BUS_W = BUS_OP + OP_W;
   localparam VALID_W = 3 + 2 * OCTETS;
 
   reg [BUS_W-1:0] bus_root_reg;
   reg [GROUPS*BUS_W-1:0] bus_group_reg;
 
-  wire [BUS_W-1:0] bus_in = {
-    op_aligned, ainv_rd_data, lane_data, h_row_hreg, h_row_index, h_row_data
-  };
-
   always @(posedge clk) begin
-    bus_root_reg  <= bus_in;
+    bus_root_reg  <= {op_aligned, operand, lane_data, h_row_hreg, h_row_index, h_row_data};
     bus_group_reg <= {GROUPS{bus_root_reg}};
   end
 
@@ -200,10 +263,42 @@ module vmd_mac_array #(
       root_valid_reg  <= {VALID_W{1'b0}};
       group_valid_reg <= {GROUPS * VALID_W{1'b0}};
     end else begin
-      root_valid_reg  <= {op_aligned[OP_W-1], lane_commit, load_hi, load_lo, h_row_valid};
+      root_valid_reg  <= {op_aligned[OP_VALID], lane_commit, load_hi, load_lo, h_row_valid};
       group_valid_reg <= {GROUPS{root_valid_reg}};
     end
   end
+
+  // Aq columns; each group takes the four rows of its lanes
+  localparam AQ_W = 2 + 4 + 128;
+  localparam AQ_ROWS_W = 128 * GROUPS;
+
+  reg aq_root_valid_reg;
+  reg [2+4+AQ_ROWS_W-1:0] aq_root_reg;
+  reg [GROUPS-1:0] aq_group_valid_reg;
+  reg [GROUPS*AQ_W-1:0] aq_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aq_root_valid_reg  <= 1'b0;
+      aq_group_valid_reg <= {GROUPS{1'b0}};
+    end else begin
+      aq_root_valid_reg  <= aq_valid;
+      aq_group_valid_reg <= {GROUPS{aq_root_valid_reg}};
+    end
+  end
+
+  always @(posedge clk) begin
+    aq_root_reg <= {aq_wslot, aq_col, aq_data[AQ_ROWS_W-1:0]};
+  end
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_aq_group
+      always @(posedge clk) begin
+        aq_group_reg[group*AQ_W+:AQ_W] <= {aq_root_reg[AQ_ROWS_W+:6], aq_root_reg[128*group+:128]};
+      end
+    end
+  endgenerate
 
   // PEs
   wire [PE_COUNT*`VMD_LANES*2*PROD_W-1:0] pe_sum;
@@ -213,9 +308,11 @@ module vmd_mac_array #(
     for (pe = 0; pe < PE_COUNT; pe = pe + 1) begin : g_pe
       localparam G = pe / 16;
       localparam W = pe % 8;
+      localparam K = pe % 16;
       wire [BUS_W-1:0] bus = bus_group_reg[G*BUS_W+:BUS_W];
       wire [VALID_W-1:0] valid = group_valid_reg[G*VALID_W+:VALID_W];
-      wire [OP_W-1:0] op = bus[BUS_W-1-:OP_W];
+      wire [OP_W-1:0] op = bus[BUS_OP+:OP_W];
+      wire [AQ_W-1:0] aq = aq_group_reg[G*AQ_W+:AQ_W];
 
       vmd_mac_pe #(
           .PE_INDEX(pe)
@@ -223,17 +320,22 @@ module vmd_mac_array #(
           .clk(clk),
           .rst_n(rst_n),
           .op_valid(valid[VALID_W-1]),
-          .op_type(op[OP_W-2-:`VMD_PASS_W]),
-          .op_hreg(op[OP_W-2-`VMD_PASS_W]),
-          .op_row(op[OP_W-3-`VMD_PASS_W-:16]),
-          .op_col(op[OP_W-19-`VMD_PASS_W-:16]),
-          .op_wslot(op[3+`VMD_SHIFT_W+`VMD_ANT_W+2+:2]),
-          .op_first(op[3+`VMD_SHIFT_W+`VMD_ANT_W+1]),
-          .op_write(op[3+`VMD_SHIFT_W+`VMD_ANT_W]),
-          .op_shift(op[3+`VMD_ANT_W+:`VMD_SHIFT_W]),
-          .op_antennas(op[3+:`VMD_ANT_W]),
-          .op_span_log(op[2:0]),
-          .op_ainv(bus[BUS_AINV+:128]),
+          .op_type(op[OP_TYPE+:`VMD_PASS_W]),
+          .op_hreg(op[OP_HREG]),
+          .op_row(op[OP_ROW+:16]),
+          .op_col(op[OP_COL+:16]),
+          .op_wslot(op[OP_WSLOT+:2]),
+          .op_first(op[OP_FIRST]),
+          .op_write(op[OP_WRITE]),
+          .op_shift(op[OP_SHIFT+:`VMD_SHIFT_W]),
+          .op_antennas(op[OP_ANTENNAS+:`VMD_ANT_W]),
+          .op_span_log(op[OP_SPAN+:3]),
+          .op_ainv(bus[BUS_OPERAND+:128]),
+          .op_x(bus[BUS_OPERAND+32*K+:32]),
+          .aq_valid(aq_group_valid_reg[G]),
+          .aq_wslot(aq[132+:2]),
+          .aq_col(aq[128+:4]),
+          .aq_data(aq[127:0]),
           .y_load_lo(valid[1+pe/8]),
           .y_load_hi(valid[1+OCTETS+pe/8]),
           .y_commit(valid[VALID_W-2]),
@@ -305,21 +407,29 @@ module vmd_mac_array #(
         op_wslot,
         op_shift,
         op_copies_log,
-        op_copy_high
+        op_copy_high,
+        op_layers,
+        op_iter,
+        op_ctx
       }),
       .out_data(tag)
   );
 
-  wire                    tag_valid = tag[TAG_W-1];
-  wire [ `VMD_PASS_W-1:0] tag_type = tag[TAG_W-2-:`VMD_PASS_W];
-  wire [             3:0] tag_mask = tag[TAG_W-2-`VMD_PASS_W-:4];
-  wire [             7:0] tag_index = tag[TAG_W-6-`VMD_PASS_W-:8];
-  wire                    tag_last = tag[TAG_W-14-`VMD_PASS_W];
-  wire [   `VMD_RE_W-1:0] tag_re = tag[5+`VMD_SHIFT_W+:`VMD_RE_W];
-  wire [             1:0] tag_wslot = tag[3+`VMD_SHIFT_W+:2];
-  wire [`VMD_SHIFT_W-1:0] tag_shift = tag[3+:`VMD_SHIFT_W];
-  wire [             1:0] tag_copies_log = tag[2:1];
-  wire                    tag_copy_high = tag[0];
+  wire                       tag_valid = tag[TAG_VALID];
+  wire [    `VMD_PASS_W-1:0] tag_type = tag[TAG_TYPE+:`VMD_PASS_W];
+  wire [                3:0] tag_mask = tag[TAG_MASK+:4];
+  wire [                7:0] tag_index = tag[TAG_INDEX+:8];
+  wire                       tag_last = tag[TAG_LAST];
+  wire [      `VMD_RE_W-1:0] tag_re = tag[TAG_RE+:`VMD_RE_W];
+  wire [                1:0] tag_wslot = tag[TAG_WSLOT+:2];
+  wire [   `VMD_SHIFT_W-1:0] tag_shift = tag[TAG_SHIFT+:`VMD_SHIFT_W];
+  wire [                1:0] tag_copies_log = tag[TAG_COPIES+:2];
+  wire                       tag_copy_high = tag[TAG_COPY_HIGH];
+  wire [   `VMD_LAYER_W-1:0] tag_layers = tag[TAG_LAYERS+:`VMD_LAYER_W];
+  wire                       tag_iter = tag[TAG_ITER];
+  wire [`VMD_ITER_CTX_W-1:0] tag_ctx = tag[TAG_CTX+:`VMD_ITER_CTX_W];
+  wire                       tag_iter_pass = (tag_type == `VMD_PASS_ITER);
+  wire                       tag_exact = (tag_type == `VMD_PASS_MF) || tag_iter_pass;
 
   // Gram entries leave as exact 40-bit integers
   always @(posedge clk) begin
@@ -331,35 +441,46 @@ module vmd_mac_array #(
   end
 
   always @(posedge clk) begin
+    gram_iter  <= tag_iter;
     gram_index <= tag_index;
     gram_mask  <= tag_mask;
     gram_last  <= tag_last;
   end
 
-  // Mark the ports that carry an estimate: a layer of the pass and an RE of the group
+  // Mark the ports that carry a result. RE and MF passes give lane l of
+  // copy c on port 4c + l; an ITER pass gives layer p of one RE on port p.
   wire [`VMD_EST_PORTS-1:0] port_mask;
   wire [`VMD_EST_PORTS*`VMD_RE_W-1:0] port_re;
+  wire [`VMD_EST_PORTS*LAYER_INDEX_W-1:0] port_layer;
 
   genvar port;
   generate
     for (port = 0; port < `VMD_EST_PORTS; port = port + 1) begin : g_port_mask
       localparam LANE = port % `VMD_LANES;
       localparam COPY = port / `VMD_LANES;
-      wire [3:0] copy = tag_copy_high ? COPY + 4 : COPY;
-      wire [4:0] re = {1'b0, tag_re} + {1'b0, copy};
+      localparam [3:0] COPY_LOW = COPY;
+      localparam [3:0] COPY_HIGH = COPY + 4;
+      localparam [LAYER_INDEX_W-1:0] PORT_LAYER = port;
+      wire [3:0] copy = tag_copy_high ? COPY_HIGH : COPY_LOW;
+      wire [4:0] re = tag_iter_pass ? {1'b0, tag_re} : {1'b0, tag_re} + {1'b0, copy};
+      wire [LAYER_INDEX_W-1:0] layer = tag_iter_pass ? PORT_LAYER : {tag_wslot, LANE[1:0]};
 
       assign port_re[port*`VMD_RE_W+:`VMD_RE_W] = re[`VMD_RE_W-1:0];
+      assign port_layer[port*LAYER_INDEX_W+:LAYER_INDEX_W] = layer;
       assign port_mask[port] = (COPY < PORT_COPIES) && tag_mask[LANE] &&
-          (copy < (4'd1 << tag_copies_log)) && (re < `VMD_RE_PER_PRB);
+          (copy < (4'd1 << tag_copies_log)) && (re < `VMD_RE_PER_PRB) &&
+          ({1'b0, layer} < tag_layers);
     end
   endgenerate
 
-  // Round the estimates: add the bias, then shift and saturate
-  reg round_valid_reg;
+  // Round the estimates: add the bias, then shift and saturate. Gram
+  // entries and exact sums leave from the bias stage, whose shift is zero
+  // for Gram, MF and ITER passes.
   reg [`VMD_EST_PORTS-1:0] round_mask_reg;
   reg round_last_reg;
+  reg round_valid_reg;
   reg [`VMD_EST_PORTS*`VMD_RE_W-1:0] round_re_reg;
-  reg [1:0] round_wslot_reg;
+  reg [`VMD_EST_PORTS*LAYER_INDEX_W-1:0] round_layer_reg;
   reg [`VMD_SHIFT_W-1:0] round_shift_reg;
 
   wire [ROUND_W-1:0] est_bias = (tag_shift == {`VMD_SHIFT_W{1'b0}}) ? {ROUND_W{1'b0}} :
@@ -368,10 +489,14 @@ module vmd_mac_array #(
   always @(posedge clk) begin
     if (!rst_n) begin
       round_valid_reg <= 1'b0;
+      sum_valid <= {`VMD_EST_PORTS{1'b0}};
+      sum_last <= 1'b0;
       est_valid <= {`VMD_EST_PORTS{1'b0}};
       est_last <= 1'b0;
     end else begin
       round_valid_reg <= tag_valid && (tag_type == `VMD_PASS_RE);
+      sum_valid <= (tag_valid && tag_exact) ? port_mask : {`VMD_EST_PORTS{1'b0}};
+      sum_last <= tag_valid && tag_exact && tag_last;
       est_valid <= round_valid_reg ? round_mask_reg : {`VMD_EST_PORTS{1'b0}};
       est_last <= round_valid_reg && round_last_reg;
     end
@@ -381,40 +506,31 @@ module vmd_mac_array #(
     round_mask_reg <= port_mask;
     round_last_reg <= tag_last;
     round_re_reg <= port_re;
-    round_wslot_reg <= tag_wslot;
+    round_layer_reg <= port_layer;
     round_shift_reg <= tag_shift;
+    sum_iter <= tag_iter_pass;
+    sum_ctx <= tag_ctx;
   end
 
   reg [`VMD_EST_PORTS*`VMD_RE_W-1:0] est_re_reg;
-  reg [1:0] est_wslot_reg;
+  reg [`VMD_EST_PORTS*LAYER_INDEX_W-1:0] est_layer_reg;
 
   always @(posedge clk) begin
     est_re_reg <= round_re_reg;
-    est_wslot_reg <= round_wslot_reg;
+    est_layer_reg <= round_layer_reg;
   end
 
+  assign sum_re = round_re_reg;
+  assign sum_layer = round_layer_reg;
   assign est_re = est_re_reg;
+  assign est_layer = est_layer_reg;
 
   genvar part;
   generate
-    // Gram entries come from the whole tree
-    for (part = 0; part < 2 * `VMD_LANES; part = part + 1) begin : g_gram
-      wire [TREE_W-1:0] sum = tree_sum[part*COPIES*TREE_W+:TREE_W];
-      reg [`VMD_GRAM_W-1:0] gram_reg;
-
-      always @(posedge clk) begin
-        gram_reg <= {{(`VMD_GRAM_W - TREE_W) {sum[TREE_W-1]}}, sum};
-      end
-
-      assign gram_data[part*`VMD_GRAM_W+:`VMD_GRAM_W] = gram_reg;
-    end
-
     // Port 4c + l carries lane l of copy c, or of copy c + 4 in the second cycle of eight copies
     for (port = 0; port < `VMD_EST_PORTS; port = port + 1) begin : g_port
       localparam LANE = port % `VMD_LANES;
       localparam COPY = port / `VMD_LANES;
-
-      assign est_layer[port*LAYER_INDEX_W+:LAYER_INDEX_W] = {est_wslot_reg, LANE[1:0]};
 
       if (COPY < PORT_COPIES) begin : g_copy_port
         for (part = 0; part < 2; part = part + 1) begin : g_part
@@ -426,6 +542,9 @@ module vmd_mac_array #(
           reg [ROUND_W-1:0] round_reg;
           reg [`VMD_EST_W-1:0] est_reg;
           wire [ROUND_W-1:0] shifted = $signed(round_reg) >>> round_shift_reg;
+          wire [`VMD_SUM_W-1:0] round_wide = {
+            {(`VMD_SUM_W - ROUND_W + 1) {round_reg[ROUND_W-1]}}, round_reg[ROUND_W-2:0]
+          };
 
           always @(posedge clk) begin
             round_reg <= {sum[TREE_W-1], sum} + est_bias;
@@ -433,9 +552,16 @@ module vmd_mac_array #(
           end
 
           assign est_data[port*`VMD_CPLX_W+part*`VMD_EST_W+:`VMD_EST_W] = est_reg;
+
+          // Gram entries are the whole tree's sums, on the ports of the first copy
+          if (COPY == 0) begin : g_gram
+            assign gram_data[(2*LANE+part)*`VMD_GRAM_W+:`VMD_GRAM_W] = round_wide;
+          end
+          assign sum_data[(2*port+part)*`VMD_SUM_W+:`VMD_SUM_W] = round_wide;
         end
       end else begin : g_idle_port
-        assign est_data[port*`VMD_CPLX_W+:`VMD_CPLX_W] = {`VMD_CPLX_W{1'b0}};
+        assign est_data[port*`VMD_CPLX_W+:`VMD_CPLX_W]   = {`VMD_CPLX_W{1'b0}};
+        assign sum_data[2*port*`VMD_SUM_W+:2*`VMD_SUM_W] = {2 * `VMD_SUM_W{1'b0}};
       end
     end
   endgenerate

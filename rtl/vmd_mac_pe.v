@@ -20,6 +20,12 @@ module vmd_mac_pe #(
     input  wire [                  `VMD_ANT_W-1:0] op_antennas,
     input  wire [                             2:0] op_span_log,
     input  wire [                           127:0] op_ainv,
+    input  wire [                            31:0] op_x,
+    // Aq column writes
+    input  wire                                    aq_valid,
+    input  wire [                             1:0] aq_wslot,
+    input  wire [                             3:0] aq_col,
+    input  wire [                           127:0] aq_data,
     // Sample bus, one word from each half beat
     input  wire                                    y_load_lo,
     input  wire                                    y_load_hi,
@@ -89,6 +95,10 @@ module vmd_mac_pe #(
   wire [6:0] copy_antenna = {1'b0, INDEX & copy_mask};
   wire is_re = (op_type == `VMD_PASS_RE);
   wire is_filter = (op_type == `VMD_PASS_FILTER);
+  wire is_mf = (op_type == `VMD_PASS_MF);
+  wire is_iter = (op_type == `VMD_PASS_ITER);
+  wire w_operand = is_re || is_iter;
+  wire aq_write = aq_valid && (aq_col == INDEX[3:0]);
   wire active = (copy_antenna < op_antennas);
 
   // Filter control, one entry per stage after the read cycle
@@ -113,7 +123,7 @@ module vmd_mac_pe #(
     ffirst_reg <= {ffirst_reg[1:0], op_first};
     fslot_reg  <= {fslot_reg[5:0], op_wslot};
     fshift_reg <= {fshift_reg[3*`VMD_SHIFT_W-1:0], op_shift};
-    conj_reg   <= {conj_reg[0], !is_re};
+    conj_reg   <= {conj_reg[0], !w_operand};
   end
 
   wire [`VMD_SHIFT_W-1:0] acc_shift = fshift_reg[2*`VMD_SHIFT_W+:`VMD_SHIFT_W];
@@ -146,15 +156,17 @@ module vmd_mac_pe #(
       always @(posedge clk) begin
         if (!active) begin
           a_reg <= 32'd0;
-        end else if (is_re) begin
+        end else if (w_operand) begin
           a_reg <= w_entry;
         end else begin
           a_reg <= h_row_entry;
         end
-        if (is_re) begin
+        if (is_re || is_mf) begin
           b_reg <= y_use_reg;
         end else if (is_filter) begin
           b_reg <= op_ainv[32*lane+:32];
+        end else if (is_iter) begin
+          b_reg <= op_x;
         end else begin
           b_reg <= h_col_entry;
         end
@@ -168,7 +180,7 @@ module vmd_mac_pe #(
         ir_reg <= $signed(a_reg[2*IQ-1:IQ]) * $signed(b_reg[IQ-1:0]);
       end
 
-      // Combine into a complex product, conjugating a for Gram and filter
+      // Combine into a complex product, conjugating a for Gram, FILTER and MF
       wire [PROD_W-1:0] rr = {rr_reg[2*IQ-1], rr_reg};
       wire [PROD_W-1:0] ii = {ii_reg[2*IQ-1], ii_reg};
       wire [PROD_W-1:0] ri = {ri_reg[2*IQ-1], ri_reg};
@@ -205,9 +217,13 @@ module vmd_mac_pe #(
       wire [IQ-1:0] w_im = saturate(shift_im);
       wire [1:0] w_slot = fslot_reg[6+:2];
 
+      // A filter and an Aq write never meet on one slot
       always @(posedge clk) begin
         if (fwrite_reg[3]) begin
           w_reg[32*w_slot+:32] <= {w_im, w_re};
+        end
+        if (aq_write) begin
+          w_reg[32*aq_wslot+:32] <= aq_data[32*lane+:32];
         end
       end
     end

@@ -55,7 +55,7 @@ module vmd_mac_array_checker #(
   a_pass_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_valid |-> pass_layers >= 1 && pass_layers <= `VMD_MAX_LAYERS &&
-                     pass_layers <= pass_antennas && pass_type <= `VMD_PASS_RE);
+                     pass_layers <= pass_antennas && pass_type <= `VMD_PASS_ITER);
 
   // H rows go only into a register that no accepted pass still has to read
   a_hload_register_free :

@@ -25,8 +25,8 @@ def cplx_parts(words):
     return real, imag
 
 
-def reference(item):
-    """Gram entries and estimates of one item from the model's array stages."""
+def reference(item, iter_mode=False):
+    """Gram entries and estimates, or MF and ITER sums, of one item from the model."""
     layers, antennas = item["layers"], item["antennas"]
     weights = item["weights"][:antennas]
     h_re, h_im = cplx_parts(item["h"][:antennas, :])
@@ -36,6 +36,21 @@ def reference(item):
     for i in range(layers):
         for j in range(i + 1):
             gram[i * (i + 1) // 2 + j] = (int(g_re[i, j]), int(g_im[i, j]))
+    if iter_mode:
+        sums = {}
+        aq = numerics.IterParams(layers)
+        aq.aq_re[:layers, :layers] = a_re[:layers, :layers]
+        aq.aq_im[:layers, :layers] = a_im[:layers, :layers]
+        for group, samples in enumerate(item["y"]):
+            y_re, y_im = numerics.whiten_samples(*cplx_parts(samples[:, :antennas].T), weights)
+            m_re, m_im = numerics.matched_filter(h_re, h_im, y_re, y_im, layers)
+            x_re, x_im = cplx_parts(item["x"][group][:, :layers].T)
+            p_re, p_im = numerics.iter_product(aq, x_re, x_im)
+            for re in range(RES):
+                for layer in range(layers):
+                    sums[(group, 0, re, layer)] = (int(m_re[layer, re]), int(m_im[layer, re]))
+                    sums[(group, 1, re, layer)] = (int(p_re[layer, re]), int(p_im[layer, re]))
+        return gram, sums
     w_re, w_im = numerics.filter_w(a_re, a_im, h_re, h_im, layers, item["fshift"])
     estimates = {}
     for group, samples in enumerate(item["y"]):
@@ -76,6 +91,7 @@ def make_items(rng, pe_count, count, groups, period=False, antenna_list=None):
             "h": word(pe_count, 16),
             "ainv": word(16, 16),
             "y": [word(RES, pe_count) for _ in range(groups)],
+            "x": [word(RES, 16) for _ in range(groups)],
         })
     return items
 
@@ -87,14 +103,14 @@ def write_stimulus(path, items):
             handle.write(f"{item['layers']} {item['antennas']} {item['fshift']} "
                          f"{item['eshift']} {len(item['y'])}\n")
             handle.write(" ".join(f"{w:05x}" for w in item["weights"]) + "\n")
-            for block in [item["h"], item["ainv"]] + item["y"]:
+            for block in [item["h"], item["ainv"]] + item["y"] + item["x"]:
                 handle.write("\n".join(" ".join(f"{w:08x}" for w in row) for row in block))
                 handle.write("\n")
 
 
 def report_cycles(passes):
     """Print pass spans (acceptance to next acceptance) and the item period."""
-    names = {0: "Gram", 1: "filter", 2: "RE"}
+    names = {0: "Gram", 1: "filter", 2: "RE", 3: "MF", 4: "ITER"}
     spans = {}
     for (kind, _, _, cycle), following in zip(passes, passes[1:]):
         spans.setdefault(kind, []).append(following[3] - cycle)
@@ -108,7 +124,7 @@ def report_cycles(passes):
     print(f"cycles: {len(passes)} passes accepted in {passes[-1][3] - passes[0][3]} cycles")
 
 
-def compare(path, items):
+def compare(path, items, iter_mode=False):
     grams = [dict() for _ in items]
     ests = [dict() for _ in items]
     passes = []
@@ -123,6 +139,13 @@ def compare(path, items):
                     print(f"FAIL: item {item} Gram entry {index} delivered twice")
                     return 1
                 grams[item][index] = (real, imag)
+            elif fields[0] == "S":
+                item, group, kind, re, layer, real, imag = map(int, fields[1:])
+                key = (group, kind, re, layer)
+                if key in ests[item]:
+                    print(f"FAIL: item {item} sum {key} delivered twice")
+                    return 1
+                ests[item][key] = (real, imag)
             elif fields[0] == "E":
                 item, group, re, layer, real, imag = map(int, fields[1:])
                 key = (group, re, layer)
@@ -133,8 +156,9 @@ def compare(path, items):
     report_cycles(passes)
     failures = 0
     for number, item in enumerate(items):
-        gram, estimates = reference(item)
-        for name, got, want in (("Gram", grams[number], gram), ("estimate", ests[number], estimates)):
+        gram, estimates = reference(item, iter_mode)
+        result = "MF and ITER sum" if iter_mode else "estimate"
+        for name, got, want in (("Gram", grams[number], gram), (result, ests[number], estimates)):
             if got != want:
                 missing = sorted(set(want) - set(got))
                 extra = sorted(set(got) - set(want))
@@ -146,7 +170,7 @@ def compare(path, items):
                 failures += 1
         saturated = sum(1 for v in estimates.values() if 32767 in map(abs, v) or -32768 in v)
         print(f"item {number}: {item['layers']} layers, {item['antennas']} antennas, "
-              f"{len(gram)} Gram entries, {len(estimates)} estimates ({saturated} saturated) checked")
+              f"{len(gram)} Gram entries, {len(estimates)} {result}s ({saturated} saturated) checked")
     return failures
 
 
@@ -161,6 +185,8 @@ def main():
                         help="reset this many cycles into an RE pass before the run")
     parser.add_argument("--antennas", default="",
                         help="comma-separated antenna counts, used in turn by the items")
+    parser.add_argument("--iter", action="store_true",
+                        help="iterative passes: Gram, then MF and ITER of every group")
     parser.add_argument("--period", action="store_true",
                         help="items of 16 layers at full antennas with 13 groups each")
     args = parser.parse_args()
@@ -179,22 +205,26 @@ def main():
         rng = np.random.default_rng(seed)
         antenna_list = [int(a) for a in args.antennas.split(",") if a]
         items = make_items(rng, args.pe, args.items, args.groups, args.period, antenna_list)
-        stim = os.path.join(workdir, f"stim_{seed}.txt")
-        out = os.path.join(workdir, f"out_{seed}.txt")
+        # Name the files by process, since several tests share one build folder
+        stim = os.path.join(workdir, f"stim_{os.getpid()}_{seed}.txt")
+        out = os.path.join(workdir, f"out_{os.getpid()}_{seed}.txt")
         write_stimulus(stim, items)
         if os.path.exists(out):
             os.remove(out)
         plusargs = [f"+stim={stim}", f"+out={out}", f"+gap={args.gap}", f"+reset_at={args.reset_at}"]
+        if args.iter:
+            plusargs.append("+iter")
         code = simlib.run(binary, plusargs, seed=seed)
         if code != 0 or not os.path.exists(out):
             print(f"FAIL: seed {seed} simulation exited with {code}")
             failures += 1
             continue
-        failures += compare(out, items)
+        failures += compare(out, items, args.iter)
     if failures:
         print(f"FAIL: {failures} mismatching results")
         return 1
-    print(f"PASS: MAC array at {args.pe} PEs, seeds {args.seeds}")
+    mode = "iterative passes" if args.iter else "direct passes"
+    print(f"PASS: MAC array {mode} at {args.pe} PEs, seeds {args.seeds}")
     return 0
 
 

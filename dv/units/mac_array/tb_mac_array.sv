@@ -28,6 +28,8 @@ module tb_mac_array;
   reg     [            16:0] weight_mem         [MAX_ITEMS] [  PE_COUNT];
   reg     [            31:0] h_mem              [MAX_ITEMS] [  PE_COUNT][ 16];
   reg     [            31:0] ainv_mem           [MAX_ITEMS] [        16][ 16];
+  reg     [            31:0] x_mem              [MAX_ITEMS] [MAX_GROUPS][RES] [16];
+  bit                        iter_mode;
   reg     [            31:0] y_mem              [MAX_ITEMS] [MAX_GROUPS][RES] [PE_COUNT];
   integer                    gap_percent;
   bit                        verbose;
@@ -76,6 +78,25 @@ module tb_mac_array;
   wire    [            63:0] est_layer;
   wire    [           511:0] est_data;
   wire                       est_last;
+  reg                        pass_iter;
+  reg     [             1:0] pass_ctx;
+  reg     [             1:0] pass_wslot;
+  wire                       x_rd_valid;
+  wire    [             1:0] x_rd_ctx;
+  wire    [             3:0] x_rd_re;
+  reg     [           511:0] x_rd_data;
+  reg                        aq_valid;
+  reg     [             1:0] aq_wslot;
+  reg     [             3:0] aq_col;
+  reg     [           511:0] aq_data;
+  wire                       gram_iter;
+  wire    [            15:0] sum_valid;
+  wire                       sum_iter;
+  wire    [             1:0] sum_ctx;
+  wire    [            63:0] sum_re;
+  wire    [            63:0] sum_layer;
+  wire    [          1279:0] sum_data;
+  wire                       sum_last;
 
   vmd_mac_array #(
       .PE_COUNT(PE_COUNT)
@@ -91,6 +112,9 @@ module tb_mac_array;
       .pass_antennas(pass_antennas),
       .pass_ainv_buf(pass_ainv_buf),
       .pass_shift(pass_shift),
+      .pass_iter(pass_iter),
+      .pass_ctx(pass_ctx),
+      .pass_wslot(pass_wslot),
       .pass_done_valid(pass_done_valid),
       .pass_done_type(pass_done_type),
       .pass_done_hreg(pass_done_hreg),
@@ -103,12 +127,21 @@ module tb_mac_array;
       .ainv_rd_buf(ainv_rd_buf),
       .ainv_rd_index(ainv_rd_index),
       .ainv_rd_data(ainv_rd_data),
+      .x_rd_valid(x_rd_valid),
+      .x_rd_ctx(x_rd_ctx),
+      .x_rd_re(x_rd_re),
+      .x_rd_data(x_rd_data),
+      .aq_valid(aq_valid),
+      .aq_wslot(aq_wslot),
+      .aq_col(aq_col),
+      .aq_data(aq_data),
       .lane_pop(lane_pop),
       .lane_pop_tag(lane_pop_tag),
       .lane_valid(lane_valid),
       .lane_tag(lane_tag),
       .lane_data(lane_data),
       .gram_valid(gram_valid),
+      .gram_iter(gram_iter),
       .gram_index(gram_index),
       .gram_mask(gram_mask),
       .gram_data(gram_data),
@@ -117,7 +150,14 @@ module tb_mac_array;
       .est_re(est_re),
       .est_layer(est_layer),
       .est_data(est_data),
-      .est_last(est_last)
+      .est_last(est_last),
+      .sum_valid(sum_valid),
+      .sum_iter(sum_iter),
+      .sum_ctx(sum_ctx),
+      .sum_re(sum_re),
+      .sum_layer(sum_layer),
+      .sum_data(sum_data),
+      .sum_last(sum_last)
   );
 
   vmd_data_lane u_lane (
@@ -191,6 +231,44 @@ module tb_mac_array;
   end
   assign ainv_rd_data = ainv_pipe[`VMD_AINV_RD_LATENCY-1];
 
+  // Operand read model: X of the context's group, zero above the layers
+  reg [511:0] x_pipe[`VMD_X_RD_LATENCY];
+
+  always @(posedge clk) begin
+    reg [511:0] entries;
+    for (int stage = `VMD_X_RD_LATENCY - 1; stage > 0; stage--) x_pipe[stage] <= x_pipe[stage-1];
+    entries = 512'd0;
+    if (x_rd_valid) begin
+      int item, group;
+      item  = ctx_item[x_rd_ctx];
+      group = ctx_group[x_rd_ctx];
+      for (int layer = 0; layer < 16; layer++) begin
+        if (layer < item_layers[item]) entries[32*layer+:32] = x_mem[item][group][x_rd_re][layer];
+      end
+    end
+    x_pipe[0] <= entries;
+  end
+  assign x_rd_data = x_pipe[`VMD_X_RD_LATENCY-1];
+
+  // Write an item's Aq into its W slot, one column a cycle, zero above the layers
+  task automatic write_aq(input int item);
+    for (int col = 0; col < 16; col++) begin
+      reg [511:0] data = 512'd0;
+      for (int row = 0; row < 16; row++) begin
+        if (row < item_layers[item] && col < item_layers[item]) begin
+          data[32*row+:32] = ainv_mem[item][row][col];
+        end
+      end
+      if (clk) @(negedge clk);
+      aq_valid = 1'b1;
+      aq_wslot = item % 4;
+      aq_col = col[3:0];
+      aq_data = data;
+      @(negedge clk);
+      aq_valid = 1'b0;
+    end
+  endtask
+
   // Pass bookkeeping
   integer done_filters = 0;
   integer done_passes = 0;
@@ -203,10 +281,24 @@ module tb_mac_array;
   integer accept_type[MAX_PASSES];
   integer accept_item[MAX_PASSES];
   integer filter_item_queue[$];
+  integer mf_item_queue[$];
+  integer mf_done[MAX_ITEMS] = '{default: 0};
+  integer ctx_item[4];
+  integer ctx_group[4];
+  integer group_count = 0;
+  integer sum_groups = 0;
+  longint first_gram_cycle = -1;
+  longint first_sum_cycle = -1;
 
   always @(posedge clk) begin
     if (rst_n && pass_done_valid) begin
       if (pass_done_type == `VMD_PASS_FILTER) filtered[filter_item_queue.pop_front()] = 1'b1;
+      if (pass_done_type == `VMD_PASS_MF) begin
+        int item;
+        item = mf_item_queue.pop_front();
+        mf_done[item]++;
+        if (mf_done[item] == item_groups[item]) filtered[item] = 1'b1;
+      end
       done_passes++;
       if (verbose) $display("cycle %0d: pass done, type %0d", cycle, pass_done_type);
     end
@@ -227,8 +319,20 @@ module tb_mac_array;
     pass_antennas = item_antennas[item][`VMD_ANT_W-1:0];
     pass_ainv_buf = item[0];
     pass_shift = (kind == `VMD_PASS_FILTER) ? item_fshift[item][5:0] : item_eshift[item][5:0];
+    pass_iter = iter_mode;
+    pass_wslot = item % 4;
+    if (kind == `VMD_PASS_MF) begin
+      pass_ctx = group_count % 4;
+      ctx_item[pass_ctx] = item;
+      ctx_group[pass_ctx] = group;
+      mf_item_queue.push_back(item);
+    end
+    if (kind == `VMD_PASS_ITER) begin
+      pass_ctx = group_count % 4;
+      group_count++;
+    end
     // Lay the group out as memory holds it, REs back to back in whole octets of antennas
-    if (kind == `VMD_PASS_RE) begin
+    if (kind == `VMD_PASS_RE || kind == `VMD_PASS_MF) begin
       int stride = 8 * ((item_antennas[item] + 7) / 8);
       int words = RES * stride;
       reg [511:0] data = 512'd0;
@@ -241,14 +345,17 @@ module tb_mac_array;
           data = 512'd0;
         end
       end
-      est_queue.push_back(item * 100 + group);
+      if (kind == `VMD_PASS_RE) est_queue.push_back(item * 100 + group);
     end
     if (kind == `VMD_PASS_GRAM) gram_queue.push_back(item);
-    if (kind == `VMD_PASS_FILTER) begin
+    // Set the slot's weights before the item's first pass that reads samples
+    if (kind == (iter_mode ? `VMD_PASS_GRAM : `VMD_PASS_FILTER)) begin
       for (int a = 0; a < `VMD_MAX_ANT; a++) begin
         lane_weights[((item%`VMD_SLOTS)*`VMD_MAX_ANT+a)*`VMD_WEIGHT_W+:`VMD_WEIGHT_W] =
             (a < PE_COUNT) ? weight_mem[item][a] : `VMD_WEIGHT_ONE;
       end
+    end
+    if (kind == `VMD_PASS_FILTER) begin
       buf_item[item%2] = item;
       filter_item_queue.push_back(item);
     end
@@ -300,6 +407,19 @@ module tb_mac_array;
         while (!filtered[item-2]) @(posedge clk);
       end
       load_h(item);
+    end
+  endtask
+
+  // Iterative pass thread: Aq, Gram, then MF and ITER of every group
+  task automatic iter_pass_thread();
+    for (int item = 0; item < item_count; item++) begin
+      while (!loaded[item]) @(posedge clk);
+      write_aq(item);
+      issue(`VMD_PASS_GRAM, item, 0);
+      for (int group = 0; group < item_groups[item]; group++) begin
+        issue(`VMD_PASS_MF, item, group);
+        issue(`VMD_PASS_ITER, item, group);
+      end
     end
   endtask
 
@@ -356,6 +476,24 @@ module tb_mac_array;
       end
     end
     if (rst_n && recording && est_last) void'(est_queue.pop_front());
+    if (rst_n && recording && sum_valid != 16'd0) begin
+      for (int port = 0; port < 16; port++) begin
+        logic signed [39:0] real_part, imag_part;
+        real_part = sum_data[80*port+:40];
+        imag_part = sum_data[80*port+40+:40];
+        if (sum_valid[port]) begin
+          $fdisplay(out_file, "S %0d %0d %0d %0d %0d %0d %0d", ctx_item[sum_ctx], ctx_group[sum_ctx],
+                    sum_iter, sum_re[4*port+:4], sum_layer[4*port+:4], real_part, imag_part);
+        end
+      end
+    end
+    if (rst_n && recording && sum_last) sum_groups++;
+    if (rst_n && recording && gram_valid && first_gram_cycle < 0) first_gram_cycle = cycle;
+    if (rst_n && recording && sum_valid != 16'd0 && first_sum_cycle < 0) first_sum_cycle = cycle;
+    if (rst_n && recording && gram_valid && gram_iter != iter_mode) begin
+      $display("FAIL: gram_iter %0d in a run with iterative mode %0d", gram_iter, iter_mode);
+      errors++;
+    end
   end
 
   // Start a Gram and an RE pass, then reset in the middle of the RE pass
@@ -426,6 +564,9 @@ module tb_mac_array;
       for (int g = 0; g < item_groups[item]; g++)
       for (int re = 0; re < RES; re++)
       for (int a = 0; a < PE_COUNT; a++) code = $fscanf(file, "%h", y_mem[item][g][re][a]);
+      for (int g = 0; g < item_groups[item]; g++)
+      for (int re = 0; re < RES; re++)
+      for (int l = 0; l < 16; l++) code = $fscanf(file, "%h", x_mem[item][g][re][l]);
     end
     $fclose(file);
   endtask
@@ -435,6 +576,11 @@ module tb_mac_array;
     longint watchdog;
     pass_valid  = 1'b0;
     pass_slot   = 2'd0;
+    pass_iter   = 1'b0;
+    pass_ctx    = 2'd0;
+    pass_wslot  = 2'd0;
+    aq_valid    = 1'b0;
+    iter_mode   = $test$plusargs("iter");
     h_row_valid = 1'b0;
     lane_weights = {`VMD_SLOTS * `VMD_MAX_ANT{`VMD_WEIGHT_ONE}};
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
@@ -452,10 +598,12 @@ module tb_mac_array;
     if (reset_at > 0) reset_in_traffic();
     fork
       load_thread();
-      pass_thread();
+      if (iter_mode) iter_pass_thread();
+      else pass_thread();
     join
     watchdog = cycle + 2000;
-    while ((gram_queue.size() != 0 || est_queue.size() != 0 || done_passes != issued_passes)
+    while ((gram_queue.size() != 0 || est_queue.size() != 0 || done_passes != issued_passes ||
+            sum_groups != 2 * group_count)
            && cycle < watchdog) begin
       @(posedge clk);
     end
@@ -480,7 +628,7 @@ module tb_mac_array;
 
   // Print accepted passes with their lengths and gaps
   task automatic report_cycles();
-    string names[3] = '{"gram", "filter", "re"};
+    string names[5] = '{"gram", "filter", "re", "mf", "iter"};
     longint total = accept_cycle[issued_passes-1] - accept_cycle[0];
     for (int p = 0; p < issued_passes; p++) begin
       longint span = (p + 1 < issued_passes) ? accept_cycle[p+1] - accept_cycle[p] : -1;
@@ -489,6 +637,14 @@ module tb_mac_array;
     end
     $display("cycles: %0d passes from first to last acceptance in %0d cycles", issued_passes,
              total);
+    if (accept_type[0] == `VMD_PASS_GRAM && first_gram_cycle >= 0) begin
+      $display("cycles: first Gram entry %0d cycles after its pass was accepted",
+               first_gram_cycle - accept_cycle[0]);
+    end
+    if (iter_mode && first_sum_cycle >= 0) begin
+      $display("cycles: first MF sum %0d cycles after its pass was accepted",
+               first_sum_cycle - accept_cycle[1]);
+    end
   endtask
 
 endmodule
