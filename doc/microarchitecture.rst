@@ -218,9 +218,14 @@ Flow control
 
 The read engine uses one ARID, so data returns in request order, and it
 keeps RREADY high, because every requester reserves its destination space
-before it requests. The channel stream has priority over data. The
-sequencer keeps at most two channel blocks in the conditioner and at most
-the sample buffer's depth of beats reserved. The estimate FIFO is
+before it requests. It bounds its reads in flight by beats, at
+``MAX_OUTSTANDING x BURST_BEATS`` (512), and tracks up to twice
+MAX_OUTSTANDING bursts, so that short requests (a 384-byte group at 8
+antennas) still cover the 300-cycle memory latency. A request that fits
+in one burst without crossing a 4 KB boundary is sent as one burst. The
+channel stream has priority over data. The sequencer keeps at most two
+channel blocks in the conditioner and at most the sample buffer's depth
+of beats reserved. The estimate FIFO is
 reserved group by group before the RE pass, and the write engine may push
 back on the demapper, which the FIFO absorbs. Completion records follow
 the last write response of their job, in descriptor order. The block
@@ -576,6 +581,8 @@ holds ``hload_ready`` low until the block is complete.
 ======================= ========== ================================================
 Signal                  Direction  Meaning
 ======================= ========== ================================================
+job_start_valid         sched>cond A job was dispatched into slot ``job_start_slot``
+                                   (the scheduler's dispatch handshake)
 hload_valid/ready       seq>cond   Load one item's H into an array H register
 hload_slot              seq>cond   Job slot
 hload_block_slot        seq>cond   Channel buffer block slot (0 or 1)
@@ -629,6 +636,33 @@ Bits     Field       Meaning
 4:2      hi_antenna  Antenna octet of the high half
 1:0      slot        Job slot, for the weights
 ======== =========== ==========================================================
+
+At each dispatch the conditioner works out the job's noise variance
+``N_job`` and its 64 whitening weights (``vmd_chan_noise``). It scans the
+variances for ``N_min`` and their sum, takes the reciprocal square root
+of ``N_min`` and then of every antenna's variance through one
+``vmd_rsqrt``, and writes one weight per cycle, so a job is ready about
+170 cycles after its dispatch. The weights hold still from then until the
+slot's next dispatch, which is what the data lane needs.
+
+Channel rows are stored as they arrive. On the way in, the largest
+component magnitude of each antenna over the block's estimates is kept
+(``vmd_chan_peak``). Once the block is complete and its job is ready, the
+antennas are scanned at one per cycle, each peak times its weight, which
+gives the block peak of ``P = H w`` exactly because ``w`` is positive.
+The exponent and ``sigma2`` follow seven cycles after the last antenna,
+and only then does ``hload_ready`` rise for the block.
+
+An H load reads one antenna row per cycle from the buffer, of both
+estimates when ``hload_weight`` is nonzero. The buffer has four banks of
+128 rows, by block slot and estimate parity, so an interpolating load of
+estimates 0 and 1 and the writes of the arriving block never meet in a
+bank. ``vmd_chan_norm`` multiplies each row by its antenna's weight,
+rounds to ``Hn`` and interpolates, and the rows reach the array eight
+cycles after they are read. ``hload_done_valid`` follows the last row by
+one cycle, nine cycles after the sweep ends, as before whitening and
+interpolation were added. The block slot is released with the done of
+its last load.
 
 Array passes
 ~~~~~~~~~~~~
@@ -798,9 +832,9 @@ The sequencer reserves estimate FIFO space with one group command per
 group (``grp_valid``/``grp_ready``, ``grp_slot``, ``grp_prb_index``,
 ``grp_symbol_index`` counting data symbols, ``grp_item_first`` to take the
 next item parameters, ``grp_drop`` to discard a failed job's group,
-``grp_pivot`` to zero the LLRs of an item whose pass shifts are out of
-range, and ``grp_job_end`` for a marker entry that carries no
-estimates). A group with ``grp_item_first`` consumes an item even when
+``grp_pivot`` to zero the LLRs and the SINR of an item whose pass shifts
+are out of range (set on every group of the item), and ``grp_job_end``
+for a marker entry that carries no estimates). A group with ``grp_item_first`` consumes an item even when
 ``grp_drop`` is set. The FIFO holds two groups of 12 REs by 16 layers, so
 a group can be reserved while the previous one is still in the array or
 draining.

@@ -15,7 +15,7 @@ module vmd_top #(
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
     parameter       SB_DEPTH        = 1024,
-    parameter [4:0] FEATURES        = 5'b10000
+    parameter [4:0] FEATURES        = 5'b10100
 ) (
     input wire clk,
     input wire rst_n,
@@ -600,6 +600,8 @@ module vmd_top #(
       .rst_n            (rst_sync_n),
       .flush            (flush),
       .job_desc         (job_desc),
+      .job_start_valid  (job_start_valid && job_start_ready),
+      .job_start_slot   (job_start_slot),
       .chan_beat_valid  (chan_beat_valid),
       .chan_beat_data   (chan_beat_data),
       .chan_beat_last   (chan_beat_last),
