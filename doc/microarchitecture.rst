@@ -193,6 +193,12 @@ update LAST_TAG, LAST_STATUS and the counters, and raise the interrupt
 bits), and reports ``abort_done``, ``fatal_valid`` with ``fatal_cause``
 and ``fatal_index``, and ``sched_idle`` and ``sched_busy`` for STATUS.
 
+Inside the scheduler, ``vmd_job_fetch`` fetches descriptors, runs
+``vmd_desc_check`` and stores the job table, one ``vmd_job_slot`` per
+table entry keeps the job's state and record fields, and ``vmd_job_cpl``
+writes the records in order. ``vmd_job_sched`` holds dispatch, abort and
+the fatal halts.
+
 Job table
 ~~~~~~~~~
 
@@ -397,7 +403,15 @@ The write engine reports ``wr_job_done_valid`` with ``wr_job_done_slot``,
 ``wr_job_done_err``, ``wr_job_err_resp``, ``wr_job_err_addr`` and
 ``wr_job_llr_bytes`` once a job's end marker has passed and every one of its
 data writes has its response. Under abort the end markers are dropped, so
-those jobs report no done. The scheduler then asks for the completion
-record on ``cpl_valid``/``cpl_ready`` with ``cpl_addr`` and
-``cpl_data[511:0]``, answered by ``cpl_done_valid`` and ``cpl_done_err``.
-Completion records are written even under abort.
+those jobs report no done. The write engine also pulses ``wr_resp_valid``
+with ``wr_resp_slot`` one cycle after each LLR or SINR write response and
+shows on ``wr_llr_bytes`` (32 bits per slot) the LLR bytes of each slot
+answered OKAY since the slot's last job end or flush. At the flush of an
+abort the scheduler takes LLR_BYTES of a stopped job from
+``wr_llr_bytes`` and ends its CYCLES at its last ``wr_resp_valid``, and a
+job that had no write response counts to its record.
+
+The scheduler then asks for the completion record on
+``cpl_valid``/``cpl_ready`` with ``cpl_addr`` and ``cpl_data[511:0]``,
+answered by ``cpl_done_valid`` and ``cpl_done_err``. Completion records
+are written even under abort.

@@ -1,2 +1,5 @@
 rtl/vmd_desc_check.v
+rtl/vmd_job_fetch.v
+rtl/vmd_job_slot.v
+rtl/vmd_job_cpl.v
 rtl/vmd_job_sched.v

@@ -289,6 +289,9 @@ module vmd_top #(
   wire [                                1:0] wr_job_err_resp;
   wire [                `VMD_AXI_ADDR_W-1:0] wr_job_err_addr;
   wire [                               31:0] wr_job_llr_bytes;
+  wire                                       wr_resp_valid;
+  wire [                    `VMD_SLOT_W-1:0] wr_resp_slot;
+  wire [                  `VMD_SLOTS*32-1:0] wr_llr_bytes;
 
   // Unit handshake outputs before the reset gate
   wire                                       s_axil_awready_unit;
@@ -427,6 +430,9 @@ module vmd_top #(
       .wr_job_err_resp       (wr_job_err_resp),
       .wr_job_err_addr       (wr_job_err_addr),
       .wr_job_llr_bytes      (wr_job_llr_bytes),
+      .wr_resp_valid         (wr_resp_valid),
+      .wr_resp_slot          (wr_resp_slot),
+      .wr_llr_bytes          (wr_llr_bytes),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
       .cpl_addr              (cpl_addr),
@@ -802,6 +808,9 @@ module vmd_top #(
       .wr_job_err_resp  (wr_job_err_resp),
       .wr_job_err_addr  (wr_job_err_addr),
       .wr_job_llr_bytes (wr_job_llr_bytes),
+      .wr_resp_valid    (wr_resp_valid),
+      .wr_resp_slot     (wr_resp_slot),
+      .wr_llr_bytes     (wr_llr_bytes),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),

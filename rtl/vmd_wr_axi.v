@@ -43,6 +43,10 @@ module vmd_wr_axi #(
     output reg  [                1:0] wr_job_err_resp,
     output reg  [`VMD_AXI_ADDR_W-1:0] wr_job_err_addr,
     output reg  [               31:0] wr_job_llr_bytes,
+    // Data write responses, and the LLR bytes of every slot answered OKAY so far
+    output reg                        wr_resp_valid,
+    output reg  [    `VMD_SLOT_W-1:0] wr_resp_slot,
+    output wire [  `VMD_SLOTS*32-1:0] wr_llr_bytes,
     // AXI4 write channels
     output wire [  `VMD_AXI_ID_W-1:0] m_axi_awid,
     output reg  [`VMD_AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -547,14 +551,27 @@ module vmd_wr_axi #(
     end
   end
 
-  // Report job ends
+  // Report job ends and data responses
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       wr_job_done_valid <= 1'b0;
+      wr_resp_valid     <= 1'b0;
     end else begin
       wr_job_done_valid <= done_go;
+      wr_resp_valid     <= b_data;
     end
   end
+
+  always @(posedge clk) begin
+    if (b_data) wr_resp_slot <= b_slot;
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < `VMD_SLOTS; gs = gs + 1) begin : g_slot_bytes
+      assign wr_llr_bytes[32*gs+:32] = llr_bytes_reg[gs];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (done_go) begin

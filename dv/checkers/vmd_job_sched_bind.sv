@@ -38,7 +38,7 @@ bind vmd_job_sched vmd_job_sched_checker u_job_sched_checker (
     .wr_quiet         (wr_quiet),
     .slot_state_flat  (slot_state_flat),
     .slot_index_flat  (slot_index_flat),
-    .alloc_ptr        (alloc_ptr_reg),
-    .head_ptr         (head_ptr_reg),
-    .fetch_state      (fetch_state_reg)
+    .alloc_ptr        (alloc_ptr),
+    .head_ptr         (head_ptr),
+    .fetch_state      (fetch_state)
 );

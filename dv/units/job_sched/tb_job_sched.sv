@@ -87,6 +87,9 @@ module tb_job_sched;
   logic [1:0] wr_job_done_slot, wr_job_err_resp;
   logic [63:0] wr_job_err_addr;
   logic [31:0] wr_job_llr_bytes;
+  logic wr_resp_valid;
+  logic [1:0] wr_resp_slot;
+  logic [SLOTS*32-1:0] wr_llr_bytes;
   logic cpl_valid, cpl_ready;
   logic [63:0] cpl_addr;
   logic [511:0] cpl_data;
@@ -195,6 +198,9 @@ module tb_job_sched;
       .wr_job_err_resp       (wr_job_err_resp),
       .wr_job_err_addr       (wr_job_err_addr),
       .wr_job_llr_bytes      (wr_job_llr_bytes),
+      .wr_resp_valid         (wr_resp_valid),
+      .wr_resp_slot          (wr_resp_slot),
+      .wr_llr_bytes          (wr_llr_bytes),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
       .cpl_addr              (cpl_addr),
@@ -248,6 +254,8 @@ module tb_job_sched;
     bit   completed;
     longint req_cycle;       // first cycle of the descriptor fetch request
     longint wr_done_cycle;
+    bit   wrote;             // a data write response came for the job
+    longint resp_cycle;      // the last one
     // plan
     bit   plan_rd_err;
     bit   plan_wr_err;
@@ -549,6 +557,8 @@ module tb_job_sched;
       pivot_valid       <= 1'b0;
       rd_err_valid      <= 1'b0;
       wr_job_done_valid <= 1'b0;
+      wr_resp_valid     <= 1'b0;
+      wr_llr_bytes      <= '0;
       seq_active.delete();
       wr_queue.delete();
       wr_wait = 0;
@@ -557,10 +567,17 @@ module tb_job_sched;
       pivot_valid       <= 1'b0;
       rd_err_valid      <= 1'b0;
       wr_job_done_valid <= 1'b0;
+      wr_resp_valid     <= 1'b0;
 
+      // An aborted job reports the bytes its slot counted when the flush came
       if (flush) begin
+        foreach (seq_active[i])
+          jobs[seq_active[i].serial].llr_bytes = wr_llr_bytes[32*seq_active[i].slot+:32];
+        foreach (wr_queue[i])
+          jobs[wr_queue[i].serial].llr_bytes = wr_llr_bytes[32*wr_queue[i].slot+:32];
         seq_active.delete();
         wr_queue.delete();
+        wr_llr_bytes <= '0;
       end
 
       // Accept jobs, at most two active
@@ -621,6 +638,20 @@ module tb_job_sched;
         end
       end
 
+      // Data write responses of dispatched jobs, also under abort until the write side is quiet
+      if (!flush && !(abort && wr_quiet) && seq_active.size() + wr_queue.size() > 0 &&
+          $urandom_range(0, 11) == 0) begin
+        active_t a;
+        int pick;
+        pick = $urandom_range(0, seq_active.size() + wr_queue.size() - 1);
+        a = pick < seq_active.size() ? seq_active[pick] : wr_queue[pick-seq_active.size()];
+        if (!(wr_job_done_valid && wr_job_done_slot == a.slot)) begin
+          wr_resp_valid <= 1'b1;
+          wr_resp_slot  <= a.slot;
+          wr_llr_bytes[32*a.slot+:32] <= wr_llr_bytes[32*a.slot+:32] + $urandom_range(0, 1536);
+        end
+      end
+
       // Report write completion in order
       if (!in_abort && wr_queue.size() > 0 && !wr_job_done_valid) begin
         if (wr_wait > 0) wr_wait--;
@@ -637,6 +668,7 @@ module tb_job_sched;
           wr_job_err_resp   <= jobs[a.serial].plan_wr_err ? 2'($urandom_range(2, 3)) : 2'd0;
           wr_job_err_addr   <= jobs[a.serial].plan_wr_err ? {$urandom, $urandom} : 64'd0;
           wr_job_llr_bytes  <= $urandom;
+          wr_llr_bytes[32*a.slot+:32] <= '0;
           wr_wait = $urandom_range(1, 40);
         end
       end
@@ -649,6 +681,12 @@ module tb_job_sched;
         jobs[serial].wr_addr = wr_job_err_addr;
         jobs[serial].llr_bytes = wr_job_llr_bytes;
         jobs[serial].wr_done_cycle = cycle;
+      end
+      if (wr_resp_valid) begin
+        int serial;
+        serial = serial_of_slot(wr_resp_slot);
+        jobs[serial].wrote = 1;
+        jobs[serial].resp_cycle = cycle;
       end
     end
   end
@@ -698,6 +736,7 @@ module tb_job_sched;
   longint cpl_issue_cycle;    // first cycle of the pending record request
   bit     cpl_valid_prev;
   longint cycles_worst;
+  int     aborted_with_data;  // ABORTED records of jobs that had written data
 
   // Note when the record request rises
   always @(posedge clk) begin
@@ -764,13 +803,17 @@ module tb_job_sched;
           fail($sformatf("job %0d pivots %0d, expected %0d", serial, cpl_data[`VMD_C_PIVOT_BLOCKS], jobs[serial].pivots));
         if (cpl_data[`VMD_C_FLAGS] != (jobs[serial].pivots != 0))
           fail($sformatf("job %0d flags %0d", serial, cpl_data[`VMD_C_FLAGS]));
-        if (cpl_data[`VMD_C_LLR_BYTES] != (jobs[serial].wr_done ? jobs[serial].llr_bytes : 0))
-          fail($sformatf("job %0d llr bytes %0d", serial, cpl_data[`VMD_C_LLR_BYTES]));
+        if (cpl_data[`VMD_C_LLR_BYTES] !=
+            (jobs[serial].wr_done || jobs[serial].wrote ? jobs[serial].llr_bytes : 0))
+          fail($sformatf("job %0d llr bytes %0d, expected %0d", serial, cpl_data[`VMD_C_LLR_BYTES],
+                         jobs[serial].wr_done || jobs[serial].wrote ? jobs[serial].llr_bytes : 0));
+        if (exp_status == `VMD_ST_ABORTED && jobs[serial].wrote) aborted_with_data++;
         if (cpl_data[`VMD_C_CYCLES] == 0) fail($sformatf("job %0d cycles zero", serial));
         // CYCLES ends at the last data write response, or at the record for a job without data
         begin
           longint expected, delta;
-          expected = (jobs[serial].wr_done ? jobs[serial].wr_done_cycle : cpl_issue_cycle) -
+          expected = (jobs[serial].wr_done ? jobs[serial].wr_done_cycle :
+                      jobs[serial].wrote ? jobs[serial].resp_cycle : cpl_issue_cycle) -
                      jobs[serial].req_cycle;
           delta = longint'(cpl_data[`VMD_C_CYCLES]) - expected;
           if (delta < 0) delta = -delta;
@@ -831,11 +874,11 @@ module tb_job_sched;
 
   task automatic note_abort_states();
     int state;
-    state = u_sched.gen_slot[0].state_reg;
+    state = u_sched.gen_slot[0].u_slot.state_reg;
     abort_state_seen[state]++;
-    state = u_sched.gen_slot[1].state_reg;
+    state = u_sched.gen_slot[1].u_slot.state_reg;
     abort_state_seen[state]++;
-    state = u_sched.gen_slot[2].state_reg;
+    state = u_sched.gen_slot[2].u_slot.state_reg;
     abort_state_seen[state]++;
   endtask
 
@@ -996,8 +1039,8 @@ module tb_job_sched;
     int length;
     length = $urandom_range(8, 20);
     $display("reset at cycle %0d for %0d cycles: %0d posted, %0d records, slots %0d %0d %0d",
-             cycle, length, posted, records, u_sched.gen_slot[0].state_reg,
-             u_sched.gen_slot[1].state_reg, u_sched.gen_slot[2].state_reg);
+             cycle, length, posted, records, u_sched.gen_slot[0].u_slot.state_reg,
+             u_sched.gen_slot[1].u_slot.state_reg, u_sched.gen_slot[2].u_slot.state_reg);
     rst_n <= 1'b0;
     @(posedge clk);
     repeat (length) begin
@@ -1035,6 +1078,7 @@ module tb_job_sched;
     errors = 0;
     withdrawn = 0;
     cycles_worst = 0;
+    aborted_with_data = 0;
     clear_scoreboard();
     foreach (code_seen[i]) code_seen[i] = 0;
     foreach (abort_state_seen[i]) abort_state_seen[i] = 0;
@@ -1148,11 +1192,11 @@ module tb_job_sched;
         fail($sformatf("watchdog: %0d of %0d jobs posted, %0d records, %0d outstanding", posted,
                        job_total, records, cpl_expect_serial.size()));
         $display("  slots %0d %0d %0d fetch %0d cpl %0d abort %0d head %0d dispatch %0d alloc %0d",
-                 u_sched.gen_slot[0].state_reg, u_sched.gen_slot[1].state_reg,
-                 u_sched.gen_slot[2].state_reg, u_sched.fetch_state_reg, u_sched.cpl_state_reg,
-                 u_sched.abort_state_reg, u_sched.head_ptr_reg, u_sched.dispatch_ptr_reg,
-                 u_sched.alloc_ptr_reg);
-        $display("  seq %0d wr %0d fetch queue %0d cpl_prod %0d cpl_cons %0d sw %0d full %0d", seq_active.size(), wr_queue.size(), fetch_queue.size(), cpl_prod, cpl_cons, cpl_sw_cons, u_sched.cpl_full_reg);
+                 u_sched.gen_slot[0].u_slot.state_reg, u_sched.gen_slot[1].u_slot.state_reg,
+                 u_sched.gen_slot[2].u_slot.state_reg, u_sched.u_fetch.fetch_state_reg, u_sched.u_cpl.cpl_state_reg,
+                 u_sched.abort_state_reg, u_sched.u_cpl.head_ptr_reg, u_sched.dispatch_ptr_reg,
+                 u_sched.u_fetch.alloc_ptr_reg);
+        $display("  seq %0d wr %0d fetch queue %0d cpl_prod %0d cpl_cons %0d sw %0d full %0d", seq_active.size(), wr_queue.size(), fetch_queue.size(), cpl_prod, cpl_cons, cpl_sw_cons, u_sched.u_cpl.cpl_full_reg);
         break;
       end
     end
@@ -1193,6 +1237,7 @@ module tb_job_sched;
     if ((desc_err_job >= 0 || cpl_err_job >= 0) && !fatal_seen) fail("fatal halt never seen");
 
     $display("largest CYCLES difference from the request and end cycles: %0d", cycles_worst);
+    $display("aborted jobs that had written data: %0d", aborted_with_data);
     $display("records %0d: ok %0d invalid %0d read_err %0d write_err %0d aborted %0d, pivots %0d, cycles %0d",
              records, records_by_status[0], records_by_status[1], records_by_status[2],
              records_by_status[3], records_by_status[4], pivot_total, cycle);

@@ -75,6 +75,9 @@ module tb_wr_engine;
   wire [1:0]   wr_job_err_resp;
   wire [63:0]  wr_job_err_addr;
   wire [31:0]  wr_job_llr_bytes;
+  wire         wr_resp_valid;
+  wire [1:0]   wr_resp_slot;
+  wire [95:0]  wr_llr_bytes;
 
   wire [3:0]   awid;
   wire [63:0]  awaddr;
@@ -142,6 +145,9 @@ module tb_wr_engine;
       .wr_job_err_resp  (wr_job_err_resp),
       .wr_job_err_addr  (wr_job_err_addr),
       .wr_job_llr_bytes (wr_job_llr_bytes),
+      .wr_resp_valid    (wr_resp_valid),
+      .wr_resp_slot     (wr_resp_slot),
+      .wr_llr_bytes     (wr_llr_bytes),
       .m_axi_awid       (awid),
       .m_axi_awaddr     (awaddr),
       .m_axi_awlen      (awlen),
@@ -659,6 +665,19 @@ module tb_wr_engine;
     check_memory(1);
   endtask
 
+  // LLR bytes of a job that memory has seen written
+  function automatic int llr_bytes_written(job_t job);
+    int count;
+    longint unsigned length;
+    count = 0;
+    for (int u = 0; u < job.ues; u++) begin
+      length = RES * job.layers_of_ue[u] * job.qm_of_ue[u] * job.prb_count * job.symbols;
+      for (longint unsigned a = job.llr_base[u]; a < job.llr_base[u] + length; a++)
+        if (mem.byte_written(a)) count++;
+    end
+    return count;
+  endfunction
+
   task automatic test_abort();
     job_t jobs[$];
     job_t clean[$];
@@ -693,6 +712,18 @@ module tb_wr_engine;
     if (dut.u_axi_wr_checker.outstanding != 0) fail("responses outstanding at wr_quiet");
     if (awvalid || wvalid) fail("AW or W valid at wr_quiet");
     $display("quiet at cycle %0d, %0d cycles after abort", cycle, waited);
+
+    // Every unfinished job's slot counts the LLR bytes that reached memory
+    foreach (done_queue[i]) begin
+      int written;
+      written = llr_bytes_written(done_queue[i]);
+      $display("job %0d on slot %0d: %0d LLR bytes written before the abort, slot count %0d",
+               done_queue[i].id, done_queue[i].slot, written,
+               wr_llr_bytes[32*done_queue[i].slot+:32]);
+      if (wr_llr_bytes[32*done_queue[i].slot+:32] != written)
+        fail($sformatf("slot %0d counts %0d LLR bytes, %0d were written", done_queue[i].slot,
+                       wr_llr_bytes[32*done_queue[i].slot+:32], written));
+    end
     repeat (200) begin
       @(posedge clk);
       if (!wr_quiet || awvalid || wvalid) fail("write activity after wr_quiet");
