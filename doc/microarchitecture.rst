@@ -389,6 +389,13 @@ for a marker entry that carries no estimates). A group with ``grp_item_first`` c
 a group can be reserved while the previous one is still in the array or
 draining.
 
+Item parameters come from the solver on ``item_*`` and, for iterative
+jobs, from ``vmd_iter_ctrl`` on ``iter_item_*`` in the same format. The
+demapper takes the item of a group with ``grp_item_first`` from the port
+that the MODE of the group's job names, so each source is read in its own
+item order. Until ``vmd_iter_ctrl`` is wired, the top ties
+``iter_item_valid`` low.
+
 The demapper sends LLRs to the write engine on ``llr_valid``/``llr_ready``
 with ``llr_slot``, ``llr_prb_index``, ``llr_symbol_index``, ``llr_re``,
 ``llr_layer0``, ``llr_layers`` (1 to 8), ``llr_data[511:0]`` (layer

@@ -40,6 +40,14 @@ module vmd_demapper #(
     input  wire [             `VMD_MAX_LAYERS*32-1:0] item_sinr,
     input  wire                                       item_pivot,
 
+    // Item parameters of iterative jobs, in the solver's format
+    input  wire                                       iter_item_valid,
+    output wire                                       iter_item_ready,
+    input  wire [  `VMD_MAX_LAYERS*`VMD_UNBIAS_W-1:0] iter_item_unbias,
+    input  wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] iter_item_llr_scale,
+    input  wire [             `VMD_MAX_LAYERS*32-1:0] iter_item_sinr,
+    input  wire                                       iter_item_pivot,
+
     // LLR words to the write engine
     output wire                       llr_valid,
     input  wire                       llr_ready,
@@ -121,6 +129,12 @@ module vmd_demapper #(
   wire                                          head_group;
   wire                                          head_ready;
   wire                                          take_item;
+  wire                                          head_iterative;
+  wire                                          next_item_valid;
+  wire    [  `VMD_MAX_LAYERS*`VMD_UNBIAS_W-1:0] next_item_unbias;
+  wire    [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] next_item_llr_scale;
+  wire    [             `VMD_MAX_LAYERS*32-1:0] next_item_sinr;
+  wire                                          next_item_pivot;
   wire                                          last_read;
   wire    [                                3:0] word_layers;
   wire    [                    `VMD_DESC_W-1:0] head_desc;
@@ -191,9 +205,19 @@ module vmd_demapper #(
   assign head_desc = job_desc[cmd_slot*`VMD_DESC_W+:`VMD_DESC_W];
   assign {head_layers_high, head_layers_field} = head_desc[`VMD_D_LAYERS];
   assign head_group = cmd_valid && !cmd_job_end;
-  assign head_ready = head_group && group_full[drain_buf] && (!cmd_item_first || item_valid);
+  assign head_ready = head_group && group_full[drain_buf] && (!cmd_item_first || next_item_valid);
   assign take_item = (state_reg == D_IDLE) && head_ready && cmd_item_first;
-  assign item_ready = take_item;
+
+  // Take the item from the solver or the iterative control by the job's mode, so that each
+  // source is read in its own item order
+  assign head_iterative = (head_desc[`VMD_D_MODE] == `VMD_MODE_ITERATIVE);
+  assign next_item_valid = head_iterative ? iter_item_valid : item_valid;
+  assign next_item_unbias = head_iterative ? iter_item_unbias : item_unbias;
+  assign next_item_llr_scale = head_iterative ? iter_item_llr_scale : item_llr_scale;
+  assign next_item_sinr = head_iterative ? iter_item_sinr : item_sinr;
+  assign next_item_pivot = head_iterative ? iter_item_pivot : item_pivot;
+  assign item_ready = take_item && !head_iterative;
+  assign iter_item_ready = take_item && head_iterative;
 
   // Keep the output FIFO able to take every word in the pipeline
   assign credit_ok = ({1'b0, out_count} + {1'b0, inflight_reg}) < OUT_DEPTH;
@@ -219,7 +243,7 @@ module vmd_demapper #(
     end else begin
       reserved_reg <= reserved_reg + ((cmd_in_valid && !grp_job_end) ? 2'd1 : 2'd0) -
                       (release_valid ? 2'd1 : 2'd0);
-      if (take_item) pivot_reg <= item_pivot;
+      if (take_item) pivot_reg <= next_item_pivot;
       case (state_reg)
         D_IDLE: begin
           if (head_ready && !cmd_drop) begin
@@ -249,8 +273,8 @@ module vmd_demapper #(
   // Item parameters and layer modulations of the group
   always @(posedge clk) begin
     if (take_item) begin
-      unbias_reg <= item_unbias;
-      scale_reg  <= item_llr_scale;
+      unbias_reg <= next_item_unbias;
+      scale_reg  <= next_item_llr_scale;
     end
     if ((state_reg == D_IDLE) && head_ready && !cmd_drop) begin
       for (layer = 0; layer < `VMD_MAX_LAYERS; layer = layer + 1) begin
@@ -379,7 +403,7 @@ module vmd_demapper #(
       .grp_job_end     (grp_job_end),
       .grp_pivot       (grp_pivot),
       .item_fire       (take_item),
-      .item_sinr       (item_sinr),
+      .item_sinr       (next_item_sinr),
       .sinr_valid      (sinr_valid),
       .sinr_ready      (sinr_ready),
       .sinr_slot       (sinr_slot),

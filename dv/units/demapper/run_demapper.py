@@ -17,6 +17,8 @@ def main():
     parser.add_argument("--groups", type=int, default=120)
     parser.add_argument("--stall", type=int, default=30)
     parser.add_argument("--ports", type=int, default=16)
+    parser.add_argument("--iter-jobs", action="store_true",
+                        help="make every second job iterative, with items on the second port")
     args = parser.parse_args()
 
     binary = simlib.build("demapper", "tb_demapper",
@@ -34,7 +36,8 @@ def main():
             return 1
         dump = os.path.join(folder, "dump.txt")
         code = simlib.run(binary, [f"+vectors={folder}", f"+stall={args.stall}",
-                                   f"+ports={args.ports}", f"+est_dump={dump}"], seed=seed)
+                                   f"+ports={args.ports}", f"+est_dump={dump}"] +
+                         (["+iter_jobs"] if args.iter_jobs else []), seed=seed)
         failed += code != 0
 
         # Compare the monitor's estimate dump with the stimulus

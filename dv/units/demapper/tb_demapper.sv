@@ -23,6 +23,10 @@ module tb_demapper;
   logic [16*18-1:0] item_unbias;
   logic [16*18-1:0] item_llr_scale;
   logic [16*32-1:0] item_sinr;
+  logic iter_item_valid, iter_item_ready, iter_item_pivot;
+  logic [16*18-1:0] iter_item_unbias;
+  logic [16*18-1:0] iter_item_llr_scale;
+  logic [16*32-1:0] iter_item_sinr;
   logic llr_valid, llr_ready, llr_group_last, llr_job_end;
   logic [1:0] llr_slot;
   logic [8:0] llr_prb_index;
@@ -62,6 +66,12 @@ module tb_demapper;
       .item_llr_scale  (item_llr_scale),
       .item_sinr       (item_sinr),
       .item_pivot      (item_pivot),
+      .iter_item_valid (iter_item_valid),
+      .iter_item_ready (iter_item_ready),
+      .iter_item_unbias(iter_item_unbias),
+      .iter_item_llr_scale(iter_item_llr_scale),
+      .iter_item_sinr  (iter_item_sinr),
+      .iter_item_pivot (iter_item_pivot),
       .llr_valid       (llr_valid),
       .llr_ready       (llr_ready),
       .llr_slot        (llr_slot),
@@ -125,6 +135,8 @@ module tb_demapper;
   group_t groups[$];
   group_t est_queue[$];
   item_t  items[$];
+  item_t  iter_items[$];
+  bit     iter_jobs;
   word_t  words[$];
   int     job_layers[3];
   int     job_mods[3][16];
@@ -154,6 +166,8 @@ module tb_demapper;
         desc[`VMD_D_LAYERS] = layers[7:0];
         desc[`VMD_D_SYMBOL_MASK] = 14'h3FFF;
         desc[`VMD_D_PRB_COUNT] = 9'd3;
+        // Every second job is iterative and takes its items from the second port
+        if (iter_jobs && descs.size() % 2 == 1) desc[`VMD_D_MODE] = `VMD_MODE_ITERATIVE;
         for (k = 0; k < 16; k++) begin
           code = $fscanf(fd, "%d", value);
           desc[`VMD_D_LAYER_MOD_LSB+4*k+:4] = value[3:0];
@@ -178,7 +192,8 @@ module tb_demapper;
           code = $fscanf(fd, "%d", wide);
           it.sinr[32*k+:32] = wide[31:0];
         end
-        items.push_back(it);
+        if (descs[descs.size()-1][`VMD_D_MODE] == `VMD_MODE_ITERATIVE) iter_items.push_back(it);
+        else items.push_back(it);
       end else if (kind == "group") begin
         int s, p, y, f, d, v;
         code = $fscanf(fd, "%d %d %d %d %d %d", s, p, y, f, d, v);
@@ -223,8 +238,8 @@ module tb_demapper;
       words.push_back(w);
     end
     $fclose(fd);
-    $display("demapper: %0d group commands, %0d items, %0d expected words", groups.size(),
-             items.size(), words.size());
+    $display("demapper: %0d group commands, %0d solver items, %0d iterative items, %0d expected words",
+             groups.size(), items.size(), iter_items.size(), words.size());
   endtask
 
   function automatic bit stall();
@@ -304,6 +319,25 @@ module tb_demapper;
     end
   end
 
+  // Item parameters of iterative jobs in their own order
+  int next_iter_item = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iter_item_valid <= 1'b0;
+    end else begin
+      if (iter_item_valid && iter_item_ready) begin
+        iter_item_valid <= 1'b0;
+        next_iter_item++;
+      end else if (!iter_item_valid && next_iter_item < iter_items.size() && !stall()) begin
+        iter_item_valid     <= 1'b1;
+        iter_item_pivot     <= iter_items[next_iter_item].pivot;
+        iter_item_unbias    <= iter_items[next_iter_item].unbias;
+        iter_item_llr_scale <= iter_items[next_iter_item].scale;
+        iter_item_sinr      <= iter_items[next_iter_item].sinr;
+      end
+    end
+  end
+
   // Compare every LLR word with the model
   int next_word = 0;
   logic llr_go;
@@ -348,6 +382,7 @@ module tb_demapper;
     if (!$value$plusargs("vectors=%s", folder)) folder = ".";
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
     if (!$value$plusargs("ports=%d", port_max)) port_max = 16;
+    iter_jobs = $test$plusargs("iter_jobs");
     load(folder);
     job_desc = '0;
     repeat (5) @(posedge clk);
@@ -362,6 +397,9 @@ module tb_demapper;
       end
     end
     if (next_word < words.size()) fail_check($sformatf("watchdog: %0d of %0d words", next_word, words.size()));
+    if (next_item != items.size() || next_iter_item != iter_items.size())
+      fail_check($sformatf("items taken %0d of %0d from the solver, %0d of %0d iterative",
+                           next_item, items.size(), next_iter_item, iter_items.size()));
     repeat (50) @(posedge clk);
     $display("demapper: %0d words checked and %0d SINR records taken in %0d cycles, %0d%% stalls",
              next_word, sinr_records, cycle, stall_pct);
