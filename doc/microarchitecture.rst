@@ -165,6 +165,18 @@ Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
 
 The antenna count does not change these figures, because fewer antennas
 shorten the data lane as much as the packed copies share the demapper.
+
+The write engine splits each LLR word at UE boundaries into up to four
+segments a cycle and writes one staging beat a cycle, so it keeps up with
+the array for one to four UEs at 16 layers (25 and 36 cycles per group,
+``wr_rate``). With one UE per layer a 16-layer group takes 71.5 cycles
+against the array's 48, because every UE's beat fills at the same RE and
+those staging writes wait for one another (``wr_rate_array``, a known
+failure). A slot of 273 PRBs at 13 data symbols with 16 single-layer UEs
+at 256QAM has 3,549 groups of 16 chunks of 96 bytes: 56,784 write bursts
+and 113,568 W beats (141,960 when LLR_BASE is not 32-byte aligned), which
+the write port carries in under 60 percent of the slot, but about 254,000
+cycles of staging, above the 245,760-cycle slot.
 Iterative mode is not built. Its plan budget at 16 layers and two
 iterations is 126 cycles per PRB and symbol including the first-order
 step of the numerics chapter, so 150 PRBs of 13 symbols take 245,700

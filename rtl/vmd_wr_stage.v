@@ -5,7 +5,8 @@
 module vmd_wr_stage #(
     parameter UE_BYTES_W = 11,
     parameter STAGE_AW = 6,
-    parameter GROUP_DEPTH = 4
+    parameter GROUP_DEPTH = 4,
+    parameter LANES = 4
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -55,6 +56,8 @@ module vmd_wr_stage #(
   localparam [STAGE_AW:0] RING_BEATS = 1 << STAGE_AW;
   localparam CREDIT_W = $clog2(GROUP_DEPTH + 1);
   localparam [CREDIT_W-1:0] GROUP_CREDITS = GROUP_DEPTH;
+  localparam WRITES = 2 * LANES;
+  localparam STEP_W = $clog2(WRITES);
 
   // Input skid FIFO
   wire in_push;
@@ -107,7 +110,7 @@ module vmd_wr_stage #(
   wire [            3:0] head_layers = head_data[DATA_W+:4];
   wire [     DATA_W-1:0] head_word = head_data[DATA_W-1:0];
 
-  // Split the head word at UE boundaries, two segments per cycle
+  // Split the head word at UE boundaries, LANES segments per cycle
   reg  [            2:0] split_reg;
   reg                    in_group_reg;
   reg  [   STAGE_AW-1:0] next_base_reg;
@@ -119,25 +122,43 @@ module vmd_wr_stage #(
   wire [           63:0] slot_layer_end = table_layer_end[64*head_slot+:64];
   wire [           63:0] slot_layer_qm = table_layer_qm[64*head_slot+:64];
   wire [            3:0] word_last = head_layer0 + head_layers - 4'd1;
-  wire [            3:0] first_layer = head_layer0 + {1'b0, split_reg};
-  wire [            3:0] first_ue_last = slot_layer_end[4*first_layer+:4];
-  wire [            3:0] first_last = (first_ue_last < word_last) ? first_ue_last : word_last;
-  wire                   second_on = (first_last != word_last);
-  wire [            3:0] second_layer = first_last + 4'd1;
-  wire [            3:0] second_ue_last = slot_layer_end[4*second_layer+:4];
-  wire [            3:0] second_last = (second_ue_last < word_last) ? second_ue_last : word_last;
-  wire [            3:0] taken_last = second_on ? second_last : first_last;
-  wire                   word_done = (taken_last == word_last);
-  wire [            2:0] split_next = taken_last[2:0] - head_layer0[2:0] + 3'd1;
-  wire                   group_start = !head_job_end && !in_group_reg;
-  wire                   needs_credit = head_job_end || group_start;
-  wire                   credit_ok = !needs_credit || (credits_used_reg != GROUP_CREDITS);
-  wire [            5:0] group_beats = table_group_beats[6*head_slot+:6];
-  wire [     STAGE_AW:0] ring_need = ring_used_reg + group_beats;
-  wire                   ring_ok = !group_start || (ring_need <= RING_BEATS);
-  wire                   advance = !hold_reg;
-  wire                   emit = head_valid && !abort && advance && credit_ok && ring_ok;
-  wire                   group_pop;
+
+  reg  [    4*LANES-1:0] cut_first;
+  reg  [    4*LANES-1:0] cut_last;
+  reg  [      LANES-1:0] cut_on;
+  reg  [            3:0] cut_cursor;
+  reg  [            3:0] cut_ue_last;
+  reg  [            3:0] taken_last;
+  reg                    cut_open;
+
+  // Walk the segments from the split point; each ends at its UE's last layer or the word's
+  always @(*) begin : cut_walk
+    integer k;
+    cut_cursor = head_layer0 + {1'b0, split_reg};
+    cut_open   = 1'b1;
+    taken_last = cut_cursor;
+    for (k = 0; k < LANES; k = k + 1) begin
+      cut_on[k]    = cut_open;
+      cut_first[4*k+:4] = cut_cursor;
+      cut_ue_last  = slot_layer_end[4*cut_cursor+:4];
+      cut_last[4*k+:4]  = (cut_ue_last < word_last) ? cut_ue_last : word_last;
+      if (cut_open) taken_last = cut_last[4*k+:4];
+      cut_open   = cut_open && (cut_last[4*k+:4] != word_last);
+      cut_cursor = cut_last[4*k+:4] + 4'd1;
+    end
+  end
+
+  wire              word_done = (taken_last == word_last);
+  wire [       2:0] split_next = taken_last[2:0] - head_layer0[2:0] + 3'd1;
+  wire              group_start = !head_job_end && !in_group_reg;
+  wire              needs_credit = head_job_end || group_start;
+  wire              credit_ok = !needs_credit || (credits_used_reg != GROUP_CREDITS);
+  wire [       5:0] group_beats = table_group_beats[6*head_slot+:6];
+  wire [STAGE_AW:0] ring_need = ring_used_reg + group_beats;
+  wire              ring_ok = !group_start || (ring_need <= RING_BEATS);
+  wire              advance = !hold_reg;
+  wire              emit = head_valid && !abort && advance && credit_ok && ring_ok;
+  wire              group_pop;
 
   assign head_pop = head_valid && (abort || (emit && (head_job_end || word_done)));
 
@@ -150,11 +171,11 @@ module vmd_wr_stage #(
   reg [ `VMD_SYM_W-1:0] seg_symbol_reg;
   reg [ `VMD_PRB_W-1:0] seg_prb_reg;
   reg [     DATA_W-1:0] seg_word_reg;
-  reg [            1:0] seg_on_reg;
-  reg [            3:0] seg_ue_reg         [0:1];
-  reg [            2:0] seg_index_reg      [0:1];
-  reg [            3:0] seg_count_reg      [0:1];
-  reg [            3:0] seg_qm_reg         [0:1];
+  reg [      LANES-1:0] seg_on_reg;
+  reg [            3:0] seg_ue_reg         [0:LANES-1];
+  reg [            2:0] seg_index_reg      [0:LANES-1];
+  reg [            3:0] seg_count_reg      [0:LANES-1];
+  reg [            3:0] seg_qm_reg         [0:LANES-1];
   reg [   STAGE_AW-1:0] group_base_reg;
 
   always @(posedge clk) begin
@@ -181,7 +202,8 @@ module vmd_wr_stage #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : seg_load
+    integer k;
     if (advance && emit) begin
       seg_end_reg        <= head_job_end;
       seg_group_last_reg <= head_group_last && word_done;
@@ -190,15 +212,13 @@ module vmd_wr_stage #(
       seg_symbol_reg     <= head_symbol;
       seg_prb_reg        <= head_prb;
       seg_word_reg       <= head_word;
-      seg_on_reg         <= {second_on && !head_job_end, !head_job_end};
-      seg_ue_reg[0]      <= slot_layer_ue[4*first_layer+:4];
-      seg_ue_reg[1]      <= slot_layer_ue[4*second_layer+:4];
-      seg_index_reg[0]   <= split_reg;
-      seg_index_reg[1]   <= second_layer[2:0] - head_layer0[2:0];
-      seg_count_reg[0]   <= first_last - first_layer + 4'd1;
-      seg_count_reg[1]   <= second_last - second_layer + 4'd1;
-      seg_qm_reg[0]      <= slot_layer_qm[4*first_layer+:4];
-      seg_qm_reg[1]      <= slot_layer_qm[4*second_layer+:4];
+      seg_on_reg         <= cut_on & {LANES{!head_job_end}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        seg_ue_reg[k]    <= slot_layer_ue[4*cut_first[4*k+:4]+:4];
+        seg_index_reg[k] <= cut_first[4*k+:3] - head_layer0[2:0];
+        seg_count_reg[k] <= cut_last[4*k+:4] - cut_first[4*k+:4] + 4'd1;
+        seg_qm_reg[k]    <= slot_layer_qm[4*cut_first[4*k+:4]+:4];
+      end
     end
   end
 
@@ -224,13 +244,13 @@ module vmd_wr_stage #(
   reg     [   STAGE_AW-1:0] place_base_reg;
   reg     [ `VMD_SYM_W-1:0] place_symbol_reg;
   reg     [ `VMD_PRB_W-1:0] place_prb_reg;
-  reg     [            1:0] place_on_reg;
-  reg     [            1:0] place_chunk_end_reg;
-  reg     [            3:0] place_ue_reg         [ 0:1];
-  reg     [            5:0] place_lane_reg       [ 0:1];
-  reg     [            6:0] place_len_reg        [ 0:1];
-  reg     [   STAGE_AW-1:0] place_addr_reg       [ 0:1];
-  reg     [     DATA_W-1:0] place_data_reg       [ 0:1];
+  reg     [      LANES-1:0] place_on_reg;
+  reg     [      LANES-1:0] place_chunk_end_reg;
+  reg     [            3:0] place_ue_reg         [0:LANES-1];
+  reg     [            5:0] place_lane_reg       [0:LANES-1];
+  reg     [            6:0] place_len_reg        [0:LANES-1];
+  reg     [   STAGE_AW-1:0] place_addr_reg       [0:LANES-1];
+  reg     [     DATA_W-1:0] place_data_reg       [0:LANES-1];
 
   reg                       merge_valid_reg;
   reg                       merge_end_reg;
@@ -239,36 +259,37 @@ module vmd_wr_stage #(
   reg     [   STAGE_AW-1:0] merge_base_reg;
   reg     [ `VMD_SYM_W-1:0] merge_symbol_reg;
   reg     [ `VMD_PRB_W-1:0] merge_prb_reg;
-  reg     [            1:0] merge_last_step_reg;
-  reg     [            1:0] merge_step_reg;
-  reg     [            1:0] merge_on_reg;
-  reg     [            1:0] merge_full_reg;
-  reg     [            1:0] merge_spill_reg;
-  reg     [            1:0] merge_main_reg;
-  reg     [            1:0] merge_extra_reg;
-  reg     [            3:0] merge_ue_reg         [ 0:1];
-  reg     [            5:0] merge_lane_reg       [ 0:1];
-  reg     [   STAGE_AW-1:0] merge_addr_reg       [ 0:1];
-  reg     [     DATA_W-1:0] merge_data_reg       [ 0:1];
+  reg     [     STEP_W-1:0] merge_last_step_reg;
+  reg     [     STEP_W-1:0] merge_step_reg;
+  reg     [      LANES-1:0] merge_on_reg;
+  reg     [      LANES-1:0] merge_full_reg;
+  reg     [      LANES-1:0] merge_spill_reg;
+  reg     [     WRITES-1:0] merge_writes_reg;
+  reg     [            3:0] merge_ue_reg         [0:LANES-1];
+  reg     [            5:0] merge_lane_reg       [0:LANES-1];
+  reg     [   STAGE_AW-1:0] merge_addr_reg       [0:LANES-1];
+  reg     [     DATA_W-1:0] merge_data_reg       [0:LANES-1];
 
   // Fill position of every UE's chunk
-  reg     [ UE_BYTES_W-1:0] fill_reg             [0:15];
-  wire    [ UE_BYTES_W-1:0] seg_next             [ 0:1];
-  wire    [ UE_BYTES_W-1:0] seg_pos              [ 0:1];
-  wire    [            6:0] seg_len              [ 0:1];
-  wire    [     DATA_W-1:0] compact              [ 0:1];
-  wire                      seg_chunk_end        [ 0:1];
-  wire    [   STAGE_AW-1:0] seg_addr             [ 0:1];
-  wire    [     DATA_W-1:0] rotated              [ 0:1];
-  wire    [            6:0] reach                [ 0:1];
-  wire    [     DATA_W-1:0] merged               [ 0:1];
-  wire    [     DATA_W-1:0] partial_flat         [0:15];
+  reg     [ UE_BYTES_W-1:0] fill_reg             [     0:15];
+  wire    [ UE_BYTES_W-1:0] seg_next             [0:LANES-1];
+  wire    [ UE_BYTES_W-1:0] seg_pos              [0:LANES-1];
+  wire    [            6:0] seg_len              [0:LANES-1];
+  wire    [     DATA_W-1:0] compact              [0:LANES-1];
+  wire    [      LANES-1:0] seg_chunk_end;
+  wire    [   STAGE_AW-1:0] seg_addr             [0:LANES-1];
+  wire    [     DATA_W-1:0] rotated              [0:LANES-1];
+  wire    [            6:0] reach                [0:LANES-1];
+  wire    [     DATA_W-1:0] merged               [0:LANES-1];
+  wire    [     DATA_W-1:0] partial_flat         [     0:15];
+  wire    [      LANES-1:0] place_full;
+  wire    [      LANES-1:0] place_spill;
   integer                   ue;
 
   genvar gb;
   genvar gl;
   generate
-    for (gl = 0; gl < 2; gl = gl + 1) begin : g_lane
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
 
       // Compact the segment's layers to Qm bytes each
       wire [DATA_W-1:0] shifted = seg_word_reg >> (64 * seg_index_reg[gl]);
@@ -310,6 +331,8 @@ module vmd_wr_stage #(
       assign rotated[gl] = (place_data_reg[gl] << (8 * place_lane_reg[gl])) |
           (place_data_reg[gl] >> (DATA_W - 8 * place_lane_reg[gl]));
       assign reach[gl] = {1'b0, place_lane_reg[gl]} + place_len_reg[gl];
+      assign place_full[gl] = (reach[gl] >= 7'd64);
+      assign place_spill[gl] = (reach[gl] > 7'd64);
 
       always @(posedge clk) begin
         if (advance && place_valid_reg) begin
@@ -330,26 +353,41 @@ module vmd_wr_stage #(
     end
   endgenerate
 
-  always @(posedge clk) begin
+  // Advance the fill of every UE in the segment stage; the segments of a word own distinct UEs
+  always @(posedge clk) begin : fill_update
+    integer k;
     if (!rst_n || flush) begin
       for (ue = 0; ue < 16; ue = ue + 1) fill_reg[ue] <= {UE_BYTES_W{1'b0}};
     end else if (advance && seg_valid_reg && !seg_end_reg) begin
       for (ue = 0; ue < 16; ue = ue + 1) begin
-        if (seg_group_last_reg) fill_reg[ue] <= {UE_BYTES_W{1'b0}};
-        else if (seg_ue_reg[0] == ue[3:0]) fill_reg[ue] <= seg_next[0];
-        else if (seg_on_reg[1] && (seg_ue_reg[1] == ue[3:0])) fill_reg[ue] <= seg_next[1];
+        if (seg_group_last_reg) begin
+          fill_reg[ue] <= {UE_BYTES_W{1'b0}};
+        end else begin
+          for (k = 0; k < LANES; k = k + 1) begin
+            if (seg_on_reg[k] && (seg_ue_reg[k] == ue[3:0])) fill_reg[ue] <= seg_next[k];
+          end
+        end
       end
     end
   end
 
-  // Count the beat writes of the pair: a full beat or a chunk end each, plus a spilled chunk end
-  wire [1:0] place_full = {reach[1] >= 7'd64, reach[0] >= 7'd64};
-  wire [1:0] place_spill = {reach[1] > 7'd64, reach[0] > 7'd64};
-  wire [1:0] place_main = place_on_reg & (place_full | place_chunk_end_reg);
-  wire [1:0] place_extra = place_on_reg & place_spill & place_chunk_end_reg;
-  wire [2:0] place_writes = {2'b00, place_main[0]} + {2'b00, place_extra[0]} +
-      {2'b00, place_main[1]} + {2'b00, place_extra[1]};
-  wire [1:0] place_last_step = (place_writes == 3'd0) ? 2'd0 : place_writes[1:0] - 2'd1;
+  // List the beat writes of the pass in lane order: a full beat or a chunk end, then a spill
+  reg [WRITES-1:0] place_writes;
+  reg [       3:0] place_write_count;
+
+  always @(*) begin : write_list
+    integer k;
+    place_write_count = 4'd0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      place_writes[2*k] = place_on_reg[k] && (place_full[k] || place_chunk_end_reg[k]);
+      place_writes[2*k+1] = place_on_reg[k] && place_spill[k] && place_chunk_end_reg[k];
+      place_write_count = place_write_count + {3'd0, place_writes[2*k]} +
+          {3'd0, place_writes[2*k+1]};
+    end
+  end
+
+  wire [STEP_W-1:0] place_last_step = (place_write_count == 4'd0) ? {STEP_W{1'b0}} :
+      place_write_count[STEP_W-1:0] - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -370,7 +408,7 @@ module vmd_wr_stage #(
       place_symbol_reg     <= seg_symbol_reg;
       place_prb_reg        <= seg_prb_reg;
       place_on_reg         <= seg_on_reg;
-      place_chunk_end_reg  <= {seg_chunk_end[1], seg_chunk_end[0]};
+      place_chunk_end_reg  <= seg_chunk_end;
     end
   end
 
@@ -382,59 +420,85 @@ module vmd_wr_stage #(
       merge_base_reg       <= place_base_reg;
       merge_symbol_reg     <= place_symbol_reg;
       merge_prb_reg        <= place_prb_reg;
-      merge_last_step_reg  <= place_end_reg ? 2'd0 : place_last_step;
+      merge_last_step_reg  <= place_end_reg ? {STEP_W{1'b0}} : place_last_step;
       merge_on_reg         <= place_on_reg;
       merge_full_reg       <= place_full;
       merge_spill_reg      <= place_spill;
-      merge_main_reg       <= place_main;
-      merge_extra_reg      <= place_extra;
+      merge_writes_reg     <= place_writes;
     end
   end
 
-  // Hold the pipeline while the pair's beat writes take more than one cycle
+  // Hold the pipeline while the pass's beat writes take more than one cycle
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       hold_reg       <= 1'b0;
-      merge_step_reg <= 2'd0;
+      merge_step_reg <= {STEP_W{1'b0}};
     end else if (advance) begin
-      hold_reg       <= place_valid_reg && !place_end_reg && (place_last_step != 2'd0);
-      merge_step_reg <= 2'd0;
+      hold_reg       <= place_valid_reg && !place_end_reg && (place_last_step != {STEP_W{1'b0}});
+      merge_step_reg <= {STEP_W{1'b0}};
     end else begin
-      hold_reg       <= (merge_step_reg + 2'd1 != merge_last_step_reg);
-      merge_step_reg <= merge_step_reg + 2'd1;
+      hold_reg       <= (merge_step_reg + 1'b1 != merge_last_step_reg);
+      merge_step_reg <= merge_step_reg + 1'b1;
     end
   end
 
-  // Update the partial beats once, in the pair's last cycle
+  // Update the partial beats once, in the pass's last cycle
   wire merge_data = merge_valid_reg && !merge_end_reg && advance;
 
   genvar gu;
   generate
     for (gu = 0; gu < 16; gu = gu + 1) begin : g_partial
       reg [DATA_W-1:0] partial_reg;
-      wire hit0 = merge_on_reg[0] && (merge_ue_reg[0] == gu);
-      wire hit1 = merge_on_reg[1] && (merge_ue_reg[1] == gu);
-      always @(posedge clk) begin
-        if (merge_data && hit0) begin
-          if (!merge_full_reg[0]) partial_reg <= merged[0];
-          else if (merge_spill_reg[0]) partial_reg <= merge_data_reg[0];
-        end else if (merge_data && hit1) begin
-          if (!merge_full_reg[1]) partial_reg <= merged[1];
-          else if (merge_spill_reg[1]) partial_reg <= merge_data_reg[1];
+      reg              hit;
+      reg [DATA_W-1:0] update;
+
+      // Take the one lane that holds this UE, if any
+      always @(*) begin : lane_hit
+        integer k;
+        hit    = 1'b0;
+        update = partial_reg;
+        for (k = 0; k < LANES; k = k + 1) begin
+          if (merge_on_reg[k] && (merge_ue_reg[k] == gu)) begin
+            hit = 1'b1;
+            if (!merge_full_reg[k]) update = merged[k];
+            else if (merge_spill_reg[k]) update = merge_data_reg[k];
+          end
         end
       end
+
+      always @(posedge clk) begin
+        if (merge_data && hit) partial_reg <= update;
+      end
+
       assign partial_flat[gu] = partial_reg;
     end
   endgenerate
 
-  // Write one beat per cycle, in order: first lane, its spill, second lane, its spill
-  wire [1:0] second_step = {1'b0, merge_main_reg[0]} + {1'b0, merge_extra_reg[0]};
-  wire write_first = merge_main_reg[0] && (merge_step_reg == 2'd0);
-  wire write_first_extra = merge_extra_reg[0] && (merge_step_reg == 2'd1);
-  wire write_second = merge_main_reg[1] && (merge_step_reg == second_step);
-  wire write_second_extra = merge_extra_reg[1] && (merge_step_reg == second_step + 2'd1);
-  wire write_any = merge_valid_reg && !merge_end_reg &&
-      (write_first || write_first_extra || write_second || write_second_extra);
+  // Write one beat per cycle, the write whose rank in the list equals the step
+  reg                write_any_next;
+  reg [STAGE_AW-1:0] write_addr;
+  reg [  DATA_W-1:0] write_data;
+  reg [  STEP_W-1:0] write_rank;
+
+  always @(*) begin : write_select
+    integer k;
+    write_any_next = 1'b0;
+    write_addr     = merge_addr_reg[0];
+    write_data     = merged[0];
+    write_rank     = {STEP_W{1'b0}};
+    for (k = 0; k < WRITES; k = k + 1) begin
+      if (merge_writes_reg[k]) begin
+        if (write_rank == merge_step_reg) begin
+          write_any_next = 1'b1;
+          write_addr     = merge_addr_reg[k/2] + {{(STAGE_AW - 1) {1'b0}}, k[0]};
+          write_data     = k[0] ? merge_data_reg[k/2] : merged[k/2];
+        end
+        write_rank = write_rank + 1'b1;
+      end
+    end
+  end
+
+  wire write_any = merge_valid_reg && !merge_end_reg && write_any_next;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -445,18 +509,9 @@ module vmd_wr_stage #(
   end
 
   always @(posedge clk) begin
-    if (write_first) begin
-      stage_wr_addr <= merge_addr_reg[0];
-      stage_wr_data <= merged[0];
-    end else if (write_first_extra) begin
-      stage_wr_addr <= merge_addr_reg[0] + 1'b1;
-      stage_wr_data <= merge_data_reg[0];
-    end else if (write_second) begin
-      stage_wr_addr <= merge_addr_reg[1];
-      stage_wr_data <= merged[1];
-    end else begin
-      stage_wr_addr <= merge_addr_reg[1] + 1'b1;
-      stage_wr_data <= merge_data_reg[1];
+    if (write_any) begin
+      stage_wr_addr <= write_addr;
+      stage_wr_data <= write_data;
     end
   end
 

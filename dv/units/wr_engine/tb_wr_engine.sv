@@ -259,7 +259,8 @@ module tb_wr_engine;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_stage.write_any && (dut.u_stage.write_first_extra || dut.u_stage.write_second_extra))
+      if (dut.u_stage.advance && dut.u_stage.merge_valid_reg &&
+          (dut.u_stage.merge_writes_reg & 8'hAA) != 0)
         spill_writes++;
       if (dut.u_axi.marker_push) markers++;
       if (dut.u_axi.burst_go && !dut.u_axi.burst_last && dut.u_axi.beats != BURST_BEATS) page_splits++;
@@ -752,34 +753,34 @@ module tb_wr_engine;
     check_memory(1);
   endtask
 
-  task automatic test_rate();
+  // Write port use and cycles per group with LLR words back to back, 24 PRBs of 2 symbols.
+  // With the array limit, no grouping may take more than the array's 48 cycles per group.
+  task automatic test_rate(bit array_limit);
+    localparam int GROUPS = 48;
+    localparam int ARRAY_GROUP_CYCLES = 48;
     job_t jobs[$];
+    int ue_counts[3] = '{1, 4, 16};
     real use_one;
-    real use_four;
+    real per_group;
+    longint span;
     llr_gap = 0;
     full_words = 1;
     mem.set_backpressure(0);
-    jobs.push_back(rate_job(0, 0, 1, 24));
-    run_jobs(jobs);
-    wait_completed(1, 100000);
-    use_one = real'(w_beats) / real'(last_w - first_w + 1);
-    $display("write port use, 16 layers 256QAM one UE: %0d beats in %0d cycles, %.3f",
-             w_beats, last_w - first_w + 1, use_one);
-    w_beats = 0;
-    jobs.delete();
-    jobs.push_back(rate_job(1, 1, 4, 24));
-    run_jobs(jobs);
-    wait_completed(2, 100000);
-    use_four = real'(w_beats) / real'(last_w - first_w + 1);
-    $display("write port use, 16 layers 256QAM four UEs: %0d beats in %0d cycles, %.3f",
-             w_beats, last_w - first_w + 1, use_four);
-    w_beats = 0;
-    jobs.delete();
-    jobs.push_back(rate_job(2, 2, 16, 24));
-    run_jobs(jobs);
-    wait_completed(3, 100000);
-    $display("write port use, 16 layers 256QAM sixteen UEs: %0d beats in %0d cycles, %.3f",
-             w_beats, last_w - first_w + 1, real'(w_beats) / real'(last_w - first_w + 1));
+    for (int i = 0; i < 3; i++) begin
+      w_beats = 0;
+      jobs.delete();
+      jobs.push_back(rate_job(i, i, ue_counts[i], 24));
+      run_jobs(jobs);
+      wait_completed(i + 1, 100000);
+      span = last_w - first_w + 1;
+      per_group = real'(span) / real'(GROUPS);
+      if (i == 0) use_one = real'(w_beats) / real'(span);
+      $display("write port use, 16 layers 256QAM, %0d UEs: %0d beats in %0d cycles, %.3f, %.1f cycles per group",
+               ue_counts[i], w_beats, span, real'(w_beats) / real'(span), per_group);
+      if (array_limit && per_group > ARRAY_GROUP_CYCLES)
+        fail($sformatf("%0d UEs take %.1f cycles per group, the array %0d", ue_counts[i], per_group,
+                       ARRAY_GROUP_CYCLES));
+    end
     check_memory(1);
     if (use_one < 0.9) fail($sformatf("write port use %.3f below 0.9 for one UE", use_one));
   endtask
@@ -852,7 +853,8 @@ module tb_wr_engine;
       "backpressure": test_random(12, 30);
       "errors": test_errors();
       "abort": test_abort();
-      "rate": test_rate();
+      "rate": test_rate(0);
+      "rate_array": test_rate(1);
       "reset": test_reset();
       "limit": test_limit();
       default: fail({"unknown test ", test_name});
