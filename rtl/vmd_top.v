@@ -15,7 +15,7 @@ module vmd_top #(
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
     parameter       SB_DEPTH        = 1024,
-    parameter [4:0] FEATURES        = 5'b00000
+    parameter [4:0] FEATURES        = 5'b10000
 ) (
     input wire clk,
     input wire rst_n,
@@ -194,9 +194,9 @@ module vmd_top #(
   wire [                                5:0] h_row_index;
   wire [                              511:0] h_row_data;
   wire                                       lane_pop;
-  wire [                                2:0] lane_pop_tag;
+  wire [            `VMD_LANE_POP_TAG_W-1:0] lane_pop_tag;
   wire                                       lane_valid;
-  wire [                                2:0] lane_tag;
+  wire [                `VMD_LANE_TAG_W-1:0] lane_tag;
   wire [                              511:0] lane_data;
 
   // Array passes
@@ -248,6 +248,10 @@ module vmd_top #(
   wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] item_llr_scale;
   wire [             `VMD_MAX_LAYERS*32-1:0] item_sinr;
   wire                                       item_pivot;
+  // Iterative item port of the demapper, tied off until the iterative control is wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                       iter_item_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Demapper
   wire                                       grp_valid;
@@ -606,6 +610,8 @@ module vmd_top #(
       .rst_n            (rst_sync_n),
       .flush            (flush),
       .job_desc         (job_desc),
+      .job_start_valid  (job_start_valid && job_start_ready),
+      .job_start_slot   (job_start_slot),
       .chan_beat_valid  (chan_beat_valid),
       .chan_beat_data   (chan_beat_data),
       .chan_beat_last   (chan_beat_last),
@@ -751,7 +757,7 @@ module vmd_top #(
       .item_sinr          (item_sinr),
       .item_pivot         (item_pivot),
       .iter_item_valid    (1'b0),
-      .iter_item_ready    (),
+      .iter_item_ready    (iter_item_ready),
       .iter_item_unbias   ({`VMD_MAX_LAYERS * `VMD_UNBIAS_W{1'b0}}),
       .iter_item_llr_scale({`VMD_MAX_LAYERS * `VMD_LLRSCALE_W{1'b0}}),
       .iter_item_sinr     ({`VMD_MAX_LAYERS * 32{1'b0}}),
