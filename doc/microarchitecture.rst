@@ -258,6 +258,18 @@ Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
 Fewer antennas never lower these figures, because a packed RE pass is
 never longer than the 48 cycles of a 64-antenna one.
 
+The write engine splits each LLR word at UE boundaries into up to four
+segments a cycle and writes one staging beat a cycle, so it keeps up with
+the array for one to four UEs at 16 layers (25 and 36 cycles per group,
+``wr_rate``). With one UE per layer a 16-layer group takes 71.5 cycles
+against the array's 48, because every UE's beat fills at the same RE and
+those staging writes wait for one another (``wr_rate_array``, a known
+failure). A slot of 273 PRBs at 13 data symbols with 16 single-layer UEs
+at 256QAM has 3,549 groups of 16 chunks of 96 bytes: 56,784 write bursts
+and 113,568 W beats (141,960 when LLR_BASE is not 32-byte aligned), which
+the write port carries in under 60 percent of the slot, but about 254,000
+cycles of staging, above the 245,760-cycle slot.
+
 Iterative mode
 --------------
 
@@ -499,6 +511,12 @@ tag, status, detail and pivot count (the registers then advance CPL_PROD,
 update LAST_TAG, LAST_STATUS and the counters, and raise the interrupt
 bits), and reports ``abort_done``, ``fatal_valid`` with ``fatal_cause``
 and ``fatal_index``, and ``sched_idle`` and ``sched_busy`` for STATUS.
+
+Inside the scheduler, ``vmd_job_fetch`` fetches descriptors, runs
+``vmd_desc_check`` and stores the job table, one ``vmd_job_slot`` per
+table entry keeps the job's state and record fields, and ``vmd_job_cpl``
+writes the records in order. ``vmd_job_sched`` holds dispatch, abort and
+the fatal halts.
 
 Job table
 ~~~~~~~~~
@@ -858,9 +876,11 @@ every W entry to zero, and ``grp_pivot`` is set on every one of its
 groups, including the one with ``grp_item_first``. The demapper writes
 zero LLRs for such a group, and the SINR report counts the item's SINR as
 zero for every data symbol of the item. The FIFO holds two groups of 12 REs
-by 16 layers, so
-a group can be reserved while the previous one is still in the array or
-draining.
+by 16 layers, so a group can be reserved while the previous one is still
+in the array or draining.
+
+The demapper's ``iter_item_*`` port is tied off at the top until
+``vmd_iter_ctrl`` is wired.
 
 The demapper sends LLRs to the write engine on ``llr_valid``/``llr_ready``
 with ``llr_slot``, ``llr_prb_index``, ``llr_symbol_index``, ``llr_re``,
@@ -876,7 +896,15 @@ The write engine reports ``wr_job_done_valid`` with ``wr_job_done_slot``,
 ``wr_job_done_err``, ``wr_job_err_resp``, ``wr_job_err_addr`` and
 ``wr_job_llr_bytes`` once a job's end marker has passed and every one of its
 data writes has its response. Under abort the end markers are dropped, so
-those jobs report no done. The scheduler then asks for the completion
-record on ``cpl_valid``/``cpl_ready`` with ``cpl_addr`` and
-``cpl_data[511:0]``, answered by ``cpl_done_valid`` and ``cpl_done_err``.
-Completion records are written even under abort.
+those jobs report no done. The write engine also pulses ``wr_resp_valid``
+with ``wr_resp_slot`` one cycle after each LLR or SINR write response and
+shows on ``wr_llr_bytes`` (32 bits per slot) the LLR bytes of each slot
+answered OKAY since the slot's last job end or flush. At the flush of an
+abort the scheduler takes LLR_BYTES of a stopped job from
+``wr_llr_bytes`` and ends its CYCLES at its last ``wr_resp_valid``, and a
+job that had no write response counts to its record.
+
+The scheduler then asks for the completion record on
+``cpl_valid``/``cpl_ready`` with ``cpl_addr`` and ``cpl_data[511:0]``,
+answered by ``cpl_done_valid`` and ``cpl_done_err``. Completion records
+are written even under abort.
