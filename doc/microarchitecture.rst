@@ -205,60 +205,69 @@ Item parameters
 The Gram entries of an iterative item go to ``vmd_iter_ctrl`` instead
 of the solver. It keeps the exact lower triangle, tracks ``dmax`` as the
 diagonal passes, and derives every value of the numerics chapter's item
-rule in a feed-forward pipeline that takes a new item every 4 cycles
-(four layers a cycle):
+rule in a feed-forward pipeline. Four step lanes and four report lanes
+take four layers a cycle, and one chain of three reciprocals and one
+reciprocal square root gives gamma, so the pipeline accepts an item
+every 4 cycles. Every multiply and every wide add has its own stage.
 
 =================== ========================================= ===============
 Step                Work                                      Cycles after the
                                                               last Gram entry
 =================== ========================================= ===============
-Shift               ``sA``, ``Ad_l``, ``sf``                  4
-Step sizes          denominators, four reciprocals a cycle,   19
-                    ``a_l`` and ``n_l`` for all 16 layers
+Shift               ``dmax``, ``sA``                          3
+Step sizes          ``Ad_l``, denominators, four reciprocals  23
+                    a cycle, ``a_l`` and ``n_l``
 Aq write            16 columns rounded and saturated          24
-gamma               kappa, rho, rsqrt, gamma (a chain of      60
-                    three reciprocals and one rsqrt)
-SINR, ``u_l``,      ``recip(sf)``, SINR, four reciprocals a   45
+SINR, ``u_l``,      ``recip(sf)``, SINR, four reciprocals a   41
 ``s_l``             cycle for ``1/SINR``
+gamma               kappa, rho, rsqrt, gamma                  66
 =================== ========================================= ===============
 
-The latencies are fixed, so ``vmd_iter_ctrl`` accepts the command of
-the item's first group ``VMD_MF_SUM_MIN`` (12) cycles before its step
-sizes are complete, because the array never delivers the first sum of a
-MF pass sooner after accepting it. With 15 cycles from the Gram pass's
-last issue cycle to its last entry, a MF pass can then start 22 cycles
-after its Gram pass ended, within the 24 of the schedule below. gamma is needed only by the results of the
-second ITER pass, and the demapper values only when the item's first
+An item entry holds these values together with the item's job slot,
+layer count, ITERS, the Y shift ``sA - 12 - e`` and the pivot flag, and
+every group reads them through its context. The latencies are fixed, so
+``vmd_iter_ctrl`` accepts the command of the item's first group 15
+cycles before its step sizes are complete. This is safe because the
+array delivers the first sum of a MF pass at least ``VMD_MF_SUM_MIN``
+(12) cycles after accepting it, and the sums of layer quad ``q`` at
+least ``q`` cycles after the first. A MF pass can then start 25 cycles
+after its Gram pass ended, with 16 cycles from the Gram pass's last
+issue cycle to its last entry. gamma is needed only by the results of
+the second ITER pass and the demapper values only when the item's first
 group is drained, and ``iter_x_ready`` and the item port wait for them.
 
 Group update
 ~~~~~~~~~~~~
 
-MF sums are rounded into ``Y`` as they arrive, and ``X_0 = sat_16(step(Y))``
-is computed in the same pipeline, so ``X_0`` is complete a fixed time
-after the last sum of the MF pass. Each ITER sum ``P = Aq X_k`` then
-passes these stages, one RE of 16 layers a cycle:
+MF and ITER sums pass the same pipeline of 16 lanes, one lane per port.
+A MF sum is rounded into ``Y`` and gives ``X_0 = sat_16(step(Y))``. An
+ITER sum ``P = Aq X_k`` gives the next estimate. Cycle 0 is the cycle
+of the sum on the port:
 
 ===== ===========================================================
-Stage Work
+Cycle Work
 ===== ===========================================================
-1     Register the sums; read ``Y``, ``X_k`` and ``X_(k-1)`` of the RE
-2     ``R = Y - P``; ``X_k - X_(k-1)``
-3-4   ``R a_l`` (40 x 17 bits, two stages)
-5     Add the rounding bias of ``n_l - 1``
-6     Shift by ``n_l - 1``
-7     Saturate the step to 22 bits
-8     Add ``X_k - X_(k-1)``, or ``X_0`` for the first-order step
-9     Multiply by gamma
-10    Add ``2^14 + 2^15 X_(k-1)``
-11    Shift by 15 and saturate to 16 bits
-12    Write ``X_(k+1)`` over ``X_(k-1)``, or send it to the estimate port
+0     Read ``Y``, ``X_k`` and ``X_(k-1)`` of the RE
+1     Register the sums, the operands and the context's values
+2     ``R = Y - P`` and ``X_k - X_(k-1)``, or add the rounding bias of
+      ``sA - 12 - e`` to a MF sum
+3     Shift the MF sum
+4     Saturate it to 39 bits into ``Y`` (written in this cycle)
+5-6   ``R a_l`` (41 x 18 bits, two stages)
+7     Add the rounding bias of ``n_l - 1``
+8     Shift by ``n_l - 1``
+9     Saturate the step to 22 bits
+10    Add ``X_k - X_(k-1)``, or ``X_0`` for the first-order step
+11    Multiply by gamma
+12    Add ``2^14 + 2^15 X_(k-1)``, shift by 15, saturate to 16 bits and
+      write ``X_(k+1)`` over ``X_(k-1)`` or send it to the estimate port
 ===== ===========================================================
 
-The first-order step bypasses stages 9 to 11 with the same latency. The
-saturations of ``Y`` (39 bits) and of the step (22 bits) never change a
-result of the model, because a value beyond either bound drives every
-later estimate to the same saturated value in the model and in the RTL.
+MF sums and the first-order step bypass the gamma stages with the same
+latency, so the lanes never carry two beats into one stage. The
+saturations of ``Y`` and of the step never change a result of the model
+(numerics chapter). ``iter_x_ready`` of the context rises in cycle 13
+of the pass's last sum.
 
 Recurrence latency
 ~~~~~~~~~~~~~~~~~~
@@ -267,17 +276,17 @@ The recurrence of a group runs from an ITER pass's last issue cycle
 through the array and ``vmd_iter_ctrl`` to the first cycle in which the
 next ITER pass of the group can be accepted. Its budget is 32 cycles:
 
-========================================================= ======
+========================================================= ==========
 Segment                                                   Cycles
-========================================================= ======
-Array, last issue cycle to last sum on the sum port       at most 18
-``vmd_iter_ctrl``, stages 1 to 12                         12
-``iter_x_ready`` rises after the last write               1
-Margin                                                    1
-========================================================= ======
+========================================================= ==========
+Array, last issue cycle to last sum on the sum port       at most 16
+``vmd_iter_ctrl``, last sum to ``iter_x_ready``            13
+Sequencer, ``iter_x_ready`` to pass acceptance            1
+Margin                                                    2
+========================================================= ==========
 
-From the last issue cycle of a MF pass to its group's ``iter_x_ready``
-the same budget is 30 cycles.
+The same path from a MF pass's last issue cycle takes at most 30
+cycles, against a 58-cycle gap in the schedule below.
 
 Schedule
 ~~~~~~~~
@@ -291,10 +300,13 @@ are present it takes, in order of priority:
 #. the Gram pass of the next item, once its H is loaded and
    ``vmd_iter_ctrl`` has accepted the item command.
 
-Passes of one kind go in item and group order, so the groups finish in
-order and their estimates reach the FIFO in order. With one group per
-item (per-symbol channel, 1-PRB blocks) at ITERS 2 the steady state
-repeats every 118 cycles with no idle cycle:
+The final ITER pass of a group is eligible only after the final pass of
+every earlier group has been accepted. Items of different jobs can have
+different ITERS, and without this a later group could finish first and
+its estimates would enter the estimate FIFO out of order. Passes of one
+kind otherwise go in item and group order. With one group per item
+(per-symbol channel, 1-PRB blocks) at ITERS 2 the steady state repeats
+every 118 cycles with no idle cycle:
 
 ======== ================= ======= ================================================
 Start    Pass              Cycles  Note
@@ -311,27 +323,29 @@ the 32-cycle recurrence. Aq(n+2) is written during MF(n+2), about 90
 cycles before ITER0(n+2) reads it. At most three W slots (Aq of n, n+1
 and n+2) and three group contexts are in use.
 
-A cycle-level model of this rule, with the budgets above, gives these
-cycles per item at 64 x 16 (``G`` groups per item, four group contexts):
+The unit testbench of ``vmd_iter_ctrl`` runs this rule against an array
+model with the latencies of this chapter (16 cycles from an issue cycle
+to its sums). At 64 x 16 it measures these cycles per item in steady
+state (``G`` groups per item, ``run_iter_ctrl.py --layers 16 --antennas
+64 --item-stall 0`` with ``--groups G --iters ITERS``):
 
 =========== ========= ========= ========= =========
 Groups      ITERS 1   ITERS 2   ITERS 3   ITERS 4
 =========== ========= ========= ========= =========
-1           117       118       130       145
-4 (hold)    323       371       419       467
-13 (hold)   972       1,129     1,285     1,440
+1           119       119       131       142
+4 (hold)    327       382       433       484
+13 (hold)   971       1,127     1,282     1,444
 =========== ========= ========= ========= =========
 
 The array's work per item is ``34 + G (48 + 12 (ITERS + 1))`` cycles.
-The rule loses at most 1 percent against it, except at ITERS 1 with one
-group per item (117 against 106 cycles), where the item period is bound
-by the path from one Gram pass through the item parameters, the MF pass
-and two ITER passes. The model assumes the budgets of this chapter and
-a 26-cycle spacing of Gram passes, which frees the Gram buffer. Fewer layers shorten the Gram
-pass, and fewer antennas the MF pass, and the same rule applies. The
-rate target's case (64 x 16, 256QAM, ITERS 2, per-symbol channel, 150
-PRBs by 13 symbols) needs 1,950 items at 118 cycles, 230,100 cycles of
-the 245,760.
+The rule loses at most 4 percent against it, except at ITERS 1 with one
+group per item (119 against 106 cycles), where the item period is bound
+by the path from one Gram pass through the step sizes, the MF pass and
+two ITER passes. Fewer layers shorten the Gram pass, and fewer antennas
+the MF pass, and the same rule applies. The rate target's case (64 x
+16, 256QAM, ITERS 2, per-symbol channel, 150 PRBs by 13 symbols) needs
+1,950 items at 119 cycles (``iter_ctrl_rate``), 232,050 cycles of the
+245,760.
 
 W slots
 ~~~~~~~
@@ -355,34 +369,45 @@ Group contexts and storage
 a context is free again once its final estimates have left. A context
 holds ``Y`` and two x buffers. The result of an ITER pass overwrites
 ``X_(k-1)`` in place, because the update reads ``X_(k-1)`` of an RE in
-stage 1 and writes the same RE in stage 12, and no pass reads
-``X_(k-1)`` after that.
+cycle 0 and writes the same RE in cycle 12, and no pass reads
+``X_(k-1)`` after that, so a third buffer is not needed. The array reads
+``X_k`` while the update writes the other buffer, and the two swap when
+the pass's last result is written.
 
 ========================== ============================================ ==========
 Storage                    Size                                         Form
 ========================== ============================================ ==========
 Gram buffer                136 exact entries of 2 x 40 bits             flops
-Item parameters            four items: ``sA``, ``a_l``, ``n_l``, gamma, flops
-                           SINR, ``u_l``, ``s_l``
+Item parameters            four items: ``a_l``, ``n_l``, gamma, SINR,   flops
+                           ``u_l``, ``s_l``, Y shift, pivot flag
 Y                          four contexts of 12 REs x 16 layers x 2 x 39 flops
                            bits
 X                          four contexts x two buffers of 12 REs x 16   flops
                            layers x 32 bits
 ========================== ============================================ ==========
 
-Every buffer is read by RE, 16 layers at a time, and written by RE, so
-it is a bank of registers with a row select and no inferred memory.
-The x buffers have two read ports, one for the array and one for the
-update.
+Every buffer is read by RE, 16 layers at a time, and written entry by
+entry from the lanes, so it is a bank of registers with a row select and
+no inferred memory. The x buffers have three read ports (the array's
+operand, and ``X_k`` and ``X_(k-1)`` for the update). The state holds
+110,592 bits at four contexts.
+
+Flush clears every item entry, the Gram buffer, the parameter pipeline,
+the pending item and pivot reports, the group contexts, their ITER pass
+counts and ``iter_x_ready``. Nothing in ``vmd_iter_ctrl`` outlives a
+flush, so it needs no quiet signal of its own. An item whose parameters
+are still in flight when the flush comes is dropped with the job.
 
 Pivot rule
 ~~~~~~~~~~
 
-An iterative item is pivot-flagged when ``dmax`` is 0 or some layer has
-``Ad_l < 2^11`` (numerics chapter). Its estimates, SINR, ``u_l`` and
-``s_l`` are zero and its LLRs are zero, as in direct mode, and it counts
-in the completion record's pivot count. Its passes still run, so the
-sample buffer drains as usual.
+An iterative item is pivot-flagged when ``dmax`` is 0, when ``sf`` is 0
+or when some layer has ``Ad_l < 2^11`` (numerics chapter). A
+rank-deficient channel with zero noise variance is therefore always
+flagged, as in direct mode. Its estimates, SINR, ``u_l`` and ``s_l`` are
+zero and its LLRs are zero, and it counts in the completion record's
+pivot count. Its passes still run, so the sample buffer drains as
+usual.
 
 Contracts between units
 -----------------------
@@ -595,12 +620,17 @@ aq_data[511:0]          iter>array ``Aq[r][k]`` at ``[32r +: 32]``, I low
 
 In an ITER pass port ``l`` carries layer ``l`` of one RE, one RE a
 cycle. In a MF pass port ``p`` carries a layer ``l`` with ``l mod 4 = p
-mod 4``, and ports from ``4C`` up are idle. The first sum of a pass
-arrives at least ``VMD_MF_SUM_MIN`` (12) cycles after its acceptance,
-and the last at most 18 cycles after its last issue cycle. The array
-reads the operand of every RE of an ITER pass exactly once. Entries for
-layers at or above the layer count are zero on ``x_rd_data`` and
-``aq_data``.
+mod 4``, and ports from ``4C`` up are idle. Every sum leaves a fixed
+number of cycles after its issue cycle, the same for MF and ITER passes
+(the ITER pass's shorter adder tree is delayed to match), so sums of two
+passes never share a cycle or interleave (assertion ``a_sum_contiguous``
+in ``vmd_iter_ctrl_checker``). That latency is at most 16 cycles. The
+first sum of a pass arrives at least ``VMD_MF_SUM_MIN`` (12) cycles
+after its acceptance, and in a MF pass the sums of layer quad ``q``
+(layers ``4q`` to ``4q+3``) at least ``q`` cycles after its first sum.
+The array reads the operand of every RE of an ITER pass exactly once.
+Entries for layers at or above the layer count are zero on
+``x_rd_data`` and ``aq_data``.
 
 The sequencer commands ``vmd_iter_ctrl`` and reads its state:
 

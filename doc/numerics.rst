@@ -447,7 +447,8 @@ The constants of ``(B, U)`` come from a table, each ``round(2^16 * v)``:
 #. ``sA = bitlen(dmax) - 15`` and ``Aq_ij = sat_16(rnd(A_ij, sA))`` (both
    triangles). This is the 16-bit matrix of the ITER pass.
 #. ``Ad_l = rnd(A_ll, sA - 16)`` and ``sf = rnd(sigma2, sA - 16)``. If
-   some ``Ad_l`` is below ``2^11`` the item is pivot-flagged.
+   ``sf`` is 0 or some ``Ad_l`` is below ``2^11`` the item is
+   pivot-flagged.
 #. Step of layer ``l``: ``(y, n_l) = recip(max(1, rnd(Ad_l * K1B - sf * KB, 16)))``
    and ``a_l = rnd(y, 15)`` (17 bits).
 #. ``(y, n) = recip(max_l Ad_l)``, ``kappa = min(2^16, rnd(sf * y, n + 14))``.
@@ -461,11 +462,11 @@ The constants of ``(B, U)`` come from a table, each ``round(2^16 * v)``:
 A pivot-flagged item has zero estimates, SINR, ``u_l`` and ``s_l``, and
 its LLRs are zero, as in direct mode. ``Ad_l`` holds ``dmax`` in
 ``[2^30, 2^31]``, so the threshold is the direct solver's ``PIVOT_MIN``
-at the same scale, applied to the diagonal. A dead layer with zero
-noise variance is flagged. A rank-deficient channel whose columns are
-all nonzero is not, because the iteration factors nothing. Its SINR
-with zero noise variance is at the top of the range, and its estimates
-stay bounded by the saturation to 16 bits.
+at the same scale, applied to the diagonal. The iteration factors
+nothing, so it cannot tell a rank-deficient channel from a full-rank
+one. Zero noise (``sf = 0``) therefore flags the item, which covers a
+rank-deficient channel with zero noise variance, and also a full-rank
+one, whose SINR would otherwise sit at the top of its range.
 
 ``gamma`` is computed rather than read from a table indexed by ``rho``,
 because near ``U = B`` ``rho`` is close to 1, where a 256-entry table

@@ -272,6 +272,7 @@
 `define VMD_ITER_ITEMS          4
 `define VMD_ITERS_W             3
 `define VMD_SUM_W               40
+`define VMD_ITER_DIAG_W         41
 `define VMD_ITER_Y_W            39
 `define VMD_ITER_STEP_W         22
 `define VMD_ITER_A_W            17

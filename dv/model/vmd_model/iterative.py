@@ -9,15 +9,16 @@ import numpy as np
 
 # A layer whose diagonal entry is below this fraction of the largest
 # flags the item, as Ad_l < 2^11 does in the bit-accurate rule (where the
-# largest Ad_l lies in [2^30, 2^31]).
+# largest Ad_l lies in [2^30, 2^31]). Zero noise flags it too, because the
+# iteration cannot tell a rank-deficient channel from a full-rank one.
 PIVOT_RATIO = 2.0 ** -20
 
 
-def pivot_flagged(a):
+def pivot_flagged(a, sigma2):
     """True when the item is pivot-flagged: zero estimates, SINR and LLRs."""
     diag = np.real(np.diag(a))
     top = np.max(diag)
-    return top <= 0 or np.min(diag) < PIVOT_RATIO * top
+    return top <= 0 or sigma2 <= 0 or np.min(diag) < PIVOT_RATIO * top
 
 
 def parameters(a, sigma2, antennas, rule):
@@ -41,7 +42,7 @@ def parameters(a, sigma2, antennas, rule):
 
 def richardson(a, y_mf, sigma2, antennas, iters, rule="layer"):
     """Estimates x after iters second-order passes; y_mf is [layer][re]."""
-    if pivot_flagged(a):
+    if pivot_flagged(a, sigma2):
         return np.zeros_like(y_mf)
     alphas, gamma = parameters(a, sigma2, antennas, rule)
     step = alphas[:, None]
@@ -60,7 +61,7 @@ def richardson(a, y_mf, sigma2, antennas, iters, rule="layer"):
 def sinr_from_diagonal(a, sigma2, antennas):
     """SINR_l = (A_ll - sigma2)(B - U + 1) / (B sigma2), zero when pivot-flagged."""
     layers = a.shape[0]
-    if pivot_flagged(a):
+    if pivot_flagged(a, sigma2):
         return np.zeros(layers)
     diag = np.real(np.diag(a))
     return (diag - sigma2) * (antennas - layers + 1) / (antennas * sigma2)

@@ -481,7 +481,7 @@ def iter_prepare(g_re, g_im, sigma2, layers, antennas, mods):
     # Keep the diagonal and noise with 16 more fraction bits
     ad = [shift_round(d, s - 16) for d in diag]
     sf = shift_round(sigma2, s - 16)
-    if min(ad) < ITER_PIVOT_MIN:
+    if min(ad) < ITER_PIVOT_MIN or sf == 0:
         res.pivot = True
         return res
 

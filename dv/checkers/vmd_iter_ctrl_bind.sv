@@ -1,0 +1,33 @@
+// Iterative control checker bind
+
+bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .it_item_valid(it_item_valid),
+    .it_item_ready(it_item_ready),
+    .it_item_payload({it_item_slot, it_item_sigma2, it_item_exp, it_item_wslot}),
+    .it_group_valid(it_group_valid),
+    .it_group_ready(it_group_ready),
+    .it_group_item_first(it_group_item_first),
+    .iter_x_ready(iter_x_ready),
+    .pass_iter_fire(pass_iter_fire),
+    .pass_ctx(pass_ctx),
+    .ctx_busy(ctx_busy_reg),
+    .gram_take(gram_valid && gram_iter),
+    .gram_busy(gram_busy),
+    .aq_valid(aq_valid),
+    .aq_col(aq_col),
+    .iter_item_valid(iter_item_valid),
+    .iter_item_ready(iter_item_ready),
+    .iter_item_payload({iter_item_unbias, iter_item_llr_scale, iter_item_sinr, iter_item_pivot}),
+    .iter_pivot_valid(iter_pivot_valid),
+    .iter_pivot_ready(iter_pivot_ready),
+    .iter_pivot_slot(iter_pivot_slot),
+    .iter_est_valid(iter_est_valid),
+    .iter_est_last(iter_est_last),
+    .sum_any(|sum_valid),
+    .sum_iter(sum_iter),
+    .sum_ctx(sum_ctx),
+    .sum_last(sum_last)
+);

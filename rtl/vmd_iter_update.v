@@ -1,0 +1,324 @@
+// Iterative group update and state
+
+`include "vmd_defs.vh"
+
+module vmd_iter_update (
+    input  wire                                           clk,
+    input  wire                                           rst_n,
+    input  wire                                           flush,
+    // Exact sums of MF and ITER passes
+    input  wire [                     `VMD_EST_PORTS-1:0] sum_valid,
+    input  wire                                           sum_iter,
+    input  wire [                    `VMD_ITER_CTX_W-1:0] sum_ctx,
+    input  wire [           `VMD_EST_PORTS*`VMD_RE_W-1:0] sum_re,
+    input  wire [                  `VMD_EST_PORTS*4-1:0] sum_layer,
+    input  wire [        `VMD_EST_PORTS*2*`VMD_SUM_W-1:0] sum_data,
+    input  wire                                           sum_last,
+    // Group contexts
+    input  wire [                       `VMD_ITER_CTX-1:0] ctx_first,
+    input  wire [                       `VMD_ITER_CTX-1:0] ctx_final,
+    input  wire [                       `VMD_ITER_CTX-1:0] ctx_current,
+    input  wire [                       `VMD_ITER_CTX-1:0] ctx_pivot,
+    input  wire [          `VMD_ITER_CTX*`VMD_LAYER_W-1:0] ctx_layers,
+    input  wire [                     `VMD_ITER_CTX*7-1:0] ctx_shift,
+    input  wire [     `VMD_ITER_CTX*`VMD_ITER_GAMMA_W-1:0] ctx_gamma,
+    input  wire [`VMD_ITER_CTX*16*`VMD_ITER_A_W-1:0] ctx_a,
+    input  wire [`VMD_ITER_CTX*16*`VMD_ITER_N_W-1:0] ctx_n,
+    // Operand reads of the ITER pass
+    input  wire                                           x_rd_valid,
+    input  wire [                    `VMD_ITER_CTX_W-1:0] x_rd_ctx,
+    input  wire [                          `VMD_RE_W-1:0] x_rd_re,
+    output reg  [                                  511:0] x_rd_data,
+    // Last result of a pass, in the cycle it is written
+    output wire                                           done_valid,
+    output wire [                    `VMD_ITER_CTX_W-1:0] done_ctx,
+    output wire                                           done_iter,
+    output wire                                           done_final,
+    // Final estimates
+    output reg  [                     `VMD_EST_PORTS-1:0] est_valid,
+    output reg  [           `VMD_EST_PORTS*`VMD_RE_W-1:0] est_re,
+    output reg  [                  `VMD_EST_PORTS*4-1:0] est_layer,
+    output reg  [         `VMD_EST_PORTS*`VMD_CPLX_W-1:0] est_data,
+    output reg                                            est_last
+);
+
+  localparam PORTS = `VMD_EST_PORTS;
+  localparam CTX = `VMD_ITER_CTX;
+  localparam RES = `VMD_RE_PER_PRB;
+  localparam ROWS = CTX * RES;
+  localparam X_W = `VMD_CPLX_W;
+  localparam Y_W = 2 * `VMD_ITER_Y_W;
+  localparam SUM_W = 2 * `VMD_SUM_W;
+  localparam Y_STAGE = 3;
+  localparam X_STAGE = 11;
+
+  // State: two x buffers and Y per context, one row per RE
+  wire [2*ROWS*16*X_W-1:0] x_flat;
+  wire [ROWS*16*Y_W-1:0] y_flat;
+
+  // Read the operands of the beat's RE
+  wire [`VMD_RE_W-1:0] beat_re = sum_re[`VMD_RE_W-1:0];
+  wire beat_current = ctx_current[sum_ctx];
+  wire [6:0] row = {5'd0, sum_ctx} * 7'd12 + {3'd0, beat_re};
+  wire [7:0] current_row = beat_current ? ({1'b0, row} + ROWS) : {1'b0, row};
+  wire [7:0] previous_row = beat_current ? {1'b0, row} : ({1'b0, row} + ROWS);
+
+  reg [16*X_W-1:0] current_reg;
+  reg [16*X_W-1:0] previous_reg;
+  reg [16*Y_W-1:0] y_reg;
+  reg [PORTS*SUM_W-1:0] sum_reg;
+
+  always @(posedge clk) begin
+    current_reg  <= x_flat[current_row*16*X_W+:16*X_W];
+    previous_reg <= x_flat[previous_row*16*X_W+:16*X_W];
+    y_reg        <= y_flat[row*16*Y_W+:16*Y_W];
+    sum_reg      <= sum_data;
+  end
+
+  // Register the beat and its context's values
+  reg [PORTS-1:0] beat_valid_reg;
+  reg beat_iter_reg;
+  reg beat_first_reg;
+  reg beat_final_reg;
+  reg beat_last_reg;
+  reg beat_write_buf_reg;
+  reg beat_pivot_reg;
+  reg [`VMD_ITER_CTX_W-1:0] beat_ctx_reg;
+  reg [`VMD_LAYER_W-1:0] beat_layers_reg;
+  reg [PORTS*`VMD_RE_W-1:0] beat_re_reg;
+  reg [PORTS*4-1:0] beat_layer_reg;
+  reg [6:0] beat_shift_reg;
+  reg [`VMD_ITER_GAMMA_W-1:0] beat_gamma_reg;
+  reg [PORTS*`VMD_ITER_A_W-1:0] beat_a_reg;
+  reg [PORTS*`VMD_ITER_N_W-1:0] beat_n_reg;
+  integer port;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      beat_valid_reg <= {PORTS{1'b0}};
+    end else begin
+      beat_valid_reg <= sum_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_iter_reg      <= sum_iter;
+    beat_first_reg     <= ctx_first[sum_ctx];
+    beat_final_reg     <= sum_iter && ctx_final[sum_ctx];
+    beat_last_reg      <= sum_last;
+    beat_write_buf_reg <= sum_iter ? !beat_current : beat_current;
+    beat_pivot_reg     <= ctx_pivot[sum_ctx];
+    beat_ctx_reg       <= sum_ctx;
+    beat_layers_reg    <= ctx_layers[sum_ctx*`VMD_LAYER_W+:`VMD_LAYER_W];
+    beat_re_reg        <= sum_re;
+    beat_layer_reg     <= sum_layer;
+    beat_shift_reg     <= ctx_shift[sum_ctx*7+:7];
+    beat_gamma_reg     <= ctx_gamma[sum_ctx*`VMD_ITER_GAMMA_W+:`VMD_ITER_GAMMA_W];
+    for (port = 0; port < PORTS; port = port + 1) begin
+      beat_a_reg[port*`VMD_ITER_A_W+:`VMD_ITER_A_W] <=
+          ctx_a[(sum_ctx*16+sum_layer[port*4+:4])*`VMD_ITER_A_W+:`VMD_ITER_A_W];
+      beat_n_reg[port*`VMD_ITER_N_W+:`VMD_ITER_N_W] <=
+          ctx_n[(sum_ctx*16+sum_layer[port*4+:4])*`VMD_ITER_N_W+:`VMD_ITER_N_W];
+    end
+  end
+
+  // Lanes
+  wire [PORTS*Y_W-1:0] lane_y;
+  wire [PORTS*X_W-1:0] lane_x;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < PORTS; lane = lane + 1) begin : g_lane
+      vmd_iter_lane u_lane (
+          .clk        (clk),
+          .in_sum     (sum_reg[lane*SUM_W+:SUM_W]),
+          .in_y       (y_reg[lane*Y_W+:Y_W]),
+          .in_current (current_reg[lane*X_W+:X_W]),
+          .in_previous(previous_reg[lane*X_W+:X_W]),
+          .in_iter    (beat_iter_reg),
+          .in_first   (beat_first_reg),
+          .in_shift   (beat_shift_reg),
+          .in_a       (beat_a_reg[lane*`VMD_ITER_A_W+:`VMD_ITER_A_W]),
+          .in_n       (beat_n_reg[lane*`VMD_ITER_N_W+:`VMD_ITER_N_W]),
+          .in_gamma   (beat_gamma_reg),
+          .y_value    (lane_y[lane*Y_W+:Y_W]),
+          .x_value    (lane_x[lane*X_W+:X_W])
+      );
+    end
+  endgenerate
+
+  // Carry the beat's controls to the writes
+  localparam CTL_W = PORTS + 4 + 1 + `VMD_ITER_CTX_W + `VMD_LAYER_W + PORTS * (`VMD_RE_W + 4);
+  wire [CTL_W-1:0] beat_ctl = {
+    beat_valid_reg,
+    beat_iter_reg,
+    beat_final_reg,
+    beat_last_reg,
+    beat_write_buf_reg,
+    beat_pivot_reg,
+    beat_ctx_reg,
+    beat_layers_reg,
+    beat_re_reg,
+    beat_layer_reg
+  };
+  wire [CTL_W-1:0] y_ctl;
+  wire [CTL_W-1:0] x_ctl;
+
+  vmd_array_pipe #(
+      .WIDTH(CTL_W),
+      .DEPTH(Y_STAGE)
+  ) u_y_ctl (
+      .clk     (clk),
+      .rst_n   (rst_n && !flush),
+      .in_data (beat_ctl),
+      .out_data(y_ctl)
+  );
+
+  vmd_array_pipe #(
+      .WIDTH(CTL_W),
+      .DEPTH(X_STAGE - Y_STAGE)
+  ) u_x_ctl (
+      .clk     (clk),
+      .rst_n   (rst_n && !flush),
+      .in_data (y_ctl),
+      .out_data(x_ctl)
+  );
+
+  wire [PORTS-1:0] y_valid = y_ctl[CTL_W-1-:PORTS] & {PORTS{!y_ctl[CTL_W-PORTS-1]}};
+  wire [`VMD_ITER_CTX_W-1:0] y_ctx = y_ctl[CTL_W-PORTS-6-:`VMD_ITER_CTX_W];
+  wire [PORTS*`VMD_RE_W-1:0] y_re = y_ctl[PORTS*4+:PORTS*`VMD_RE_W];
+  wire [PORTS*4-1:0] y_layer = y_ctl[PORTS*4-1:0];
+
+  wire [PORTS-1:0] x_valid = x_ctl[CTL_W-1-:PORTS];
+  wire x_iter = x_ctl[CTL_W-PORTS-1];
+  wire x_final = x_ctl[CTL_W-PORTS-2];
+  wire x_last = x_ctl[CTL_W-PORTS-3];
+  wire x_buf = x_ctl[CTL_W-PORTS-4];
+  wire x_pivot = x_ctl[CTL_W-PORTS-5];
+  wire [`VMD_ITER_CTX_W-1:0] x_ctx = x_ctl[CTL_W-PORTS-6-:`VMD_ITER_CTX_W];
+  wire [`VMD_LAYER_W-1:0] x_layers = x_ctl[PORTS*(`VMD_RE_W+4)+:`VMD_LAYER_W];
+  wire [PORTS*`VMD_RE_W-1:0] x_re = x_ctl[PORTS*4+:PORTS*`VMD_RE_W];
+  wire [PORTS*4-1:0] x_layer = x_ctl[PORTS*4-1:0];
+  wire [PORTS-1:0] x_write = x_valid & {PORTS{!x_final}};
+
+  // Storage, one register per entry
+  genvar entry_row;
+  genvar entry_layer;
+  generate
+    for (entry_row = 0; entry_row < 2 * ROWS; entry_row = entry_row + 1) begin : g_x_row
+      for (entry_layer = 0; entry_layer < 16; entry_layer = entry_layer + 1) begin : g_x_entry
+        localparam integer CTX_INDEX = (entry_row % ROWS) / RES;
+        localparam integer RE_INDEX = entry_row % RES;
+        localparam [`VMD_ITER_CTX_W-1:0] CTX_OF = CTX_INDEX[`VMD_ITER_CTX_W-1:0];
+        localparam [`VMD_RE_W-1:0] RE_OF = RE_INDEX[`VMD_RE_W-1:0];
+        localparam BUF_OF = (entry_row >= ROWS);
+        localparam [3:0] LAYER_OF = entry_layer;
+        reg [X_W-1:0] entry_reg;
+        reg hit;
+        reg [X_W-1:0] value;
+        integer source;
+
+        always @(*) begin
+          hit   = 1'b0;
+          value = {X_W{1'b0}};
+          for (source = entry_layer % 4; source < PORTS; source = source + 4) begin
+            if (x_write[source] && (x_ctx == CTX_OF) && (x_buf == BUF_OF) &&
+                (x_re[source*`VMD_RE_W+:`VMD_RE_W] == RE_OF) &&
+                (x_layer[source*4+:4] == LAYER_OF)) begin
+              hit   = 1'b1;
+              value = lane_x[source*X_W+:X_W];
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          if (hit) begin
+            entry_reg <= value;
+          end
+        end
+
+        assign x_flat[(entry_row*16+entry_layer)*X_W+:X_W] = entry_reg;
+      end
+    end
+
+    for (entry_row = 0; entry_row < ROWS; entry_row = entry_row + 1) begin : g_y_row
+      for (entry_layer = 0; entry_layer < 16; entry_layer = entry_layer + 1) begin : g_y_entry
+        localparam integer CTX_INDEX = entry_row / RES;
+        localparam integer RE_INDEX = entry_row % RES;
+        localparam [`VMD_ITER_CTX_W-1:0] CTX_OF = CTX_INDEX[`VMD_ITER_CTX_W-1:0];
+        localparam [`VMD_RE_W-1:0] RE_OF = RE_INDEX[`VMD_RE_W-1:0];
+        localparam [3:0] LAYER_OF = entry_layer;
+        reg [Y_W-1:0] entry_reg;
+        reg hit;
+        reg [Y_W-1:0] value;
+        integer source;
+
+        always @(*) begin
+          hit   = 1'b0;
+          value = {Y_W{1'b0}};
+          for (source = entry_layer % 4; source < PORTS; source = source + 4) begin
+            if (y_valid[source] && (y_ctx == CTX_OF) &&
+                (y_re[source*`VMD_RE_W+:`VMD_RE_W] == RE_OF) &&
+                (y_layer[source*4+:4] == LAYER_OF)) begin
+              hit   = 1'b1;
+              value = lane_y[source*Y_W+:Y_W];
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          if (hit) begin
+            entry_reg <= value;
+          end
+        end
+
+        assign y_flat[(entry_row*16+entry_layer)*Y_W+:Y_W] = entry_reg;
+      end
+    end
+  endgenerate
+
+  // Final estimates, zero for a pivot-flagged item
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      est_valid <= {PORTS{1'b0}};
+      est_last  <= 1'b0;
+    end else begin
+      for (port = 0; port < PORTS; port = port + 1) begin
+        est_valid[port] <= x_valid[port] && x_final &&
+            ({1'b0, x_layer[port*4+:4]} < x_layers);
+      end
+      est_last <= x_valid[0] && x_final && x_last;
+    end
+  end
+
+  assign done_valid = x_valid[0] && x_last;
+  assign done_ctx   = x_ctx;
+  assign done_iter  = x_iter;
+  assign done_final = x_final;
+
+  always @(posedge clk) begin
+    est_re     <= x_re;
+    est_layer  <= x_layer;
+    est_data   <= x_pivot ? {PORTS * X_W{1'b0}} : lane_x;
+  end
+
+  // Serve the array's operand reads, zero past the layer count
+  reg x_rd_valid_reg;
+  reg [7:0] x_rd_row_reg;
+  reg [`VMD_LAYER_W-1:0] x_rd_layers_reg;
+  integer layer;
+
+  always @(posedge clk) begin
+    x_rd_valid_reg  <= x_rd_valid;
+    x_rd_row_reg    <= {1'b0, {3'd0, x_rd_ctx} * RES[6:0] + {3'd0, x_rd_re}} +
+        (ctx_current[x_rd_ctx] ? ROWS[7:0] : 8'd0);
+    x_rd_layers_reg <= ctx_layers[x_rd_ctx*`VMD_LAYER_W+:`VMD_LAYER_W];
+    for (layer = 0; layer < 16; layer = layer + 1) begin
+      if (x_rd_valid_reg) begin
+        x_rd_data[layer*X_W+:X_W] <= (layer < x_rd_layers_reg) ?
+            x_flat[(x_rd_row_reg*16+layer)*X_W+:X_W] : {X_W{1'b0}};
+      end
+    end
+  end
+
+endmodule
