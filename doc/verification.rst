@@ -42,8 +42,8 @@ Piece                            Role
 ``dv/tb/vmd_tb_pkg.sv``          Hex image class and a seeded random source
 ``dv/tb/vmd_regs_dpi.cpp``       Register offsets taken from ``sw/vmd_regs.h`` through DPI
 ``dv/tb/run_tb.py``              Generates the case folder, builds and runs
-``dv/tb/unequal_power.py``       Runs the strong-UE iterative case and compares each
-                                 layer's error with exact MMSE
+``dv/tb/iterative_rtl.py``       Runs an iterative case with the estimate dump and
+                                 compares the model's error with exact MMSE
 ================================ ===========================================================
 
 The build rejects some descriptor features with field code UNSUPPORTED
@@ -261,10 +261,15 @@ top_iterative_blocks        ``tb_iter_blocks --backpressure 20``         Iterati
 top_iterative_square        ``tb_iter_square``                           Iterative at 8 x 8, 16 x 16 and 24 x 16
 top_iterative_mixed         ``iterative``                                Iterative with interpolation, 2-PRB blocks,
                                                                          whitening and 16 and 24 antennas
-top_iterative_unequal_power ``unequal_power.py``                         64 x 8, eight UEs, UE 0 10 dB above the
+top_iterative_unequal_power ``iterative_rtl.py tb_iter_unequal``          64 x 8, eight UEs, UE 0 10 dB above the
                                                                          others, ITERS 3: every layer of the model
                                                                          within 0.3 dB of exact MMSE error, RTL bytes
                                                                          and estimates equal to the model
+top_convergence             ``iterative_rtl.py tb_iter_convergence       The convergence target at 64 x 8, Rayleigh,
+                            --check mean``                               20 dB, ITERS 3, 3,072 REs per layer: mean
+                                                                         SINR of the model's unbiased estimates
+                                                                         within 0.3 dB of exact MMSE, RTL equal to
+                                                                         the model
 top_direct_then_iterative   ``tb_direct_iter --backpressure 30``         Direct 16-layer 1-PRB jobs of one data
                                                                          symbol, each followed by an iterative job
 top_iterative_then_direct   ``tb_iter_direct --backpressure 30``         The reverse order
@@ -363,10 +368,11 @@ job takes 399,173 cycles against 245,760, with 57,945 write bursts of
 113,842 beats in the span, one burst about every 6.9 cycles. The same slot
 with one UE (top_throughput) meets the budget.
 
-The unequal-power check of the model runs in top_iterative_unequal_power
-before the RTL comparison. With seed 209 (24 PRBs, 8 data symbols) every
-layer's error is within 0.07 to 0.15 dB of exact MMSE, the strong layer
-0.10 dB.
+The model checks of top_iterative_unequal_power and top_convergence run
+after the RTL comparison and print their figures whatever its outcome.
+With the unequal-power case (24 PRBs, 8 data symbols) every layer's error
+is 0.07 to 0.15 dB above exact MMSE, the strong layer 0.10 dB. The
+convergence case loses 0.10 dB of mean SINR against exact MMSE (28.45 dB).
 
 Not covered yet
 ~~~~~~~~~~~~~~~

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Iterative mode with one strong UE: model error against MMSE, RTL against the model."""
+"""Iterative mode on the RTL against the model, and the model's loss against exact MMSE."""
 
 import argparse
 import os
@@ -20,12 +20,11 @@ from accuracy_rtl import (compare_estimates, mmse_estimates, read_estimates,  # 
 from vmd_model import job, numerics as nm  # noqa: E402
 from vmd_model.descriptor import unpack  # noqa: E402
 
-CASE = "tb_iter_unequal"
 LOSS_DB = 0.3
 
 
 def layer_errors(memory, raw, truth):
-    """Per-layer error of the model's unbiased estimates and of exact MMSE, in dB."""
+    """Per-layer mean square error of the model's unbiased estimates and of exact MMSE."""
     desc = unpack(raw)
     result = job.run_job(memory, raw, keep_items=True)
     layers = desc["LAYERS"]
@@ -52,22 +51,47 @@ def layer_errors(memory, raw, truth):
                 model_err[l] += np.sum(np.abs(z_model - truth[(s, prb)][l]) ** 2)
                 mmse_err[l] += np.sum(np.abs(z_true[l] - truth[(s, prb)][l]) ** 2)
     count = desc["PRB_COUNT"] * len(data_symbols) * 12
-    return 10 * np.log10(model_err / count), 10 * np.log10(mmse_err / count), result.pivot_items
+    return model_err / count, mmse_err / count, result.pivot_items
+
+
+def check_layers(model_err, mmse_err):
+    """Every layer's error within the loss of exact MMSE; the failures found."""
+    model_db = 10 * np.log10(model_err)
+    mmse_db = 10 * np.log10(mmse_err)
+    print(f"{'layer':>5} {'MMSE err dB':>12} {'model err dB':>13} {'loss dB':>8}")
+    for l, (m, e) in enumerate(zip(mmse_db, model_db)):
+        flag = "" if e - m <= LOSS_DB else "  MISS"
+        print(f"{l:>5} {m:>12.2f} {e:>13.2f} {e - m:>8.3f}{flag}", flush=True)
+    misses = int(np.sum(model_db - mmse_db > LOSS_DB))
+    return [f"{misses} layers lose more than {LOSS_DB} dB against MMSE"] if misses else []
+
+
+def check_mean_sinr(model_err, mmse_err):
+    """Mean post-equalization SINR over the layers within the loss of exact MMSE."""
+    model_db = 10 * np.log10(np.mean(1 / model_err))
+    mmse_db = 10 * np.log10(np.mean(1 / mmse_err))
+    loss = mmse_db - model_db
+    print(f"mean SINR: MMSE {mmse_db:.3f} dB, model {model_db:.3f} dB, loss {loss:.3f} dB", flush=True)
+    return [f"mean SINR {loss:.3f} dB below MMSE, more than {LOSS_DB} dB"] if loss > LOSS_DB else []
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case of one iterative job with one estimate per 1-PRB block")
+    parser.add_argument("--check", choices=["layers", "mean"], default="layers",
+                        help="every layer's error, or the mean SINR over the layers")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    out = os.path.join(simlib.BUILD, "unequal_power")
+    case = args.case
+    out = os.path.join(simlib.BUILD, "iterative_rtl", case)
     os.makedirs(out, exist_ok=True)
     failures = []
 
     # Run the case on the RTL with the estimate dump
     simlib.build("tb_top", "vmd_tb_top", run_tb.top_sources())
-    dump = os.path.join(out, CASE + "_est.txt")
-    log = os.path.join(out, CASE + ".log")
-    problems, folder, _, cycles = run_rtl(CASE, args.seed, dump, log)
+    dump = os.path.join(out, case + "_est.txt")
+    log = os.path.join(out, case + ".log")
+    problems, folder, _, cycles = run_rtl(case, args.seed, dump, log)
     print(f"RTL run: {cycles} cycles, log {os.path.relpath(log, simlib.ROOT)}", flush=True)
     if not problems:
         problems = compare_estimates(read_estimates(dump),
@@ -81,28 +105,23 @@ def main():
 
     # Generate the folder here when the run wrote none
     if not folder:
-        folder = os.path.join(out, "cases", CASE)
-        subprocess.run([sys.executable, os.path.join(simlib.ROOT, "dv", "model", "gen_cases.py"), CASE,
+        folder = os.path.join(out, "cases", case)
+        subprocess.run([sys.executable, os.path.join(simlib.ROOT, "dv", "model", "gen_cases.py"), case,
                         "--out", os.path.dirname(folder), "--unsupported", ""], check=True)
 
-    # Compare each layer's model error with exact MMSE plus the iterative loss
-    memory, raw, truth = rebuild_case(CASE, folder)
-    model_db, mmse_db, pivots = layer_errors(memory, raw, truth)
-    print(f"{'layer':>5} {'MMSE err dB':>12} {'model err dB':>13} {'loss dB':>8}")
-    for l, (m, e) in enumerate(zip(mmse_db, model_db)):
-        flag = "" if e - m <= LOSS_DB else "  MISS"
-        print(f"{l:>5} {m:>12.2f} {e:>13.2f} {e - m:>8.3f}{flag}", flush=True)
+    # Compare the model's error with exact MMSE plus the iterative loss
+    memory, raw, truth = rebuild_case(case, folder)
+    model_err, mmse_err, pivots = layer_errors(memory, raw, truth)
     if pivots:
         failures.append(f"{pivots} pivot-flagged items")
-    misses = int(np.sum(model_db - mmse_db > LOSS_DB))
-    if misses:
-        failures.append(f"{misses} layers lose more than {LOSS_DB} dB against MMSE")
+    check = check_layers if args.check == "layers" else check_mean_sinr
+    failures += check(model_err, mmse_err)
 
     for failure in failures:
         print(f"FAIL: {failure}")
     if failures:
         return 1
-    print(f"PASS: every layer within {LOSS_DB} dB of MMSE, RTL equal to the model")
+    print(f"PASS: {case} within {LOSS_DB} dB of MMSE, RTL equal to the model")
     return 0
 
 
