@@ -353,15 +353,14 @@ Status
 ~~~~~~
 
 Every test of the first top-level table passes against the shipped
-build, which rejects the features of ``BUILD_UNSUPPORTED``. The tests of
-the feature table and the error tests in iterative mode and with packed
-antennas fail on those rejections and are listed in
-``dv/known_failures.txt``. Their cases were generated, and their records
-were seen to carry field code UNSUPPORTED, but they have not run against
-an implementation of the features. The testbench's abort-and-resume path
-ran in top_slot40, where no job was in flight at the abort because every
-job but the invalid ones was rejected, so that test's check that the abort
-stopped a job has not yet been met.
+build. Of the feature table, top_antennas, top_exponent_packed and every
+top_packed_* error test pass with RE packing built. The other feature
+tests fail on the UNSUPPORTED records of the features still in
+``BUILD_UNSUPPORTED`` and are listed in ``dv/known_failures.txt``. Their
+cases were generated, but they have not run against an implementation of
+those features. The testbench's abort-and-resume path ran in top_slot40,
+where every job that the abort could have met was rejected, so that
+test's check that the abort stopped a job has not yet been met.
 
 top_slot_16ues fails its cycle budget. Its bytes equal the model, but the
 job takes 399,173 cycles against 245,760, with 57,945 write bursts of
