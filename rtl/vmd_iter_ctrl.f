@@ -6,4 +6,3 @@ rtl/vmd_iter_param.v
 rtl/vmd_iter_lane.v
 rtl/vmd_iter_update.v
 rtl/vmd_iter_ctrl.v
-rtl/vmd_rsqrt.v
