@@ -15,7 +15,7 @@ module vmd_top #(
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
     parameter       SB_DEPTH        = 1024,
-    parameter [4:0] FEATURES        = 5'b11100
+    parameter [4:0] FEATURES        = 5'b11110
 ) (
     input wire clk,
     input wire rst_n,
