@@ -75,6 +75,9 @@ module tb_wr_engine;
   wire [1:0]   wr_job_err_resp;
   wire [63:0]  wr_job_err_addr;
   wire [31:0]  wr_job_llr_bytes;
+  wire         wr_resp_valid;
+  wire [1:0]   wr_resp_slot;
+  wire [95:0]  wr_llr_bytes;
 
   wire [3:0]   awid;
   wire [63:0]  awaddr;
@@ -142,6 +145,9 @@ module tb_wr_engine;
       .wr_job_err_resp  (wr_job_err_resp),
       .wr_job_err_addr  (wr_job_err_addr),
       .wr_job_llr_bytes (wr_job_llr_bytes),
+      .wr_resp_valid    (wr_resp_valid),
+      .wr_resp_slot     (wr_resp_slot),
+      .wr_llr_bytes     (wr_llr_bytes),
       .m_axi_awid       (awid),
       .m_axi_awaddr     (awaddr),
       .m_axi_awlen      (awlen),
@@ -253,7 +259,8 @@ module tb_wr_engine;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_stage.write_any && (dut.u_stage.write_first_extra || dut.u_stage.write_second_extra))
+      if (dut.u_stage.advance && dut.u_stage.merge_valid_reg &&
+          (dut.u_stage.merge_writes_reg & 8'hAA) != 0)
         spill_writes++;
       if (dut.u_axi.marker_push) markers++;
       if (dut.u_axi.burst_go && !dut.u_axi.burst_last && dut.u_axi.beats != BURST_BEATS) page_splits++;
@@ -659,6 +666,19 @@ module tb_wr_engine;
     check_memory(1);
   endtask
 
+  // LLR bytes of a job that memory has seen written
+  function automatic int llr_bytes_written(job_t job);
+    int count;
+    longint unsigned length;
+    count = 0;
+    for (int u = 0; u < job.ues; u++) begin
+      length = RES * job.layers_of_ue[u] * job.qm_of_ue[u] * job.prb_count * job.symbols;
+      for (longint unsigned a = job.llr_base[u]; a < job.llr_base[u] + length; a++)
+        if (mem.byte_written(a)) count++;
+    end
+    return count;
+  endfunction
+
   task automatic test_abort();
     job_t jobs[$];
     job_t clean[$];
@@ -693,6 +713,18 @@ module tb_wr_engine;
     if (dut.u_axi_wr_checker.outstanding != 0) fail("responses outstanding at wr_quiet");
     if (awvalid || wvalid) fail("AW or W valid at wr_quiet");
     $display("quiet at cycle %0d, %0d cycles after abort", cycle, waited);
+
+    // Every unfinished job's slot counts the LLR bytes that reached memory
+    foreach (done_queue[i]) begin
+      int written;
+      written = llr_bytes_written(done_queue[i]);
+      $display("job %0d on slot %0d: %0d LLR bytes written before the abort, slot count %0d",
+               done_queue[i].id, done_queue[i].slot, written,
+               wr_llr_bytes[32*done_queue[i].slot+:32]);
+      if (wr_llr_bytes[32*done_queue[i].slot+:32] != written)
+        fail($sformatf("slot %0d counts %0d LLR bytes, %0d were written", done_queue[i].slot,
+                       wr_llr_bytes[32*done_queue[i].slot+:32], written));
+    end
     repeat (200) begin
       @(posedge clk);
       if (!wr_quiet || awvalid || wvalid) fail("write activity after wr_quiet");
@@ -721,34 +753,34 @@ module tb_wr_engine;
     check_memory(1);
   endtask
 
-  task automatic test_rate();
+  // Write port use and cycles per group with LLR words back to back, 24 PRBs of 2 symbols.
+  // With the array limit, no grouping may take more than the array's 48 cycles per group.
+  task automatic test_rate(bit array_limit);
+    localparam int GROUPS = 48;
+    localparam int ARRAY_GROUP_CYCLES = 48;
     job_t jobs[$];
+    int ue_counts[3] = '{1, 4, 16};
     real use_one;
-    real use_four;
+    real per_group;
+    longint span;
     llr_gap = 0;
     full_words = 1;
     mem.set_backpressure(0);
-    jobs.push_back(rate_job(0, 0, 1, 24));
-    run_jobs(jobs);
-    wait_completed(1, 100000);
-    use_one = real'(w_beats) / real'(last_w - first_w + 1);
-    $display("write port use, 16 layers 256QAM one UE: %0d beats in %0d cycles, %.3f",
-             w_beats, last_w - first_w + 1, use_one);
-    w_beats = 0;
-    jobs.delete();
-    jobs.push_back(rate_job(1, 1, 4, 24));
-    run_jobs(jobs);
-    wait_completed(2, 100000);
-    use_four = real'(w_beats) / real'(last_w - first_w + 1);
-    $display("write port use, 16 layers 256QAM four UEs: %0d beats in %0d cycles, %.3f",
-             w_beats, last_w - first_w + 1, use_four);
-    w_beats = 0;
-    jobs.delete();
-    jobs.push_back(rate_job(2, 2, 16, 24));
-    run_jobs(jobs);
-    wait_completed(3, 100000);
-    $display("write port use, 16 layers 256QAM sixteen UEs: %0d beats in %0d cycles, %.3f",
-             w_beats, last_w - first_w + 1, real'(w_beats) / real'(last_w - first_w + 1));
+    for (int i = 0; i < 3; i++) begin
+      w_beats = 0;
+      jobs.delete();
+      jobs.push_back(rate_job(i, i, ue_counts[i], 24));
+      run_jobs(jobs);
+      wait_completed(i + 1, 100000);
+      span = last_w - first_w + 1;
+      per_group = real'(span) / real'(GROUPS);
+      if (i == 0) use_one = real'(w_beats) / real'(span);
+      $display("write port use, 16 layers 256QAM, %0d UEs: %0d beats in %0d cycles, %.3f, %.1f cycles per group",
+               ue_counts[i], w_beats, span, real'(w_beats) / real'(span), per_group);
+      if (array_limit && per_group > ARRAY_GROUP_CYCLES)
+        fail($sformatf("%0d UEs take %.1f cycles per group, the array %0d", ue_counts[i], per_group,
+                       ARRAY_GROUP_CYCLES));
+    end
     check_memory(1);
     if (use_one < 0.9) fail($sformatf("write port use %.3f below 0.9 for one UE", use_one));
   endtask
@@ -821,7 +853,8 @@ module tb_wr_engine;
       "backpressure": test_random(12, 30);
       "errors": test_errors();
       "abort": test_abort();
-      "rate": test_rate();
+      "rate": test_rate(0);
+      "rate_array": test_rate(1);
       "reset": test_reset();
       "limit": test_limit();
       default: fail({"unknown test ", test_name});
