@@ -79,8 +79,8 @@ Pass     Operation                                         Cycles at 64 x 16    
 Gram     Lower triangle of H^H H, 4 entries per cycle      34, ``ceil(L(L+1)/8)``    yes
 FILTER   W = A^-1 H^H, 4 A^-1 entries broadcast a cycle    64 plus 1 idle            yes
 RE       x = W y, 4 layers of C REs per cycle              48 per group, 48/C packed yes
-MF       y_MF = H^H y, per group                           48 per group              no
-ITER     A x_k in the 16 x 16 shape, per group             12 per group              no
+MF       y_MF = H^H y, 4 layers of C REs per cycle         48 per group, 48/C packed yes
+ITER     A x_k in the 16 x 16 shape, one RE per cycle      12 per group              yes
 ======== ================================================= ========================= =====
 
 A FILTER pass books ``5 - J`` idle cycles after it (``J`` W slots in
@@ -161,23 +161,27 @@ PE writes its entry into the W slot three cycles after ``aq_valid``.
 
 MF and ITER sums leave from the rounding stage with a zero shift, so
 they are exact and need no extra register. Every pass has the same
-latency, so the sums of two passes never share a cycle.
+latency, so the sums of two passes never share a cycle. In the table,
+the last booked cycle of a pass is its acceptance plus its cycles minus
+one.
 
-==================================================== ========
-Timing, from the acceptance of a pass                Cycles
-==================================================== ========
-First op at the PEs                                  14
-First Gram entry or MF or ITER sum                   24
-First estimate of an RE pass                         25
-Last sum, after the pass's last booked cycle         24
-``pass_done``, after the pass's last booked cycle    15
-==================================================== ========
+=================================================== ===================
+Event                                               Cycle
+=================================================== ===================
+First op at the PEs                                 acceptance + 14
+First Gram entry, MF sum or ITER sum                acceptance + 24
+First estimate of an RE pass                        acceptance + 25
+Last result                                         last booked + 24
+``pass_done``                                       last booked + 15
+=================================================== ===================
 
-These figures are longer than the 18 cycles from the last issue cycle to
-the last sum that the iterative schedule assumes, by the two cycles of
-whitening in the data lane and the six levels of the adder trees, which
-every pass passes through. ``mac_array_pe64_iter`` checks the Gram, MF
-and ITER results against the model at every antenna count.
+The last sum comes six cycles later than the 18 cycles after the last
+issue cycle that the iterative schedule assumes, so its recurrence
+budget grows from 32 to 38 cycles. Every pass waits 10 cycles behind the
+sample pops of RE and MF passes (two of them for whitening) and then
+runs through the operand, multiply and combine stages and all six tree
+levels. ``mac_array_pe64_iter`` checks the Gram, MF and ITER results
+against the model at every antenna count.
 
 Direct schedule
 ---------------

@@ -32,6 +32,10 @@ module vmd_mac_array_checker #(
     input logic [            63:0] est_re,
     input logic [            63:0] est_layer,
     input logic                    est_last,
+    input logic [            15:0] sum_valid,
+    input logic                    sum_iter,
+    input logic [            63:0] sum_re,
+    input logic                    sum_last,
     input logic                    op_valid,
     input logic [ `VMD_PASS_W-1:0] op_type,
     input logic [             1:0] op_wslot,
@@ -114,6 +118,26 @@ module vmd_mac_array_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) re_done <= accepted_re);
   a_done_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) passes_done <= accepted_all);
+
+  // MF and ITER passes end with a beat of sums, and an ITER beat holds one RE
+  int accepted_exact, exact_done;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_exact <= 0;
+      exact_done <= 0;
+    end else begin
+      accepted_exact <= accepted_exact +
+          (accept && (pass_type == `VMD_PASS_MF || pass_type == `VMD_PASS_ITER));
+      exact_done <= exact_done + sum_last;
+    end
+  end
+  a_sums_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) exact_done <= accepted_exact);
+  a_sum_last :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_last |-> sum_valid != 16'd0);
+  a_iter_one_re :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_valid != 16'd0 && sum_iter |-> sum_re == {16{sum_re[3:0]}});
 
   // Gram entries leave in index order, four per beat
   logic [7:0] next_gram;
