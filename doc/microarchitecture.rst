@@ -175,13 +175,14 @@ Last result                                         last booked + 24
 ``pass_done``                                       last booked + 15
 =================================================== ===================
 
-The last sum comes six cycles later than the 18 cycles after the last
-issue cycle that the iterative schedule assumes, so its recurrence
-budget grows from 32 to 38 cycles. Every pass waits 10 cycles behind the
-sample pops of RE and MF passes (two of them for whitening) and then
-runs through the operand, multiply and combine stages and all six tree
-levels. ``mac_array_pe64_iter`` checks the Gram, MF and ITER results
-against the model at every antenna count.
+An op is issued 10 cycles after its pass's booked cycle, because every
+pass waits behind the sample pops of RE and MF passes (two of those
+cycles are for whitening), and its sum leaves 14 cycles after the op's
+issue, through the operand, multiply and combine stages and all six tree
+levels. A recurrence budget that counts from the last booked cycle of an
+ITER pass must therefore allow 24 cycles for the array.
+``mac_array_pe64_iter`` checks the Gram, MF and ITER results against the
+model at every antenna count.
 
 Direct schedule
 ---------------
