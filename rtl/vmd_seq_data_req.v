@@ -202,15 +202,15 @@ module vmd_seq_data_req #(
         prb_abs_reg    <= prb_start;
       end
 
-      // Hint at the first request of the job's last block. About one block of reads is
-      // then left (624 beats at 64 antennas and 13 symbols), enough to cover the next
-      // descriptor's fetch and validation, and the next job is fetched at most one
-      // block period before this one's reads end.
       // Count a group once its request reaches the port, from where it always issues
       if (sum_pass) begin
         count_reg[sum_queue_reg*GROUP_W+:GROUP_W] <= count_reg[sum_queue_reg*GROUP_W+:GROUP_W] + 1'b1;
       end
 
+      // Hint at the first request of the job's last block. About one block of reads is
+      // then left (624 beats at 64 antennas and 13 symbols), enough to cover the next
+      // descriptor's fetch and validation, and the next job is fetched at most one
+      // block period before this one's reads end.
       if (issue) begin
         if (last_block && !hinted_reg) begin
           fetch_hint <= 1'b1;
