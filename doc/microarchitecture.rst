@@ -247,7 +247,7 @@ and the array, with ``C`` RE copies when packing), the Gram and FILTER cycles
 per item, and the solver's measured 51, 153, 289 and 597 cycles at 1, 4,
 8 and 16 layers, one solve at a time. A configuration whose item is
 shorter than its solve is bound by the solver. Figures are capped at the
-273 PRBs of the carrier.
+273 PRBs of the carrier. Every column is built in direct mode.
 
 ====== =========== =========== ============ =========== ============
 Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
@@ -903,7 +903,9 @@ next item parameters, ``grp_drop`` to discard a failed job's group,
 entry that carries no estimates). A group with ``grp_item_first`` consumes
 an item even when ``grp_drop`` is set. ``grp_prb_index`` counts PRBs from
 the start of the job, so the SINR report finds the block as
-``grp_prb_index`` divided by the block size.
+``grp_prb_index`` divided by the block size. The FIFO holds two groups of
+12 REs by 16 layers, so a group can be reserved while the previous one is
+still in the array or draining.
 
 An item is pivot-flagged when the solver reports ``solve_done_pivot`` for
 it, or when its pass shifts fall out of range (the FILTER shift would have
@@ -911,9 +913,7 @@ to go below 0). Its FILTER pass carries ``pass_shift`` 63, which rounds
 every W entry to zero, and ``grp_pivot`` is set on every one of its
 groups, including the one with ``grp_item_first``. The demapper writes
 zero LLRs for such a group, and the SINR report counts the item's SINR as
-zero for every data symbol of the item. The FIFO holds two groups of 12 REs
-by 16 layers, so a group can be reserved while the previous one is still
-in the array or draining.
+zero for every data symbol of the item.
 
 The demapper's ``iter_item_*`` port is tied off at the top until
 ``vmd_iter_ctrl`` is wired.
