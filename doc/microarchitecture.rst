@@ -275,23 +275,23 @@ every 4 cycles. Every multiply and every wide add has its own stage.
 Step                Work                                      Cycles after the
                                                               last Gram entry
 =================== ========================================= ===============
-Shift               ``dmax``, ``sA``                          3
-Step sizes          ``Ad_l``, denominators, four reciprocals  23
+Shift               bit length of ``dmax``, ``sA``            4
+Step sizes          ``Ad_l``, denominators, four reciprocals  24
                     a cycle, ``a_l`` and ``n_l``
-Aq write            16 columns rounded and saturated          24
+Aq write            16 columns rounded and saturated          25
 SINR, ``u_l``,      ``recip(sf)``, SINR, four reciprocals a   41
 ``s_l``             cycle for ``1/SINR``
-gamma               kappa, rho, rsqrt, gamma                  66
+gamma               kappa, rho, rsqrt, gamma                  68
 =================== ========================================= ===============
 
 An item entry holds these values together with the item's job slot,
 layer count, ITERS, the Y shift ``sA - 12 - e`` and the pivot flag, and
 every group reads them through its context. The latencies are fixed, so
-``vmd_iter_ctrl`` accepts the command of the item's first group 15
+``vmd_iter_ctrl`` accepts the command of the item's first group 14
 cycles before its step sizes are complete. This is safe because the
 array delivers the first sum of a MF pass at least ``VMD_MF_SUM_MIN``
 (12) cycles after accepting it, and the sums of layer quad ``q`` at
-least ``q`` cycles after the first. A MF pass can then start 25 cycles
+least ``q`` cycles after the first. A MF pass can then start 26 cycles
 after its Gram pass ended, with 16 cycles from the Gram pass's last
 issue cycle to its last entry. gamma is needed only by the results of
 the second ITER pass and the demapper values only when the item's first
@@ -393,19 +393,20 @@ state (``G`` groups per item, ``run_iter_ctrl.py --layers 16 --antennas
 =========== ========= ========= ========= =========
 Groups      ITERS 1   ITERS 2   ITERS 3   ITERS 4
 =========== ========= ========= ========= =========
-1           119       119       131       142
-4 (hold)    327       382       433       484
-13 (hold)   971       1,127     1,282     1,444
+1           120       120       132       142
+4 (hold)    328       382       433       484
+13 (hold)   972       1,128     1,282     1,444
 =========== ========= ========= ========= =========
 
 The array's work per item is ``34 + G (48 + 12 (ITERS + 1))`` cycles.
-The rule loses at most 4 percent against it, except at ITERS 1 with one
-group per item (119 against 106 cycles), where the item period is bound
-by the path from one Gram pass through the step sizes, the MF pass and
-two ITER passes. Fewer layers shorten the Gram pass, and fewer antennas
+The rule loses at most 4 percent against it, except at ITERS 1 and 2
+with one group per item (120 against 106 and 118 cycles). There the
+item period is bound by the path from one Gram pass through the step
+sizes to the next MF pass, which needs 26 cycles where the schedule
+above leaves 24. Fewer layers shorten the Gram pass, and fewer antennas
 the MF pass, and the same rule applies. The rate target's case (64 x
 16, 256QAM, ITERS 2, per-symbol channel, 150 PRBs by 13 symbols) needs
-1,950 items at 119 cycles (``iter_ctrl_rate``), 232,050 cycles of the
+1,950 items at 120 cycles (``iter_ctrl_rate``), 234,000 cycles of the
 245,760.
 
 W slots

@@ -3,70 +3,70 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_ctrl (
-    input  wire                                           clk,
-    input  wire                                           rst_n,
-    input  wire                                           flush,
-    input  wire [               `VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    input  wire                                       flush,
+    input  wire [         `VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
     // Item and group commands
-    input  wire                                           it_item_valid,
-    output wire                                           it_item_ready,
-    input  wire [                        `VMD_SLOT_W-1:0] it_item_slot,
-    input  wire [                      `VMD_SIGMA2_W-1:0] it_item_sigma2,
-    input  wire [                         `VMD_EXP_W-1:0] it_item_exp,
-    input  wire [                                    1:0] it_item_wslot,
-    input  wire                                           it_group_valid,
-    output wire                                           it_group_ready,
-    input  wire                                           it_group_item_first,
-    output wire [                    `VMD_ITER_CTX_W-1:0] it_group_ctx,
-    output wire [                      `VMD_ITER_CTX-1:0] iter_x_ready,
-    output wire                                           iter_busy,
+    input  wire                                       it_item_valid,
+    output wire                                       it_item_ready,
+    input  wire [                    `VMD_SLOT_W-1:0] it_item_slot,
+    input  wire [                  `VMD_SIGMA2_W-1:0] it_item_sigma2,
+    input  wire [                     `VMD_EXP_W-1:0] it_item_exp,
+    input  wire [                                1:0] it_item_wslot,
+    input  wire                                       it_group_valid,
+    output wire                                       it_group_ready,
+    input  wire                                       it_group_item_first,
+    output wire [                `VMD_ITER_CTX_W-1:0] it_group_ctx,
+    output wire [                  `VMD_ITER_CTX-1:0] iter_x_ready,
+    output wire                                       iter_busy,
     // Pass handshake, observed
-    input  wire                                           pass_valid,
-    input  wire                                           pass_ready,
-    input  wire [                        `VMD_PASS_W-1:0] pass_type,
-    input  wire [                    `VMD_ITER_CTX_W-1:0] pass_ctx,
+    input  wire                                       pass_valid,
+    input  wire                                       pass_ready,
+    input  wire [                    `VMD_PASS_W-1:0] pass_type,
+    input  wire [                `VMD_ITER_CTX_W-1:0] pass_ctx,
     // Gram entries
-    input  wire                                           gram_valid,
-    input  wire                                           gram_iter,
-    input  wire [                                    7:0] gram_index,
-    input  wire [                                    3:0] gram_mask,
-    input  wire [                    4*2*`VMD_GRAM_W-1:0] gram_data,
-    input  wire                                           gram_last,
+    input  wire                                       gram_valid,
+    input  wire                                       gram_iter,
+    input  wire [                                7:0] gram_index,
+    input  wire [                                3:0] gram_mask,
+    input  wire [                4*2*`VMD_GRAM_W-1:0] gram_data,
+    input  wire                                       gram_last,
     // Exact sums of MF and ITER passes
-    input  wire [                     `VMD_EST_PORTS-1:0] sum_valid,
-    input  wire                                           sum_iter,
-    input  wire [                    `VMD_ITER_CTX_W-1:0] sum_ctx,
-    input  wire [           `VMD_EST_PORTS*`VMD_RE_W-1:0] sum_re,
-    input  wire [                  `VMD_EST_PORTS*4-1:0] sum_layer,
-    input  wire [        `VMD_EST_PORTS*2*`VMD_SUM_W-1:0] sum_data,
-    input  wire                                           sum_last,
+    input  wire [                 `VMD_EST_PORTS-1:0] sum_valid,
+    input  wire                                       sum_iter,
+    input  wire [                `VMD_ITER_CTX_W-1:0] sum_ctx,
+    input  wire [       `VMD_EST_PORTS*`VMD_RE_W-1:0] sum_re,
+    input  wire [               `VMD_EST_PORTS*4-1:0] sum_layer,
+    input  wire [    `VMD_EST_PORTS*2*`VMD_SUM_W-1:0] sum_data,
+    input  wire                                       sum_last,
     // Operand reads
-    input  wire                                           x_rd_valid,
-    input  wire [                    `VMD_ITER_CTX_W-1:0] x_rd_ctx,
-    input  wire [                          `VMD_RE_W-1:0] x_rd_re,
-    output wire [                                  511:0] x_rd_data,
+    input  wire                                       x_rd_valid,
+    input  wire [                `VMD_ITER_CTX_W-1:0] x_rd_ctx,
+    input  wire [                      `VMD_RE_W-1:0] x_rd_re,
+    output wire [                              511:0] x_rd_data,
     // Aq writes
-    output wire                                           aq_valid,
-    output wire [                                    1:0] aq_wslot,
-    output wire [                                    3:0] aq_col,
+    output wire                                       aq_valid,
+    output wire [                                1:0] aq_wslot,
+    output wire [                                3:0] aq_col,
     output wire [    `VMD_MAX_LAYERS*`VMD_CPLX_W-1:0] aq_data,
     // Estimates
-    output wire [                     `VMD_EST_PORTS-1:0] iter_est_valid,
-    output wire [           `VMD_EST_PORTS*`VMD_RE_W-1:0] iter_est_re,
-    output wire [                  `VMD_EST_PORTS*4-1:0] iter_est_layer,
-    output wire [         `VMD_EST_PORTS*`VMD_CPLX_W-1:0] iter_est_data,
-    output wire                                           iter_est_last,
+    output wire [                 `VMD_EST_PORTS-1:0] iter_est_valid,
+    output wire [       `VMD_EST_PORTS*`VMD_RE_W-1:0] iter_est_re,
+    output wire [               `VMD_EST_PORTS*4-1:0] iter_est_layer,
+    output wire [     `VMD_EST_PORTS*`VMD_CPLX_W-1:0] iter_est_data,
+    output wire                                       iter_est_last,
     // Item parameters, in item order
-    output wire                                           iter_item_valid,
-    input  wire                                           iter_item_ready,
-    output wire [    `VMD_MAX_LAYERS*`VMD_UNBIAS_W-1:0] iter_item_unbias,
-    output wire [  `VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] iter_item_llr_scale,
-    output wire [               `VMD_MAX_LAYERS*32-1:0] iter_item_sinr,
-    output wire                                           iter_item_pivot,
+    output wire                                       iter_item_valid,
+    input  wire                                       iter_item_ready,
+    output wire [  `VMD_MAX_LAYERS*`VMD_UNBIAS_W-1:0] iter_item_unbias,
+    output wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] iter_item_llr_scale,
+    output wire [             `VMD_MAX_LAYERS*32-1:0] iter_item_sinr,
+    output wire                                       iter_item_pivot,
     // Pivot-flagged items for the completion count
-    output wire                                           iter_pivot_valid,
-    input  wire                                           iter_pivot_ready,
-    output wire [                        `VMD_SLOT_W-1:0] iter_pivot_slot
+    output wire                                       iter_pivot_valid,
+    input  wire                                       iter_pivot_ready,
+    output wire [                    `VMD_SLOT_W-1:0] iter_pivot_slot
 );
 
   localparam ITEMS = `VMD_ITER_ITEMS;
@@ -127,6 +127,7 @@ module vmd_iter_ctrl (
   wire [N*DIAG_W-1:0] diag;
   wire [DIAG_W-1:0] dmax;
   wire [6:0] gram_shift;
+  wire dmax_zero;
   wire aq_done;
 
   vmd_iter_gram u_gram (
@@ -147,6 +148,7 @@ module vmd_iter_ctrl (
       .diag        (diag),
       .dmax        (dmax),
       .shift       (gram_shift),
+      .dmax_zero   (dmax_zero),
       .aq_valid    (aq_valid),
       .aq_wslot    (aq_wslot),
       .aq_col      (aq_col),
@@ -180,40 +182,40 @@ module vmd_iter_ctrl (
   wire [4*`VMD_UNBIAS_W-1:0] unbias;
 
   vmd_iter_param u_param (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .start          (diag_valid),
-      .start_tag      (gram_tag_reg),
-      .start_diag     (diag),
-      .start_dmax     (dmax),
-      .start_shift    (gram_shift),
-      .start_sigma2   (gram_sigma2_reg),
-      .start_layers   (item_layers_reg[gram_tag_reg]),
-      .start_constants(item_constants_reg[gram_tag_reg]),
-      .start_mods     (item_mods_reg[gram_tag_reg]),
-      .step_valid     (step_valid),
-      .step_tag       (step_tag),
-      .step_quad      (step_quad),
-      .step_a         (step_a),
-      .step_n         (step_n),
-      .dead_valid     (dead_valid),
-      .dead_tag       (dead_tag),
-      .dead           (dead),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .start           (diag_valid),
+      .start_tag       (gram_tag_reg),
+      .start_diag      (diag),
+      .start_dmax      (dmax),
+      .start_shift     (gram_shift),
+      .start_sigma2    (gram_sigma2_reg),
+      .start_layers    (item_layers_reg[gram_tag_reg]),
+      .start_constants (item_constants_reg[gram_tag_reg]),
+      .start_mods      (item_mods_reg[gram_tag_reg]),
+      .step_valid      (step_valid),
+      .step_tag        (step_tag),
+      .step_quad       (step_quad),
+      .step_a          (step_a),
+      .step_n          (step_n),
+      .dead_valid      (dead_valid),
+      .dead_tag        (dead_tag),
+      .dead            (dead),
       .noise_zero_valid(noise_zero_valid),
-      .noise_zero_tag (noise_zero_tag),
-      .gamma_valid    (gamma_valid),
-      .gamma_tag      (gamma_tag),
-      .gamma          (gamma),
-      .sinr_valid     (sinr_valid),
-      .sinr_tag       (sinr_tag),
-      .sinr_quad      (sinr_quad),
-      .sinr           (sinr),
-      .llr_scale      (llr_scale),
-      .unbias_valid   (unbias_valid),
-      .unbias_tag     (unbias_tag),
-      .unbias_quad    (unbias_quad),
-      .unbias         (unbias)
+      .noise_zero_tag  (noise_zero_tag),
+      .gamma_valid     (gamma_valid),
+      .gamma_tag       (gamma_tag),
+      .gamma           (gamma),
+      .sinr_valid      (sinr_valid),
+      .sinr_tag        (sinr_tag),
+      .sinr_quad       (sinr_quad),
+      .sinr            (sinr),
+      .llr_scale       (llr_scale),
+      .unbias_valid    (unbias_valid),
+      .unbias_tag      (unbias_tag),
+      .unbias_quad     (unbias_quad),
+      .unbias          (unbias)
   );
 
   // Raise the early flag so that the sums of layer quad q meet its step sizes:
@@ -236,14 +238,15 @@ module vmd_iter_ctrl (
 
   always @(posedge clk) begin
     if (item_take) begin
-      item_slot_reg[alloc_tag_reg]      <= it_item_slot;
-      item_layers_reg[alloc_tag_reg]    <= desc_layers[`VMD_LAYER_W-1:0];
-      item_iters_reg[alloc_tag_reg]     <= desc_iters;
-      item_exp_reg[alloc_tag_reg]       <= it_item_exp;
-      item_mods_reg[alloc_tag_reg]      <= desc_mods;
-      item_constants_reg[alloc_tag_reg] <=
-          iter_constants(desc_antennas[5:3] - 3'd1, desc_layers[3:0] - 4'd1);
-      gram_sigma2_reg                   <= it_item_sigma2;
+      item_slot_reg[alloc_tag_reg] <= it_item_slot;
+      item_layers_reg[alloc_tag_reg] <= desc_layers[`VMD_LAYER_W-1:0];
+      item_iters_reg[alloc_tag_reg] <= desc_iters;
+      item_exp_reg[alloc_tag_reg] <= it_item_exp;
+      item_mods_reg[alloc_tag_reg] <= desc_mods;
+      item_constants_reg[alloc_tag_reg] <= iter_constants(
+          desc_antennas[5:3] - 3'd1, desc_layers[3:0] - 4'd1
+      );
+      gram_sigma2_reg <= it_item_sigma2;
     end
     if (diag_valid) begin
       item_y_shift_reg[gram_tag_reg] <= gram_shift - 7'd12 - {3'd0, item_exp_reg[gram_tag_reg]};
@@ -268,7 +271,9 @@ module vmd_iter_ctrl (
   wire report_take = iter_item_valid && iter_item_ready;
   wire free_item = item_live_reg[free_tag_reg] && item_reported_reg[free_tag_reg] &&
       (free_tag_reg != group_tag_reg || next_group_tag_reg != group_tag_reg + 2'd1) &&
-      !ctx_uses(free_tag_reg);
+      !ctx_uses(
+      free_tag_reg
+  );
   wire group_take = it_group_valid && it_group_ready;
 
   always @(posedge clk) begin
@@ -302,7 +307,7 @@ module vmd_iter_ctrl (
         gram_tag_reg                         <= alloc_tag_reg;
         alloc_tag_reg                        <= alloc_tag_reg + 2'd1;
       end
-      if (diag_valid && (dmax == {DIAG_W{1'b0}})) begin
+      if (diag_valid && dmax_zero) begin
         item_pivot_reg[gram_tag_reg] <= 1'b1;
       end
       if (dead_valid && (dead != 4'd0)) begin

@@ -3,21 +3,21 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_gamma (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          flush,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         flush,
     // Reciprocal of the largest Ad, with the item's values
-    input  wire                          in_valid,
-    input  wire [                   1:0] in_tag,
-    input  wire [                  31:0] in_y,
-    input  wire [                   5:0] in_n,
-    input  wire [                  31:0] sf,
-    input  wire [                  17:0] beta,
-    input  wire [                  17:0] one_beta,
-    input  wire [                  17:0] root_beta,
+    input  wire                         in_valid,
+    input  wire [                  1:0] in_tag,
+    input  wire [                 31:0] in_y,
+    input  wire [                  5:0] in_n,
+    input  wire [                 31:0] sf,
+    input  wire [                 17:0] beta,
+    input  wire [                 17:0] one_beta,
+    input  wire [                 17:0] root_beta,
     // gamma, UQ1.15
-    output reg                           gamma_valid,
-    output reg  [                   1:0] gamma_tag,
+    output reg                          gamma_valid,
+    output reg  [                  1:0] gamma_tag,
     output reg  [`VMD_ITER_GAMMA_W-1:0] gamma
 );
 
@@ -136,8 +136,8 @@ module vmd_iter_gamma (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    kappa_term_reg     <= kappa_term_sum[36:16];
-    numerator_reg      <= numerator_product[35:0];
+    kappa_term_reg <= kappa_term_sum[36:16];
+    numerator_reg <= numerator_product[35:0];
     numerator_hold_reg <= numerator_reg;
     denominator_reg    <= ({3'd0, den_one_beta} > kappa_term_reg) ?
         (den_one_beta - kappa_term_reg[17:0]) : 18'd1;
@@ -241,7 +241,7 @@ module vmd_iter_gamma (
   );
 
   always @(posedge clk) begin
-    rest_reg        <= (square_product[31:0] == 32'd0) ? 32'hFFFF_FFFF : (32'd0 - square_product[31:0]);
+    rest_reg <= (square_product[31:0] == 32'd0) ? 32'hFFFF_FFFF : (32'd0 - square_product[31:0]);
     rest_tag_reg[0] <= rho_tag_reg[4];
     rest_tag_reg[1] <= rest_tag_reg[0];
     rest_tag_reg[2] <= rest_tag_reg[1];

@@ -3,32 +3,33 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_gram (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
-    input  wire                                     flush,
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire                                        flush,
     // Item start
-    input  wire                                     start,
-    input  wire [                `VMD_SIGMA2_W-1:0] start_sigma2,
-    input  wire [                 `VMD_LAYER_W-1:0] start_layers,
-    input  wire [                              1:0] start_wslot,
-    output wire                                     busy,
+    input  wire                                        start,
+    input  wire [                   `VMD_SIGMA2_W-1:0] start_sigma2,
+    input  wire [                    `VMD_LAYER_W-1:0] start_layers,
+    input  wire [                                 1:0] start_wslot,
+    output wire                                        busy,
     // Gram entries of iterative items
-    input  wire                                     gram_valid,
-    input  wire [                              7:0] gram_index,
-    input  wire [                              3:0] gram_mask,
-    input  wire [            4*2*`VMD_GRAM_W-1:0] gram_data,
-    input  wire                                     gram_last,
-    // Diagonal and shift, valid in the cycle of diag_valid
-    output reg                                      diag_valid,
-    output wire [      `VMD_MAX_LAYERS*`VMD_ITER_DIAG_W-1:0] diag,
-    output reg  [                       `VMD_ITER_DIAG_W-1:0] dmax,
-    output reg  [                              6:0] shift,
+    input  wire                                        gram_valid,
+    input  wire [                                 7:0] gram_index,
+    input  wire [                                 3:0] gram_mask,
+    input  wire [                 4*2*`VMD_GRAM_W-1:0] gram_data,
+    input  wire                                        gram_last,
+    // Diagonal and shift in the cycle of diag_valid, dmax one cycle later
+    output reg                                         diag_valid,
+    output wire [`VMD_MAX_LAYERS*`VMD_ITER_DIAG_W-1:0] diag,
+    output reg  [                `VMD_ITER_DIAG_W-1:0] dmax,
+    output reg  [                                 6:0] shift,
+    output reg                                         dmax_zero,
     // Aq columns into a W slot
-    output reg                                      aq_valid,
-    output reg  [                              1:0] aq_wslot,
-    output reg  [                              3:0] aq_col,
-    output reg  [`VMD_MAX_LAYERS*`VMD_CPLX_W-1:0] aq_data,
-    output reg                                      aq_done
+    output reg                                         aq_valid,
+    output reg  [                                 1:0] aq_wslot,
+    output reg  [                                 3:0] aq_col,
+    output reg  [     `VMD_MAX_LAYERS*`VMD_CPLX_W-1:0] aq_data,
+    output reg                                         aq_done
 );
 
   localparam DIAG_W = `VMD_ITER_DIAG_W;
@@ -45,7 +46,7 @@ module vmd_iter_gram (
   reg [1:0] wslot_reg;
 
   // Lower triangle, exact
-  reg [ENTRY_W-1:0] entry_reg[0:ENTRIES-1];
+  wire [ENTRIES*ENTRY_W-1:0] entry_flat;
   reg [DIAG_W-1:0] diag_reg[0:N-1];
 
   // Register the beat
@@ -75,17 +76,22 @@ module vmd_iter_gram (
   genvar e;
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      localparam [7:0] INDEX = e;
+      reg [ENTRY_W-1:0] entry_reg;
+
       always @(posedge clk) begin
-        if (beat_valid_reg && beat_mask_reg[0] && (beat_index_reg == e)) begin
-          entry_reg[e] <= beat_data_reg[0+:ENTRY_W];
-        end else if (beat_valid_reg && beat_mask_reg[1] && (beat_index_reg + 8'd1 == e)) begin
-          entry_reg[e] <= beat_data_reg[ENTRY_W+:ENTRY_W];
-        end else if (beat_valid_reg && beat_mask_reg[2] && (beat_index_reg + 8'd2 == e)) begin
-          entry_reg[e] <= beat_data_reg[2*ENTRY_W+:ENTRY_W];
-        end else if (beat_valid_reg && beat_mask_reg[3] && (beat_index_reg + 8'd3 == e)) begin
-          entry_reg[e] <= beat_data_reg[3*ENTRY_W+:ENTRY_W];
+        if (beat_valid_reg && beat_mask_reg[0] && (beat_index_reg == INDEX)) begin
+          entry_reg <= beat_data_reg[0+:ENTRY_W];
+        end else if (beat_valid_reg && beat_mask_reg[1] && (beat_index_reg + 8'd1 == INDEX)) begin
+          entry_reg <= beat_data_reg[ENTRY_W+:ENTRY_W];
+        end else if (beat_valid_reg && beat_mask_reg[2] && (beat_index_reg + 8'd2 == INDEX)) begin
+          entry_reg <= beat_data_reg[2*ENTRY_W+:ENTRY_W];
+        end else if (beat_valid_reg && beat_mask_reg[3] && (beat_index_reg + 8'd3 == INDEX)) begin
+          entry_reg <= beat_data_reg[3*ENTRY_W+:ENTRY_W];
         end
       end
+
+      assign entry_flat[e*ENTRY_W+:ENTRY_W] = entry_reg;
     end
   endgenerate
 
@@ -107,7 +113,7 @@ module vmd_iter_gram (
         lane_value_reg[lane*DIAG_W+:DIAG_W] <= {real_part[`VMD_GRAM_W-1], real_part} +
             {1'b0, sigma2_reg};
         if (is_diag) begin
-          diag_reg[layer_of(index)[3:0]] <= {real_part[`VMD_GRAM_W-1], real_part} +
+          diag_reg[layer_of(index) [3:0]] <= {real_part[`VMD_GRAM_W-1], real_part} +
               {1'b0, sigma2_reg};
         end
       end
@@ -124,43 +130,62 @@ module vmd_iter_gram (
     end
   end
 
-  // Track the largest diagonal entry
-  wire [DIAG_W-1:0] lane_max01;
-  wire [DIAG_W-1:0] lane_max23;
-  wire [DIAG_W-1:0] lane_max;
-  reg [DIAG_W-1:0] running_max_reg;
-  reg max_first_reg;
+  // Track the largest diagonal entry and its bit length. The shift depends
+  // only on the bit length, which settles a cycle before dmax; every stage
+  // holds at most one 41-bit compare.
+  reg [2*DIAG_W-1:0] pair_reg;
+  reg [11:0] pair_length_reg;
+  reg pair_valid_reg;
+  reg pair_last_reg;
+  reg pair_first_reg;
+  reg [2*DIAG_W-1:0] running_reg;
+  reg [5:0] running_length_reg;
+  reg running_done_reg;
 
-  assign lane_max01 = larger(lane_diag_reg[0] ? lane_value_reg[0+:DIAG_W] : {DIAG_W{1'b0}},
-                             lane_diag_reg[1] ? lane_value_reg[DIAG_W+:DIAG_W] : {DIAG_W{1'b0}});
-  assign lane_max23 = larger(lane_diag_reg[2] ? lane_value_reg[2*DIAG_W+:DIAG_W] : {DIAG_W{1'b0}},
-                             lane_diag_reg[3] ? lane_value_reg[3*DIAG_W+:DIAG_W] : {DIAG_W{1'b0}});
-  assign lane_max = larger(lane_max01, lane_max23);
+  wire [DIAG_W-1:0] lane0 = lane_diag_reg[0] ? lane_value_reg[0+:DIAG_W] : {DIAG_W{1'b0}};
+  wire [DIAG_W-1:0] lane1 = lane_diag_reg[1] ? lane_value_reg[DIAG_W+:DIAG_W] : {DIAG_W{1'b0}};
+  wire [DIAG_W-1:0] lane2 = lane_diag_reg[2] ? lane_value_reg[2*DIAG_W+:DIAG_W] : {DIAG_W{1'b0}};
+  wire [DIAG_W-1:0] lane3 = lane_diag_reg[3] ? lane_value_reg[3*DIAG_W+:DIAG_W] : {DIAG_W{1'b0}};
+  wire [DIAG_W-1:0] pair0 = pair_reg[0+:DIAG_W];
+  wire [DIAG_W-1:0] pair1 = pair_reg[DIAG_W+:DIAG_W];
+  wire [DIAG_W-1:0] running0 = running_reg[0+:DIAG_W];
+  wire [DIAG_W-1:0] running1 = running_reg[DIAG_W+:DIAG_W];
+  wire [5:0] pair_length = longer(pair_length_reg[5:0], pair_length_reg[11:6]);
+  wire [5:0] item_length = pair_first_reg ? pair_length : longer(running_length_reg, pair_length);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      max_first_reg <= 1'b1;
-      diag_valid    <= 1'b0;
+      pair_valid_reg   <= 1'b0;
+      pair_last_reg    <= 1'b0;
+      pair_first_reg   <= 1'b1;
+      running_done_reg <= 1'b0;
+      diag_valid       <= 1'b0;
     end else begin
-      if (lanes_valid_reg) begin
-        max_first_reg <= lanes_last_reg;
+      pair_valid_reg <= lanes_valid_reg;
+      pair_last_reg  <= lanes_valid_reg && lanes_last_reg;
+      if (pair_valid_reg) begin
+        pair_first_reg <= pair_last_reg;
       end
-      diag_valid <= lanes_valid_reg && lanes_last_reg;
+      running_done_reg <= pair_last_reg;
+      diag_valid       <= pair_last_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (lanes_valid_reg) begin
-      running_max_reg <= max_first_reg ? lane_max : larger(running_max_reg, lane_max);
+    pair_reg <= {larger(lane2, lane3), larger(lane0, lane1)};
+    pair_length_reg <= {
+      longer(bit_length(lane2), bit_length(lane3)), longer(bit_length(lane0), bit_length(lane1))
+    };
+    if (pair_valid_reg) begin
+      running_reg <= pair_first_reg ? pair_reg : {larger(running1, pair1), larger(running0, pair0)};
+      running_length_reg <= item_length;
     end
-  end
-
-  // Derive the shift sA = bitlen(dmax) - 15
-  always @(posedge clk) begin
-    if (lanes_valid_reg && lanes_last_reg) begin
-      dmax  <= max_first_reg ? lane_max : larger(running_max_reg, lane_max);
-      shift <= {1'b0, bit_length(max_first_reg ? lane_max : larger(running_max_reg, lane_max))} -
-          7'd15;
+    if (pair_last_reg) begin
+      shift <= {1'b0, item_length} - 7'd15;
+      dmax_zero <= item_length == 6'd0;
+    end
+    if (running_done_reg) begin
+      dmax <= larger(running0, running1);
     end
   end
 
@@ -192,6 +217,7 @@ module vmd_iter_gram (
   reg select_valid_reg;
   reg [3:0] select_col_reg;
   reg [N*2*ROUND_W-1:0] select_reg;
+  reg [N-1:0] select_conj_reg;
 
   genvar row;
   generate
@@ -204,11 +230,11 @@ module vmd_iter_gram (
         for (k = 0; k < N; k = k + 1) begin
           if (column_reg == k[3:0]) begin
             if (row > k) begin
-              pick = entry_reg[row*(row+1)/2+k];
+              pick = entry_flat[(row*(row+1)/2+k)*ENTRY_W+:ENTRY_W];
             end else if (row < k) begin
               pick = {
-                -entry_reg[k*(k+1)/2+row][ENTRY_W-1:`VMD_GRAM_W],
-                entry_reg[k*(k+1)/2+row][`VMD_GRAM_W-1:0]
+                ~entry_flat[(k*(k+1)/2+row)*ENTRY_W+`VMD_GRAM_W+:`VMD_GRAM_W],
+                entry_flat[(k*(k+1)/2+row)*ENTRY_W+:`VMD_GRAM_W]
               };
             end
           end
@@ -219,7 +245,13 @@ module vmd_iter_gram (
       wire [`VMD_GRAM_W-1:0] pick_re = pick[`VMD_GRAM_W-1:0];
       wire [`VMD_GRAM_W-1:0] pick_im = pick[ENTRY_W-1:`VMD_GRAM_W];
 
+      // The upper triangle takes ~im here and adds the 1 of -im with the bias
+      /* verilator lint_off CMPCONST */
+      wire upper = row < column_reg;
+      /* verilator lint_on CMPCONST */
+
       always @(posedge clk) begin
+        select_conj_reg[row] <= in_range && upper;
         if (!in_range) begin
           select_reg[row*2*ROUND_W+:2*ROUND_W] <= {2 * ROUND_W{1'b0}};
         end else if (column_reg == row) begin
@@ -262,16 +294,19 @@ module vmd_iter_gram (
       wire [ROUND_W-1:0] value = select_reg[part*ROUND_W+:ROUND_W];
       wire [ROUND_W-1:0] biased = biased_reg[part*ROUND_W+:ROUND_W];
       wire [SHIFTED_W-1:0] widened = {{15{biased[ROUND_W-1]}}, biased};
+      wire carry = (part % 2 == 1) && select_conj_reg[part/2];
 
       always @(posedge clk) begin
-        biased_reg[part*ROUND_W+:ROUND_W] <= value + bias;
-        shifted_reg[part*SHIFTED_W+:SHIFTED_W] <= shift_right ?
-            ($signed(widened) >>> right_amount) : ($signed(widened) <<< left_amount);
+        biased_reg[part*ROUND_W+:ROUND_W] <= value + bias + {{(ROUND_W - 1) {1'b0}}, carry};
+        shifted_reg[part*SHIFTED_W+:SHIFTED_W] <= shift_right ? ($signed(
+            widened
+        ) >>> right_amount) : ($signed(
+            widened
+        ) <<< left_amount);
       end
 
       always @(posedge clk) begin
-        aq_data[part*`VMD_IQ_W+:`VMD_IQ_W] <=
-            saturate(shifted_reg[part*SHIFTED_W+:SHIFTED_W]);
+        aq_data[part*`VMD_IQ_W+:`VMD_IQ_W] <= saturate(shifted_reg[part*SHIFTED_W+:SHIFTED_W]);
       end
     end
   endgenerate
@@ -340,6 +375,15 @@ module vmd_iter_gram (
           layer_of = l[4:0];
         end
       end
+    end
+  endfunction
+
+  // Longer of two bit lengths
+  function [5:0] longer;
+    input [5:0] a;
+    input [5:0] b;
+    begin
+      longer = (a > b) ? a : b;
     end
   endfunction
 

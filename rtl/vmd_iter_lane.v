@@ -3,22 +3,22 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_lane (
-    input  wire                          clk,
+    input  wire                         clk,
     // Sum and operands, in the cycle after the port beat
-    input  wire [       2*`VMD_SUM_W-1:0] in_sum,
-    input  wire [    2*`VMD_ITER_Y_W-1:0] in_y,
-    input  wire [        2*`VMD_IQ_W-1:0] in_current,
-    input  wire [        2*`VMD_IQ_W-1:0] in_previous,
-    input  wire                          in_iter,
-    input  wire                          in_first,
-    input  wire [                   6:0] in_shift,
-    input  wire [     `VMD_ITER_A_W-1:0] in_a,
-    input  wire [     `VMD_ITER_N_W-1:0] in_n,
-    input  wire [ `VMD_ITER_GAMMA_W-1:0] in_gamma,
+    input  wire [     2*`VMD_SUM_W-1:0] in_sum,
+    input  wire [  2*`VMD_ITER_Y_W-1:0] in_y,
+    input  wire [      2*`VMD_IQ_W-1:0] in_current,
+    input  wire [      2*`VMD_IQ_W-1:0] in_previous,
+    input  wire                         in_iter,
+    input  wire                         in_first,
+    input  wire [                  6:0] in_shift,
+    input  wire [    `VMD_ITER_A_W-1:0] in_a,
+    input  wire [    `VMD_ITER_N_W-1:0] in_n,
+    input  wire [`VMD_ITER_GAMMA_W-1:0] in_gamma,
     // Y of a MF sum, 3 cycles after the inputs
-    output wire [    2*`VMD_ITER_Y_W-1:0] y_value,
+    output wire [  2*`VMD_ITER_Y_W-1:0] y_value,
     // Next estimate, combinational in the 11th cycle after the inputs
-    output wire [        2*`VMD_IQ_W-1:0] x_value
+    output wire [      2*`VMD_IQ_W-1:0] x_value
 );
 
   localparam SUM_W = `VMD_SUM_W;

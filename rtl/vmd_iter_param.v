@@ -3,47 +3,47 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_param (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 flush,
-    // Item start, once the Gram pass's shift is known
-    input  wire                                 start,
-    input  wire [                          1:0] start_tag,
-    input  wire [    `VMD_MAX_LAYERS*`VMD_ITER_DIAG_W-1:0] start_diag,
-    input  wire [                   `VMD_ITER_DIAG_W-1:0] start_dmax,
-    input  wire [                          6:0] start_shift,
-    input  wire [            `VMD_SIGMA2_W-1:0] start_sigma2,
-    input  wire [             `VMD_LAYER_W-1:0] start_layers,
-    input  wire [                         71:0] start_constants,
-    input  wire [`VMD_MAX_LAYERS*`VMD_QM_W-1:0] start_mods,
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire                                        flush,
+    // Item start, once the Gram pass's shift is known; dmax follows a cycle later
+    input  wire                                        start,
+    input  wire [                                 1:0] start_tag,
+    input  wire [`VMD_MAX_LAYERS*`VMD_ITER_DIAG_W-1:0] start_diag,
+    input  wire [                `VMD_ITER_DIAG_W-1:0] start_dmax,
+    input  wire [                                 6:0] start_shift,
+    input  wire [                   `VMD_SIGMA2_W-1:0] start_sigma2,
+    input  wire [                    `VMD_LAYER_W-1:0] start_layers,
+    input  wire [                                71:0] start_constants,
+    input  wire [       `VMD_MAX_LAYERS*`VMD_QM_W-1:0] start_mods,
     // Step sizes, four layers a cycle
-    output wire                                 step_valid,
-    output wire [                          1:0] step_tag,
-    output wire [                          1:0] step_quad,
-    output wire [          4*`VMD_ITER_A_W-1:0] step_a,
-    output wire [          4*`VMD_ITER_N_W-1:0] step_n,
+    output wire                                        step_valid,
+    output wire [                                 1:0] step_tag,
+    output wire [                                 1:0] step_quad,
+    output wire [                 4*`VMD_ITER_A_W-1:0] step_a,
+    output wire [                 4*`VMD_ITER_N_W-1:0] step_n,
     // Dead layers, four a cycle
-    output wire                                 dead_valid,
-    output wire [                          1:0] dead_tag,
-    output wire [                          3:0] dead,
+    output wire                                        dead_valid,
+    output wire [                                 1:0] dead_tag,
+    output wire [                                 3:0] dead,
     // Zero noise at the Ad scale, which flags the item
-    output reg                                  noise_zero_valid,
-    output reg  [                          1:0] noise_zero_tag,
+    output reg                                         noise_zero_valid,
+    output reg  [                                 1:0] noise_zero_tag,
     // gamma, UQ1.15
-    output wire                                 gamma_valid,
-    output wire [                          1:0] gamma_tag,
-    output wire [      `VMD_ITER_GAMMA_W-1:0] gamma,
+    output wire                                        gamma_valid,
+    output wire [                                 1:0] gamma_tag,
+    output wire [               `VMD_ITER_GAMMA_W-1:0] gamma,
     // SINR and LLR weight, four layers a cycle
-    output wire                                 sinr_valid,
-    output wire [                          1:0] sinr_tag,
-    output wire [                          1:0] sinr_quad,
-    output wire [                     4*32-1:0] sinr,
-    output wire [        4*`VMD_LLRSCALE_W-1:0] llr_scale,
+    output wire                                        sinr_valid,
+    output wire [                                 1:0] sinr_tag,
+    output wire [                                 1:0] sinr_quad,
+    output wire [                            4*32-1:0] sinr,
+    output wire [               4*`VMD_LLRSCALE_W-1:0] llr_scale,
     // Unbiasing gain, four layers a cycle
-    output wire                                 unbias_valid,
-    output wire [                          1:0] unbias_tag,
-    output wire [                          1:0] unbias_quad,
-    output wire [          4*`VMD_UNBIAS_W-1:0] unbias
+    output wire                                        unbias_valid,
+    output wire [                                 1:0] unbias_tag,
+    output wire [                                 1:0] unbias_quad,
+    output wire [                 4*`VMD_UNBIAS_W-1:0] unbias
 );
 
   localparam DIAG_W = `VMD_ITER_DIAG_W;
@@ -78,10 +78,23 @@ module vmd_iter_param (
   reg [`VMD_LAYER_W-1:0] item_layers_reg;
   reg [1:0] beat_tag_reg;
 
+  // dmax arrives the cycle after start
+  reg start_late_reg;
+
   always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      start_late_reg <= 1'b0;
+    end else begin
+      start_late_reg <= start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_late_reg) begin
+      dmax_reg <= start_dmax;
+    end
     if (start) begin
       diag_reg        <= start_diag;
-      dmax_reg        <= start_dmax;
       item_shift_reg  <= start_shift;
       item_sigma2_reg <= start_sigma2;
       item_layers_reg <= start_layers;
@@ -133,16 +146,25 @@ module vmd_iter_param (
     end
   end
 
+  reg top_valid_reg;
+  reg [1:0] top_tag_reg;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       scale_valid_reg  <= 1'b0;
       scaled_valid_reg <= 1'b0;
+      top_valid_reg    <= 1'b0;
       noise_zero_valid <= 1'b0;
     end else begin
       scale_valid_reg  <= beat_active_reg && (beat_reg == 2'd0);
       scaled_valid_reg <= scale_valid_reg;
+      top_valid_reg    <= scaled_valid_reg;
       noise_zero_valid <= scaled_valid_reg && (sf_reg == 32'd0);
     end
+  end
+
+  always @(posedge clk) begin
+    top_tag_reg <= scaled_tag_reg;
   end
 
   always @(posedge clk) begin
@@ -281,9 +303,9 @@ module vmd_iter_param (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
-      .in_valid   (scaled_valid_reg),
+      .in_valid   (top_valid_reg),
       .in_value   (top_reg | {31'd0, top_reg == 32'd0}),
-      .in_tag     (scaled_tag_reg),
+      .in_tag     (top_tag_reg),
       .out_valid  (top_recip_valid),
       .out_y      (top_recip_y),
       .out_n      (top_recip_n),

@@ -3,22 +3,22 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_report_lane (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        flush,
-    input  wire                        in_valid,
-    input  wire [                31:0] in_sig,
-    input  wire [       `VMD_QM_W-1:0] in_mod,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire                       in_valid,
+    input  wire [               31:0] in_sig,
+    input  wire [      `VMD_QM_W-1:0] in_mod,
     // 1/sf of the item
-    input  wire [                31:0] recip_y,
-    input  wire [                 5:0] recip_n,
-    input  wire                        sf_zero,
+    input  wire [               31:0] recip_y,
+    input  wire [                5:0] recip_n,
+    input  wire                       sf_zero,
     // SINR and LLR weight, SINR_LATENCY cycles after in_valid
-    output wire                        sinr_valid,
-    output wire [                31:0] sinr,
+    output wire                       sinr_valid,
+    output wire [               31:0] sinr,
     output reg  [`VMD_LLRSCALE_W-1:0] llr_scale,
     // Unbiasing gain, UNBIAS_LATENCY cycles after in_valid
-    output reg                         unbias_valid,
+    output reg                        unbias_valid,
     output reg  [  `VMD_UNBIAS_W-1:0] unbias
 );
 
@@ -43,10 +43,10 @@ module vmd_iter_report_lane (
   end
 
   always @(posedge clk) begin
-    mod_pipe[0]      <= in_mod;
-    sf_zero_pipe     <= {sf_zero_pipe[2:0], sf_zero};
-    sig_zero_pipe    <= {sig_zero_pipe[2:0], in_sig == 32'd0};
-    shift_pipe[0]    <= recip_n;
+    mod_pipe[0]   <= in_mod;
+    sf_zero_pipe  <= {sf_zero_pipe[2:0], sf_zero};
+    sig_zero_pipe <= {sig_zero_pipe[2:0], in_sig == 32'd0};
+    shift_pipe[0] <= recip_n;
     for (stage = 1; stage < UNBIAS_LATENCY; stage = stage + 1) begin
       mod_pipe[stage] <= mod_pipe[stage-1];
     end
@@ -66,10 +66,10 @@ module vmd_iter_report_lane (
   );
 
   // Round by n + 18 and saturate
-  reg [65:0] sinr_biased_reg;
-  reg [65:0] sinr_shifted_reg;
-  reg [31:0] sinr_reg;
-  wire [6:0] sinr_shift = {1'b0, shift_pipe[1]} + 7'd18;
+  reg  [65:0] sinr_biased_reg;
+  reg  [65:0] sinr_shifted_reg;
+  reg  [31:0] sinr_reg;
+  wire [ 6:0] sinr_shift = {1'b0, shift_pipe[1]} + 7'd18;
 
   always @(posedge clk) begin
     sinr_biased_reg  <= sinr_product + (66'd1 << (sinr_shift - 7'd1));
@@ -164,13 +164,13 @@ module vmd_iter_report_lane (
   always @(posedge clk) begin
     inverse_biased_reg  <= {12'd0, inverse_y} +
         (inverse_right ? (44'd1 << (inverse_shift - 7'd1)) : 44'd0);
-    inverse_shift_reg   <= inverse_shift;
-    inverse_right_reg   <= inverse_right;
+    inverse_shift_reg <= inverse_shift;
+    inverse_right_reg <= inverse_right;
     inverse_shifted_reg <= inverse_right_reg ? (inverse_biased_reg >> inverse_shift_reg) :
         (inverse_biased_reg << (7'd0 - inverse_shift_reg));
     inverse_reg         <= (inverse_shifted_reg >= 44'h0F_C000_0000) ? 37'h10_0000_0000 :
         (37'h00_4000_0000 + inverse_shifted_reg[36:0]);
-    inverse_zero_pipe   <= {inverse_zero_pipe[1:0], inverse_zero};
+    inverse_zero_pipe <= {inverse_zero_pipe[1:0], inverse_zero};
   end
 
   // Scale by 1/d and round by 34

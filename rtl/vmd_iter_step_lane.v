@@ -3,29 +3,29 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_step_lane (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       flush,
-    input  wire                       in_valid,
-    input  wire [         `VMD_ITER_DIAG_W-1:0] in_value,
-    input  wire [           `VMD_ITER_DIAG_W:0] in_bias,
-    input  wire                       in_right,
-    input  wire [                5:0] in_amount,
-    input  wire                       in_live,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        flush,
+    input  wire                        in_valid,
+    input  wire [`VMD_ITER_DIAG_W-1:0] in_value,
+    input  wire [  `VMD_ITER_DIAG_W:0] in_bias,
+    input  wire                        in_right,
+    input  wire [                 5:0] in_amount,
+    input  wire                        in_live,
     // Per-item values, stable from two cycles after in_valid
-    input  wire [               31:0] sf,
-    input  wire [               17:0] one_beta,
-    input  wire [               17:0] beta,
-    input  wire [               17:0] count,
+    input  wire [                31:0] sf,
+    input  wire [                17:0] one_beta,
+    input  wire [                17:0] beta,
+    input  wire [                17:0] count,
     // a_l and n_l, 15 cycles after in_valid
-    output reg                        step_valid,
-    output reg  [`VMD_ITER_A_W-1:0] step_a,
-    output reg  [`VMD_ITER_N_W-1:0] step_n,
+    output reg                         step_valid,
+    output reg  [   `VMD_ITER_A_W-1:0] step_a,
+    output reg  [   `VMD_ITER_N_W-1:0] step_n,
     // Dead layer, 3 cycles after in_valid
-    output reg                        dead,
+    output reg                         dead,
     // Signal term of the SINR, 7 cycles after in_valid
-    output reg                        sig_valid,
-    output reg  [               31:0] sig
+    output reg                         sig_valid,
+    output reg  [                31:0] sig
 );
 
   localparam DIAG_W = `VMD_ITER_DIAG_W;

@@ -3,43 +3,43 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_update (
-    input  wire                                           clk,
-    input  wire                                           rst_n,
-    input  wire                                           flush,
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    input  wire                                       flush,
     // Exact sums of MF and ITER passes
-    input  wire [                     `VMD_EST_PORTS-1:0] sum_valid,
-    input  wire                                           sum_iter,
-    input  wire [                    `VMD_ITER_CTX_W-1:0] sum_ctx,
-    input  wire [           `VMD_EST_PORTS*`VMD_RE_W-1:0] sum_re,
-    input  wire [                  `VMD_EST_PORTS*4-1:0] sum_layer,
-    input  wire [        `VMD_EST_PORTS*2*`VMD_SUM_W-1:0] sum_data,
-    input  wire                                           sum_last,
+    input  wire [                 `VMD_EST_PORTS-1:0] sum_valid,
+    input  wire                                       sum_iter,
+    input  wire [                `VMD_ITER_CTX_W-1:0] sum_ctx,
+    input  wire [       `VMD_EST_PORTS*`VMD_RE_W-1:0] sum_re,
+    input  wire [               `VMD_EST_PORTS*4-1:0] sum_layer,
+    input  wire [    `VMD_EST_PORTS*2*`VMD_SUM_W-1:0] sum_data,
+    input  wire                                       sum_last,
     // Group contexts
-    input  wire [                       `VMD_ITER_CTX-1:0] ctx_first,
-    input  wire [                       `VMD_ITER_CTX-1:0] ctx_final,
-    input  wire [                       `VMD_ITER_CTX-1:0] ctx_current,
-    input  wire [                       `VMD_ITER_CTX-1:0] ctx_pivot,
-    input  wire [          `VMD_ITER_CTX*`VMD_LAYER_W-1:0] ctx_layers,
-    input  wire [                     `VMD_ITER_CTX*7-1:0] ctx_shift,
-    input  wire [     `VMD_ITER_CTX*`VMD_ITER_GAMMA_W-1:0] ctx_gamma,
-    input  wire [`VMD_ITER_CTX*16*`VMD_ITER_A_W-1:0] ctx_a,
-    input  wire [`VMD_ITER_CTX*16*`VMD_ITER_N_W-1:0] ctx_n,
+    input  wire [                  `VMD_ITER_CTX-1:0] ctx_first,
+    input  wire [                  `VMD_ITER_CTX-1:0] ctx_final,
+    input  wire [                  `VMD_ITER_CTX-1:0] ctx_current,
+    input  wire [                  `VMD_ITER_CTX-1:0] ctx_pivot,
+    input  wire [     `VMD_ITER_CTX*`VMD_LAYER_W-1:0] ctx_layers,
+    input  wire [                `VMD_ITER_CTX*7-1:0] ctx_shift,
+    input  wire [`VMD_ITER_CTX*`VMD_ITER_GAMMA_W-1:0] ctx_gamma,
+    input  wire [ `VMD_ITER_CTX*16*`VMD_ITER_A_W-1:0] ctx_a,
+    input  wire [ `VMD_ITER_CTX*16*`VMD_ITER_N_W-1:0] ctx_n,
     // Operand reads of the ITER pass
-    input  wire                                           x_rd_valid,
-    input  wire [                    `VMD_ITER_CTX_W-1:0] x_rd_ctx,
-    input  wire [                          `VMD_RE_W-1:0] x_rd_re,
-    output reg  [                                  511:0] x_rd_data,
+    input  wire                                       x_rd_valid,
+    input  wire [                `VMD_ITER_CTX_W-1:0] x_rd_ctx,
+    input  wire [                      `VMD_RE_W-1:0] x_rd_re,
+    output reg  [                              511:0] x_rd_data,
     // Last result of a pass, in the cycle it is written
-    output wire                                           done_valid,
-    output wire [                    `VMD_ITER_CTX_W-1:0] done_ctx,
-    output wire                                           done_iter,
-    output wire                                           done_final,
+    output wire                                       done_valid,
+    output wire [                `VMD_ITER_CTX_W-1:0] done_ctx,
+    output wire                                       done_iter,
+    output wire                                       done_final,
     // Final estimates
-    output reg  [                     `VMD_EST_PORTS-1:0] est_valid,
-    output reg  [           `VMD_EST_PORTS*`VMD_RE_W-1:0] est_re,
-    output reg  [                  `VMD_EST_PORTS*4-1:0] est_layer,
-    output reg  [         `VMD_EST_PORTS*`VMD_CPLX_W-1:0] est_data,
-    output reg                                            est_last
+    output reg  [                 `VMD_EST_PORTS-1:0] est_valid,
+    output reg  [       `VMD_EST_PORTS*`VMD_RE_W-1:0] est_re,
+    output reg  [               `VMD_EST_PORTS*4-1:0] est_layer,
+    output reg  [     `VMD_EST_PORTS*`VMD_CPLX_W-1:0] est_data,
+    output reg                                        est_last
 );
 
   localparam PORTS = `VMD_EST_PORTS;
@@ -284,8 +284,7 @@ module vmd_iter_update (
       est_last  <= 1'b0;
     end else begin
       for (port = 0; port < PORTS; port = port + 1) begin
-        est_valid[port] <= x_valid[port] && x_final &&
-            ({1'b0, x_layer[port*4+:4]} < x_layers);
+        est_valid[port] <= x_valid[port] && x_final && ({1'b0, x_layer[port*4+:4]} < x_layers);
       end
       est_last <= x_valid[0] && x_final && x_last;
     end
@@ -297,9 +296,9 @@ module vmd_iter_update (
   assign done_final = x_final;
 
   always @(posedge clk) begin
-    est_re     <= x_re;
-    est_layer  <= x_layer;
-    est_data   <= x_pivot ? {PORTS * X_W{1'b0}} : lane_x;
+    est_re    <= x_re;
+    est_layer <= x_layer;
+    est_data  <= x_pivot ? {PORTS * X_W{1'b0}} : lane_x;
   end
 
   // Serve the array's operand reads, zero past the layer count
@@ -309,7 +308,7 @@ module vmd_iter_update (
   integer layer;
 
   always @(posedge clk) begin
-    x_rd_valid_reg  <= x_rd_valid;
+    x_rd_valid_reg <= x_rd_valid;
     x_rd_row_reg    <= {1'b0, {3'd0, x_rd_ctx} * RES[6:0] + {3'd0, x_rd_re}} +
         (ctx_current[x_rd_ctx] ? ROWS[7:0] : 8'd0);
     x_rd_layers_reg <= ctx_layers[x_rd_ctx*`VMD_LAYER_W+:`VMD_LAYER_W];

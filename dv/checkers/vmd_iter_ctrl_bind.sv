@@ -29,5 +29,7 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
     .sum_any(|sum_valid),
     .sum_iter(sum_iter),
     .sum_ctx(sum_ctx),
-    .sum_last(sum_last)
+    .sum_last(sum_last),
+    .x_rd_valid(x_rd_valid),
+    .x_rd_ctx(x_rd_ctx)
 );

@@ -3,35 +3,37 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_ctrl_checker (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         flush,
-    input logic                         it_item_valid,
-    input logic                         it_item_ready,
-    input logic [                 47:0] it_item_payload,
-    input logic                         it_group_valid,
-    input logic                         it_group_ready,
-    input logic                         it_group_item_first,
-    input logic [                  3:0] iter_x_ready,
-    input logic                         pass_iter_fire,
-    input logic [                  1:0] pass_ctx,
-    input logic [                  3:0] ctx_busy,
-    input logic                         gram_take,
-    input logic                         gram_busy,
-    input logic                         aq_valid,
-    input logic [                  3:0] aq_col,
-    input logic                         iter_item_valid,
-    input logic                         iter_item_ready,
-    input logic [               1152:0] iter_item_payload,
-    input logic                         iter_pivot_valid,
-    input logic                         iter_pivot_ready,
-    input logic [  `VMD_SLOT_W-1:0] iter_pivot_slot,
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      flush,
+    input logic                      it_item_valid,
+    input logic                      it_item_ready,
+    input logic [              47:0] it_item_payload,
+    input logic                      it_group_valid,
+    input logic                      it_group_ready,
+    input logic                      it_group_item_first,
+    input logic [               3:0] iter_x_ready,
+    input logic                      pass_iter_fire,
+    input logic [               1:0] pass_ctx,
+    input logic [               3:0] ctx_busy,
+    input logic                      gram_take,
+    input logic                      gram_busy,
+    input logic                      aq_valid,
+    input logic [               3:0] aq_col,
+    input logic                      iter_item_valid,
+    input logic                      iter_item_ready,
+    input logic [            1152:0] iter_item_payload,
+    input logic                      iter_pivot_valid,
+    input logic                      iter_pivot_ready,
+    input logic [   `VMD_SLOT_W-1:0] iter_pivot_slot,
     input logic [`VMD_EST_PORTS-1:0] iter_est_valid,
-    input logic                         iter_est_last,
-    input logic                         sum_any,
-    input logic                         sum_iter,
-    input logic [                  1:0] sum_ctx,
-    input logic                         sum_last
+    input logic                      iter_est_last,
+    input logic                      sum_any,
+    input logic                      sum_iter,
+    input logic [               1:0] sum_ctx,
+    input logic                      sum_last,
+    input logic                      x_rd_valid,
+    input logic [               1:0] x_rd_ctx
 );
 
   // Track the pass whose sums are arriving
@@ -58,12 +60,16 @@ module vmd_iter_ctrl_checker (
   // Command handshakes
   a_item_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      it_item_valid && !it_item_ready |=> it_item_valid && $stable(it_item_payload))
+      it_item_valid && !it_item_ready |=> it_item_valid && $stable(
+      it_item_payload
+  ))
   else $error("item command changed before it was accepted");
 
   a_group_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      it_group_valid && !it_group_ready |=> it_group_valid && $stable(it_group_item_first))
+      it_group_valid && !it_group_ready |=> it_group_valid && $stable(
+      it_group_item_first
+  ))
   else $error("group command changed before it was accepted");
 
   // ITER passes only on a complete operand of a busy context
@@ -73,37 +79,49 @@ module vmd_iter_ctrl_checker (
   else $error("ITER pass accepted without its operand");
 
   a_ready_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (iter_x_ready & ~ctx_busy) == 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (iter_x_ready & ~ctx_busy) == 4'd0)
   else $error("operand ready on a free context");
 
   // Gram entries only for an item in the Gram buffer
   a_gram_owned :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      gram_take |-> gram_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) gram_take |-> gram_busy)
   else $error("Gram entry without an item");
 
   // Aq columns leave in order, one per cycle
   a_aq_order :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      aq_valid && (aq_col != 4'd15) |=> aq_valid && (aq_col == $past(aq_col) + 4'd1))
+      aq_valid && (aq_col != 4'd15) |=> aq_valid && (aq_col == $past(
+      aq_col
+  ) + 4'd1))
   else $error("Aq columns out of order");
 
   // Item and pivot ports hold until taken
   a_report_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      iter_item_valid && !iter_item_ready |=> iter_item_valid && $stable(iter_item_payload))
+      iter_item_valid && !iter_item_ready |=> iter_item_valid && $stable(
+      iter_item_payload
+  ))
   else $error("item parameters changed before they were taken");
 
   a_pivot_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      iter_pivot_valid && !iter_pivot_ready |=> iter_pivot_valid && $stable(iter_pivot_slot))
+      iter_pivot_valid && !iter_pivot_ready |=> iter_pivot_valid && $stable(
+      iter_pivot_slot
+  ))
   else $error("pivot report changed before it was taken");
+
+  // Operand reads and sums only for busy contexts
+  a_read_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) x_rd_valid |-> ctx_busy[x_rd_ctx])
+  else $error("operand read of a free context");
+
+  a_sum_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) sum_any |-> ctx_busy[sum_ctx])
+  else $error("sums for a free context");
 
   // Estimates: the last beat carries layer 0
   a_est_last :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      iter_est_last |-> iter_est_valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n || flush) iter_est_last |-> iter_est_valid[0])
   else $error("last estimate beat without layer 0");
 
 endmodule

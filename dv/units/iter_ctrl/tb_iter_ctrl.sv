@@ -163,8 +163,17 @@ module tb_iter_ctrl;
     count = $fscanf(file, "%d %d %d %d\n", item_count, group_count, prefix_items, prefix_groups);
     g = 0;
     for (i = 0; i < item_count; i = i + 1) begin
-      count = $fscanf(file, "%d %d %d %h %d %h %d\n", item_antennas[i], item_layers[i],
-                      item_iters[i], item_sigma2[i], item_exp[i], item_mods[i], item_groups[i]);
+      count = $fscanf(
+          file,
+          "%d %d %d %h %d %h %d\n",
+          item_antennas[i],
+          item_layers[i],
+          item_iters[i],
+          item_sigma2[i],
+          item_exp[i],
+          item_mods[i],
+          item_groups[i]
+      );
       for (e = 0; e < ENTRIES; e = e + 1) begin
         count = $fscanf(file, "%h %h\n", gram_re[i][e], gram_im[i][e]);
       end
@@ -245,18 +254,18 @@ module tb_iter_ctrl;
       sched_sum_valid[s]  = 16'd0;
       sched_read_valid[s] = 1'b0;
     end
-    next_item_cmd  = first_item;
-    next_gram      = first_item;
-    next_group_cmd = first_group;
-    next_mf        = first_group;
-    items_accepted = first_item;
+    next_item_cmd   = first_item;
+    next_gram       = first_item;
+    next_group_cmd  = first_group;
+    next_mf         = first_group;
+    items_accepted  = first_item;
     groups_accepted = first_group;
-    oldest_group   = first_group;
-    array_free     = 0;
-    aq_item        = first_item;
-    est_group      = first_group;
-    items_seen     = first_item;
-    pivots_seen    = 0;
+    oldest_group    = first_group;
+    array_free      = 0;
+    aq_item         = first_item;
+    est_group       = first_group;
+    items_seen      = first_item;
+    pivots_seen     = 0;
   endtask
 
   // Schedule one Gram pass
@@ -270,7 +279,7 @@ module tb_iter_ctrl;
       at = (now + beat + LATENCY) % RING;
       sched_gram_valid[at] = 1'b1;
       sched_gram_index[at] = beat * 4;
-      sched_gram_last[at]  = (beat * 4 + 4 >= entries);
+      sched_gram_last[at] = (beat * 4 + 4 >= entries);
       for (lane = 0; lane < 4; lane = lane + 1) begin
         sched_gram_mask[at][lane] = (beat * 4 + lane < entries);
         sched_gram_data[at][80*lane+:80] = (beat * 4 + lane < entries) ?
@@ -305,9 +314,9 @@ module tb_iter_ctrl;
       for (q = 0; q < quads; q = q + 1) begin
         at = (now + (r / copies) * period + q + LATENCY) % RING;
         sched_sum_valid[at] = 16'd0;
-        sched_sum_iter[at]  = 1'b0;
-        sched_sum_ctx[at]   = group_ctx_of[g];
-        sched_sum_last[at]  = (r + copies >= 12) && (q == quads - 1);
+        sched_sum_iter[at] = 1'b0;
+        sched_sum_ctx[at] = group_ctx_of[g];
+        sched_sum_last[at] = (r + copies >= 12) && (q == quads - 1);
         for (copy = 0; copy < copies; copy = copy + 1) begin
           for (lane = 0; lane < 4; lane = lane + 1) begin
             port  = 4 * copy + lane;
@@ -316,7 +325,9 @@ module tb_iter_ctrl;
               sched_sum_valid[at][port] = 1'b1;
               sched_sum_re[at][4*port+:4] = r + copy;
               sched_sum_layer[at][4*port+:4] = layer;
-              sched_sum_data[at][80*port+:80] = {ymf_im[g][r+copy][layer], ymf_re[g][r+copy][layer]};
+              sched_sum_data[at][80*port+:80] = {
+                ymf_im[g][r+copy][layer], ymf_re[g][r+copy][layer]
+              };
             end
           end
         end
@@ -354,9 +365,9 @@ module tb_iter_ctrl;
     slot = i % 4;
     at = (read_cycle + LATENCY) % RING;
     sched_sum_valid[at] = 16'd0;
-    sched_sum_iter[at]  = 1'b1;
-    sched_sum_ctx[at]   = group_ctx_of[g];
-    sched_sum_last[at]  = (r == 11);
+    sched_sum_iter[at] = 1'b1;
+    sched_sum_ctx[at] = group_ctx_of[g];
+    sched_sum_last[at] = (r == 11);
     for (row = 0; row < N; row = row + 1) begin
       accum_re = 0;
       accum_im = 0;
@@ -476,13 +487,13 @@ module tb_iter_ctrl;
       gram_data  <= sched_gram_data[at];
       gram_last  <= sched_gram_valid[at] && sched_gram_last[at];
       sched_gram_valid[at] = 1'b0;
-      sum_valid  <= sched_sum_valid[at];
-      sum_iter   <= sched_sum_iter[at];
-      sum_ctx    <= sched_sum_ctx[at];
-      sum_re     <= sched_sum_re[at];
-      sum_layer  <= sched_sum_layer[at];
-      sum_data   <= sched_sum_data[at];
-      sum_last   <= (sched_sum_valid[at] != 16'd0) && sched_sum_last[at];
+      sum_valid <= sched_sum_valid[at];
+      sum_iter  <= sched_sum_iter[at];
+      sum_ctx   <= sched_sum_ctx[at];
+      sum_re    <= sched_sum_re[at];
+      sum_layer <= sched_sum_layer[at];
+      sum_data  <= sched_sum_data[at];
+      sum_last  <= (sched_sum_valid[at] != 16'd0) && sched_sum_last[at];
       sched_sum_valid[at] = 16'd0;
       x_rd_valid <= sched_read_valid[at];
       x_rd_ctx   <= sched_read_ctx[at];
@@ -544,8 +555,7 @@ module tb_iter_ctrl;
 
   // Run one phase until every group has its estimates
   task automatic run_phase(input integer items_from, input integer items_to,
-                           input integer groups_from, input integer groups_to,
-                           input integer cut);
+                           input integer groups_from, input integer groups_to, input integer cut);
     integer waited;
     first_item  = items_from;
     last_item   = items_to;
@@ -553,7 +563,7 @@ module tb_iter_ctrl;
     last_group  = groups_to;
     clear_model();
     running = 1'b1;
-    waited = 0;
+    waited  = 0;
     while ((est_group < last_group || items_seen < last_item) &&
            waited < WATCHDOG * (items_to - items_from + 4) && (cut == 0 || waited < cut)) begin
       @(posedge clk);
@@ -569,8 +579,8 @@ module tb_iter_ctrl;
   endtask
 
   initial begin
-    string stim;
-    string out;
+    string  stim;
+    string  out;
     integer cut;
     if (!$value$plusargs("stim=%s", stim)) stim = "stim.txt";
     if (!$value$plusargs("out=%s", out)) out = "out.txt";
