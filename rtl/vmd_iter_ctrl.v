@@ -100,6 +100,7 @@ module vmd_iter_ctrl (
   reg [ITEMS-1:0] item_gamma_done_reg;
   reg [ITEMS-1:0] item_reported_reg;
   reg [2:0] item_sinr_count_reg[0:ITEMS-1];
+  reg [2:0] item_step_count_reg[0:ITEMS-1];
   reg [2:0] item_unbias_count_reg[0:ITEMS-1];
 
   reg [1:0] alloc_tag_reg;
@@ -293,6 +294,7 @@ module vmd_iter_ctrl (
       for (t = 0; t < ITEMS; t = t + 1) begin
         item_sinr_count_reg[t]   <= 3'd0;
         item_unbias_count_reg[t] <= 3'd0;
+        item_step_count_reg[t]   <= 3'd0;
       end
     end else begin
       if (item_take) begin
@@ -304,6 +306,7 @@ module vmd_iter_ctrl (
         item_reported_reg[alloc_tag_reg]     <= 1'b0;
         item_sinr_count_reg[alloc_tag_reg]   <= 3'd0;
         item_unbias_count_reg[alloc_tag_reg] <= 3'd0;
+        item_step_count_reg[alloc_tag_reg]   <= 3'd0;
         gram_tag_reg                         <= alloc_tag_reg;
         alloc_tag_reg                        <= alloc_tag_reg + 2'd1;
       end
@@ -327,6 +330,9 @@ module vmd_iter_ctrl (
       end
       if (sinr_valid) begin
         item_sinr_count_reg[sinr_tag] <= item_sinr_count_reg[sinr_tag] + 3'd1;
+      end
+      if (step_valid) begin
+        item_step_count_reg[step_tag] <= item_step_count_reg[step_tag] + 3'd1;
       end
       if (unbias_valid) begin
         item_unbias_count_reg[unbias_tag] <= item_unbias_count_reg[unbias_tag] + 3'd1;
@@ -409,7 +415,10 @@ module vmd_iter_ctrl (
     end
   end
 
-  // Context views for the update
+  // Context views for the update, and for the checker the step quads done
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTX*3-1:0] ctx_steps;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CTX-1:0] ctx_first;
   wire [CTX-1:0] ctx_final;
   wire [CTX-1:0] ctx_pivot;
@@ -424,6 +433,7 @@ module vmd_iter_ctrl (
     for (g = 0; g < CTX; g = g + 1) begin : g_ctx
       wire [1:0] tag = ctx_tag_reg[g];
 
+      assign ctx_steps[g*3+:3] = item_step_count_reg[tag];
       assign ctx_first[g] = ctx_results_reg[g] == 3'd0;
       assign ctx_final[g] = ctx_results_reg[g] == item_iters_reg[tag];
       assign ctx_pivot[g] = item_pivot_reg[tag];

@@ -31,5 +31,8 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
     .sum_ctx(sum_ctx),
     .sum_last(sum_last),
     .x_rd_valid(x_rd_valid),
-    .x_rd_ctx(x_rd_ctx)
+    .x_rd_ctx(x_rd_ctx),
+    .sum_valid(sum_valid),
+    .sum_layer(sum_layer),
+    .ctx_steps(ctx_steps)
 );

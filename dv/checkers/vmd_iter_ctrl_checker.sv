@@ -3,38 +3,58 @@
 `include "vmd_defs.vh"
 
 module vmd_iter_ctrl_checker (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      flush,
-    input logic                      it_item_valid,
-    input logic                      it_item_ready,
-    input logic [              47:0] it_item_payload,
-    input logic                      it_group_valid,
-    input logic                      it_group_ready,
-    input logic                      it_group_item_first,
-    input logic [               3:0] iter_x_ready,
-    input logic                      pass_iter_fire,
-    input logic [               1:0] pass_ctx,
-    input logic [               3:0] ctx_busy,
-    input logic                      gram_take,
-    input logic                      gram_busy,
-    input logic                      aq_valid,
-    input logic [               3:0] aq_col,
-    input logic                      iter_item_valid,
-    input logic                      iter_item_ready,
-    input logic [            1152:0] iter_item_payload,
-    input logic                      iter_pivot_valid,
-    input logic                      iter_pivot_ready,
-    input logic [   `VMD_SLOT_W-1:0] iter_pivot_slot,
-    input logic [`VMD_EST_PORTS-1:0] iter_est_valid,
-    input logic                      iter_est_last,
-    input logic                      sum_any,
-    input logic                      sum_iter,
-    input logic [               1:0] sum_ctx,
-    input logic                      sum_last,
-    input logic                      x_rd_valid,
-    input logic [               1:0] x_rd_ctx
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        flush,
+    input logic                        it_item_valid,
+    input logic                        it_item_ready,
+    input logic [                47:0] it_item_payload,
+    input logic                        it_group_valid,
+    input logic                        it_group_ready,
+    input logic                        it_group_item_first,
+    input logic [                 3:0] iter_x_ready,
+    input logic                        pass_iter_fire,
+    input logic [                 1:0] pass_ctx,
+    input logic [                 3:0] ctx_busy,
+    input logic                        gram_take,
+    input logic                        gram_busy,
+    input logic                        aq_valid,
+    input logic [                 3:0] aq_col,
+    input logic                        iter_item_valid,
+    input logic                        iter_item_ready,
+    input logic [              1152:0] iter_item_payload,
+    input logic                        iter_pivot_valid,
+    input logic                        iter_pivot_ready,
+    input logic [     `VMD_SLOT_W-1:0] iter_pivot_slot,
+    input logic [  `VMD_EST_PORTS-1:0] iter_est_valid,
+    input logic                        iter_est_last,
+    input logic                        sum_any,
+    input logic                        sum_iter,
+    input logic [                 1:0] sum_ctx,
+    input logic                        sum_last,
+    input logic                        x_rd_valid,
+    input logic [                 1:0] x_rd_ctx,
+    input logic [  `VMD_EST_PORTS-1:0] sum_valid,
+    input logic [`VMD_EST_PORTS*4-1:0] sum_layer,
+    input logic [                11:0] ctx_steps
 );
+
+  // A MF sum of layer quad q needs the first q + 1 step quads of its item
+  logic steps_short;
+
+  always_comb begin
+    steps_short = 1'b0;
+    for (int port = 0; port < `VMD_EST_PORTS; port++) begin
+      if (sum_valid[port] && !sum_iter &&
+          (ctx_steps[sum_ctx*3+:3] <= {1'b0, sum_layer[port*4+2+:2]})) begin
+        steps_short = 1'b1;
+      end
+    end
+  end
+
+  a_mf_steps_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !steps_short)
+  else $error("MF sum before the step sizes of its layers");
 
   // Track the pass whose sums are arriving
   logic in_pass;
