@@ -141,9 +141,43 @@ The lane also whitens every sample, ``yw = sat_16(rnd(y * w_a, 16))``,
 with the weight of the half's job slot and antenna. It realigns,
 multiplies and rounds in three register stages after the buffer read, so
 a beat leaves ``VMD_LANE_LATENCY = VMD_SB_RD_LATENCY + 3`` cycles after
-the array asked for it. Every antenna count from 8 to 64 is run against
-the model by ``mac_array_pe64_antennas``, and 16 layers on 16 antennas by
-``mac_array_pe16``.
+the array asked for it. Every antenna count from 8 to 64, with 16 layers
+on 16 antennas among them, is run against the model by
+``mac_array_pe64_antennas``.
+
+MF and ITER passes in the array
+-------------------------------
+
+A MF pass is issued exactly like an RE pass, with the same pops, steps,
+packing and cycle count, but each lane's operand is the conjugated H
+entry of layer ``4j + l`` instead of W. An ITER pass issues one RE a
+cycle for 12 cycles. Its ops read the W slot ``pass_wslot``, take the
+operand ``X[k]`` in PE ``16g + k``, run with every PE active and split
+the trees at 16 PEs, so port ``4g + l`` gives row ``4g + l`` of
+``Aq X``. The operand read has the latency of the A^-1 read and shares
+its field of the broadcast bus, because a cycle's op is either a FILTER
+or an ITER op. Aq columns cross two register stages of their own, and a
+PE writes its entry into the W slot three cycles after ``aq_valid``.
+
+MF and ITER sums leave from the rounding stage with a zero shift, so
+they are exact and need no extra register. Every pass has the same
+latency, so the sums of two passes never share a cycle.
+
+==================================================== ========
+Timing, from the acceptance of a pass                Cycles
+==================================================== ========
+First op at the PEs                                  14
+First Gram entry or MF or ITER sum                   24
+First estimate of an RE pass                         25
+Last sum, after the pass's last booked cycle         24
+``pass_done``, after the pass's last booked cycle    15
+==================================================== ========
+
+These figures are longer than the 18 cycles from the last issue cycle to
+the last sum that the iterative schedule assumes, by the two cycles of
+whitening in the data lane and the six levels of the adder trees, which
+every pass passes through. ``mac_array_pe64_iter`` checks the Gram, MF
+and ITER results against the model at every antenna count.
 
 Direct schedule
 ---------------
@@ -208,9 +242,7 @@ and the array, with ``C`` RE copies when packing), the Gram and FILTER cycles
 per item, and the solver's measured 51, 153, 289 and 597 cycles at 1, 4,
 8 and 16 layers, one solve at a time. A configuration whose item is
 shorter than its solve is bound by the solver. Figures are capped at the
-273 PRBs of the carrier. Only 1-PRB blocks and hold mode are built; the
-other columns are what the same counts give once larger blocks and
-interpolation land.
+273 PRBs of the carrier.
 
 ====== =========== =========== ============ =========== ============
 Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
@@ -225,6 +257,18 @@ Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
 
 Fewer antennas never lower these figures, because a packed RE pass is
 never longer than the 48 cycles of a 64-antenna one.
+
+The write engine splits each LLR word at UE boundaries into up to four
+segments a cycle and writes one staging beat a cycle, so it keeps up with
+the array for one to four UEs at 16 layers (25 and 36 cycles per group,
+``wr_rate``). With one UE per layer a 16-layer group takes 71.5 cycles
+against the array's 48, because every UE's beat fills at the same RE and
+those staging writes wait for one another (``wr_rate_array``, a known
+failure). A slot of 273 PRBs at 13 data symbols with 16 single-layer UEs
+at 256QAM has 3,549 groups of 16 chunks of 96 bytes: 56,784 write bursts
+and 113,568 W beats (141,960 when LLR_BASE is not 32-byte aligned), which
+the write port carries in under 60 percent of the slot, but about 254,000
+cycles of staging, above the 245,760-cycle slot.
 
 Iterative mode
 --------------
@@ -494,6 +538,12 @@ update LAST_TAG, LAST_STATUS and the counters, and raise the interrupt
 bits), and reports ``abort_done``, ``fatal_valid`` with ``fatal_cause``
 and ``fatal_index``, and ``sched_idle`` and ``sched_busy`` for STATUS.
 
+Inside the scheduler, ``vmd_job_fetch`` fetches descriptors, runs
+``vmd_desc_check`` and stores the job table, one ``vmd_job_slot`` per
+table entry keeps the job's state and record fields, and ``vmd_job_cpl``
+writes the records in order. ``vmd_job_sched`` holds dispatch, abort and
+the fatal halts.
+
 Job table
 ~~~~~~~~~
 
@@ -532,6 +582,14 @@ channel and data from the sequencer). Each is valid/ready with ``addr``
 (64 bits, any byte alignment), ``len`` (bytes, 1 to 65,535) and ``slot``.
 A requester issues a request only after reserving ``ceil(len/64)`` beats
 of space in its destination.
+
+Once ``job_fail[s]`` is high, the sequencer presents no new channel or
+data request for slot ``s``, and it drops the data requests of that job
+still inside its address pipeline. A request that was already presented
+when ``job_fail[s]`` rose stays valid until it is accepted, as the
+handshake rule requires. At most one channel request and one data request
+of a failed job are therefore accepted after the rise, and the read engine
+delivers them in full like any other request.
 
 The engine delivers each request, in order per stream, as ``ceil(len/64)``
 realigned beats: beat ``i`` holds request bytes ``64i`` to ``64i+63``
@@ -655,6 +713,13 @@ cycles after they are read. ``hload_done_valid`` follows the last row by
 one cycle, nine cycles after the sweep ends, as before whitening and
 interpolation were added. The block slot is released with the done of
 its last load.
+
+In hold mode an item is one DMRS interval, a run of data symbols with the
+same SYMBOL_CFG, and its load names that estimate in ``hload_est0`` with a
+weight of 0. In interpolation mode every data symbol ``s`` is an item of
+its own, loaded with ``hload_est0`` 0, ``hload_est1`` 1 and
+``hload_weight`` SYMBOL_CFG[s]. The last load of a block carries
+``hload_release``.
 
 Array passes
 ~~~~~~~~~~~~
@@ -829,12 +894,24 @@ The sequencer reserves estimate FIFO space with one group command per
 group (``grp_valid``/``grp_ready``, ``grp_slot``, ``grp_prb_index``,
 ``grp_symbol_index`` counting data symbols, ``grp_item_first`` to take the
 next item parameters, ``grp_drop`` to discard a failed job's group,
-``grp_pivot`` to zero the LLRs and the SINR of an item whose pass shifts
-are out of range (set on every group of the item), and ``grp_job_end``
-for a marker entry that carries no estimates). A group with ``grp_item_first`` consumes an item even when
-``grp_drop`` is set. The FIFO holds two groups of 12 REs by 16 layers, so
-a group can be reserved while the previous one is still in the array or
-draining.
+``grp_pivot`` for a pivot-flagged item, and ``grp_job_end`` for a marker
+entry that carries no estimates). A group with ``grp_item_first`` consumes
+an item even when ``grp_drop`` is set. ``grp_prb_index`` counts PRBs from
+the start of the job, so the SINR report finds the block as
+``grp_prb_index`` divided by the block size.
+
+An item is pivot-flagged when the solver reports ``solve_done_pivot`` for
+it, or when its pass shifts fall out of range (the FILTER shift would have
+to go below 0). Its FILTER pass carries ``pass_shift`` 63, which rounds
+every W entry to zero, and ``grp_pivot`` is set on every one of its
+groups, including the one with ``grp_item_first``. The demapper writes
+zero LLRs for such a group, and the SINR report counts the item's SINR as
+zero for every data symbol of the item. The FIFO holds two groups of 12 REs
+by 16 layers, so a group can be reserved while the previous one is still
+in the array or draining.
+
+The demapper's ``iter_item_*`` port is tied off at the top until
+``vmd_iter_ctrl`` is wired.
 
 The demapper sends LLRs to the write engine on ``llr_valid``/``llr_ready``
 with ``llr_slot``, ``llr_prb_index``, ``llr_symbol_index``, ``llr_re``,
@@ -850,7 +927,15 @@ The write engine reports ``wr_job_done_valid`` with ``wr_job_done_slot``,
 ``wr_job_done_err``, ``wr_job_err_resp``, ``wr_job_err_addr`` and
 ``wr_job_llr_bytes`` once a job's end marker has passed and every one of its
 data writes has its response. Under abort the end markers are dropped, so
-those jobs report no done. The scheduler then asks for the completion
-record on ``cpl_valid``/``cpl_ready`` with ``cpl_addr`` and
-``cpl_data[511:0]``, answered by ``cpl_done_valid`` and ``cpl_done_err``.
-Completion records are written even under abort.
+those jobs report no done. The write engine also pulses ``wr_resp_valid``
+with ``wr_resp_slot`` one cycle after each LLR or SINR write response and
+shows on ``wr_llr_bytes`` (32 bits per slot) the LLR bytes of each slot
+answered OKAY since the slot's last job end or flush. At the flush of an
+abort the scheduler takes LLR_BYTES of a stopped job from
+``wr_llr_bytes`` and ends its CYCLES at its last ``wr_resp_valid``, and a
+job that had no write response counts to its record.
+
+The scheduler then asks for the completion record on
+``cpl_valid``/``cpl_ready`` with ``cpl_addr`` and ``cpl_data[511:0]``,
+answered by ``cpl_done_valid`` and ``cpl_done_err``. Completion records
+are written even under abort.
