@@ -22,7 +22,9 @@ def read_unit(work, unit, design, variant):
     setup = re.search(r"setup WC worst (-?[\d.]+) ps total (-?[\d.]+) ps", text)
     hold = re.search(r"hold  BC worst (-?[\d.]+) ps", text)
     io = re.search(r"input to output paths (\d+)", text)
-    area = re.search(r"Chip area for module '[^']*': ([\d.]+)", stat.read_text())
+    stat_text = stat.read_text()
+    area = (re.search(r"Chip area for top module '[^']*': ([\d.]+)", stat_text) or
+            re.search(r"Chip area for module '[^']*': ([\d.]+)", stat_text))
     if not (head and setup and hold and io and area):
         return None, "a report section is missing"
 
@@ -31,7 +33,7 @@ def read_unit(work, unit, design, variant):
         peak = re.search(r"peak memory (\d+) kB, wall ([\d.]+) s", log.read_text())
         if peak:
             memory = f"{int(peak.group(1)) / 1e6:.1f} GB, {float(peak.group(2)) / 60:.0f} min"
-    io_paths = re.findall(r"io path (\S+) -> (\S+) slack (-?[\d.]+) ps", text)
+    io_paths = re.findall(r"io path (\S+) -> (\S+) (slack -?[\d.]+ ps|unconstrained)", text)
     return {
         "cells": int(head.group(1)),
         "flops": int(head.group(2)),
