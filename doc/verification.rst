@@ -353,8 +353,9 @@ Status
 ~~~~~~
 
 Every test of the first top-level table passes against the shipped
-build. Of the feature table, top_antennas, top_exponent_packed and every
-top_packed_* error test pass with RE packing built. The other feature
+build. Of the feature table, top_antennas, top_exponent_packed, every
+top_packed_* error test and top_whiten pass with RE packing and whitening
+built. The other feature
 tests fail on the UNSUPPORTED records of the features still in
 ``BUILD_UNSUPPORTED`` and are listed in ``dv/known_failures.txt``. Their
 cases were generated, but they have not run against an implementation of
@@ -364,8 +365,9 @@ test's check that the abort stopped a job has not yet been met.
 
 top_slot_16ues fails its cycle budget. Its bytes equal the model, but the
 job takes 399,173 cycles against 245,760, with 57,945 write bursts of
-113,842 beats in the span, one burst about every 6.9 cycles. The same slot
-with one UE (top_throughput) meets the budget.
+113,842 beats in the span. A write engine that splits four UE segments a
+cycle, run from a scratch merge, brings it to 257,832 cycles. The same
+slot with one UE (top_throughput) takes 201,697 and 202,080 cycles.
 
 The model checks of top_iterative_unequal_power and top_convergence run
 after the RTL comparison and print their figures whatever its outcome.
