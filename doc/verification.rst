@@ -369,6 +369,10 @@ job takes 399,173 cycles against 245,760, with 57,945 write bursts of
 cycle, run from a scratch merge, brings it to 257,832 cycles. The same
 slot with one UE (top_throughput) takes 201,697 and 202,080 cycles.
 
+top_rate_hold_two misses by 144 cycles. Its bytes equal the model, and
+205 PRBs with two hold intervals take 245,904 cycles against the 245,760
+that the rate table's figure implies.
+
 The model checks of top_iterative_unequal_power and top_convergence run
 after the RTL comparison and print their figures whatever its outcome.
 With the unequal-power case (24 PRBs, 8 data symbols) every layer's error
