@@ -73,7 +73,10 @@ A case run goes as follows:
    records.
 
 When every record has arrived, the testbench prints the span from the
-doorbell to the last write response of the run. Options move both rings to a nonzero start entry (the descriptors are
+doorbell to the last write response, with the bursts and beats of the
+master in that span.
+
+Options move both rings to a nonzero start entry (the descriptors are
 moved in the image, and DESC_INDEX is expected at the new entries), shrink
 the completion ring and keep it full for a number of cycles after each
 record, so that ring wrap and a full completion ring are tested with the
@@ -261,7 +264,7 @@ top_iterative_blocks        ``tb_iter_blocks --backpressure 20``         Iterati
 top_iterative_square        ``tb_iter_square``                           Iterative at 8 x 8, 16 x 16 and 24 x 16
 top_iterative_mixed         ``iterative``                                Iterative with interpolation, 2-PRB blocks,
                                                                          whitening and 16 and 24 antennas
-top_iterative_unequal_power ``iterative_rtl.py tb_iter_unequal``          64 x 8, eight UEs, UE 0 10 dB above the
+top_iterative_unequal_power ``iterative_rtl.py tb_iter_unequal``         64 x 8, eight UEs, UE 0 10 dB above the
                                                                          others, ITERS 3: every layer of the model
                                                                          within 0.3 dB of exact MMSE error, RTL bytes
                                                                          and estimates equal to the model
