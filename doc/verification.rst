@@ -73,7 +73,10 @@ A case run goes as follows:
    records.
 
 When every record has arrived, the testbench prints the span from the
-doorbell to the last write response of the run. Options move both rings to a nonzero start entry (the descriptors are
+doorbell to the last write response, with the bursts and beats of the
+master in that span.
+
+Options move both rings to a nonzero start entry (the descriptors are
 moved in the image, and DESC_INDEX is expected at the new entries), shrink
 the completion ring and keep it full for a number of cycles after each
 record, so that ring wrap and a full completion ring are tested with the
@@ -261,7 +264,7 @@ top_iterative_blocks        ``tb_iter_blocks --backpressure 20``         Iterati
 top_iterative_square        ``tb_iter_square``                           Iterative at 8 x 8, 16 x 16 and 24 x 16
 top_iterative_mixed         ``iterative``                                Iterative with interpolation, 2-PRB blocks,
                                                                          whitening and 16 and 24 antennas
-top_iterative_unequal_power ``iterative_rtl.py tb_iter_unequal``          64 x 8, eight UEs, UE 0 10 dB above the
+top_iterative_unequal_power ``iterative_rtl.py tb_iter_unequal``         64 x 8, eight UEs, UE 0 10 dB above the
                                                                          others, ITERS 3: every layer of the model
                                                                          within 0.3 dB of exact MMSE error, RTL bytes
                                                                          and estimates equal to the model
@@ -353,8 +356,9 @@ Status
 ~~~~~~
 
 Every test of the first top-level table passes against the shipped
-build. Of the feature table, top_antennas, top_exponent_packed and every
-top_packed_* error test pass with RE packing built. The other feature
+build. Of the feature table, top_antennas, top_exponent_packed, every
+top_packed_* error test and top_whiten pass with RE packing and whitening
+built. The other feature
 tests fail on the UNSUPPORTED records of the features still in
 ``BUILD_UNSUPPORTED`` and are listed in ``dv/known_failures.txt``. Their
 cases were generated, but they have not run against an implementation of
@@ -364,8 +368,13 @@ test's check that the abort stopped a job has not yet been met.
 
 top_slot_16ues fails its cycle budget. Its bytes equal the model, but the
 job takes 399,173 cycles against 245,760, with 57,945 write bursts of
-113,842 beats in the span, one burst about every 6.9 cycles. The same slot
-with one UE (top_throughput) meets the budget.
+113,842 beats in the span. A write engine that splits four UE segments a
+cycle, run from a scratch merge, brings it to 257,832 cycles. The same
+slot with one UE (top_throughput) takes 201,697 and 202,080 cycles.
+
+top_rate_hold_two misses by 144 cycles. Its bytes equal the model, and
+205 PRBs with two hold intervals take 245,904 cycles against the 245,760
+that the rate table's figure implies.
 
 The model checks of top_iterative_unequal_power and top_convergence run
 after the RTL comparison and print their figures whatever its outcome.
