@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from the RTL files of the named units, half of
 them from control logic, and each line's fault is the first operator of the
-fixed list below that applies to it. New draws only append rows.
+fixed list below that applies to it. New draws only append rows; a row is
+removed by hand when its line is gone from the RTL or it does not build.
 """
 
 import argparse
@@ -116,7 +117,8 @@ def main():
     picked = shuf(control, half, args.seed + "-control") + shuf(data, args.count - half, args.seed + "-data")
 
     header = "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest"
-    next_id = max(0, len(existing) - 1)
+    # Number after the highest id, since rows whose line is gone leave the table
+    next_id = max([int(r.split("\t")[0][1:]) + 1 for r in existing[1:]], default=0)
     new_rows = []
     for key in picked:
         unit, path, number, kind, name, pattern, replacement, text = pool[int(key)]
@@ -128,7 +130,8 @@ def main():
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n"
                      "# repository and run against the named test, which must fail. Drawn by\n"
-                     "# dv/mutants/draw.py; rows are only ever added.\n")
+                     "# dv/mutants/draw.py. New draws append rows, and a row leaves only when its\n"
+                     "# line is gone from the RTL or it does not build.\n")
         handle.write("\n".join(([header] if not existing else existing) + new_rows) + "\n")
     print(f"added {len(new_rows)} rows")
 

@@ -57,6 +57,15 @@ def locate(work, row):
     return hits[0] if len(hits) == 1 else None
 
 
+def apply(path, number, new):
+    with open(path) as handle:
+        lines = handle.readlines()
+    indent = re.match(r"\s*", lines[number - 1]).group(0)
+    lines[number - 1] = indent + new + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+
 def main():
     row = load_row(sys.argv[1])
     work = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "mutants", row["id"])
@@ -71,17 +80,15 @@ def main():
         print(f"FAIL: '{row['old']}' is no longer one line of {row['file']} or of one other RTL file")
         return 1
     path, number = found
-    with open(path) as handle:
-        lines = handle.readlines()
-    indent = re.match(r"\s*", lines[number - 1]).group(0)
-    lines[number - 1] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
-        handle.writelines(lines)
+    apply(path, number, row["new"])
     where = os.path.relpath(path, work)
     print(f"mutant {row['id']}: {where}:{number}: {row['old']}  ->  {row['new']}", flush=True)
 
-    env = dict(os.environ, VMD_BUILD=os.path.join(work, "build"))
+    # An equivalence proof compares the copy with this tree and must succeed
+    env = dict(os.environ, VMD_BUILD=os.path.join(work, "build"), VMD_MUTANT_ORIGINAL=ROOT,
+               VMD_MUTANT_FILE=where)
     command = test_command(row["test"])
+    proof = row["test"].startswith("equiv_")
     try:
         result = subprocess.run(command, shell=True, cwd=work, env=env, capture_output=True,
                                 text=True, timeout=1500)
@@ -89,12 +96,20 @@ def main():
         print(f"FAIL: {row['test']} hit the wall-clock limit, which is no kill")
         return 1
     output = result.stdout + result.stderr
+    passed = result.returncode == 0 and re.search(r"^PASS\b", output, re.M) \
+        and not re.search(r"^FAIL\b", output, re.M)
+    if proof:
+        if not passed:
+            print(output[-2000:])
+            print(f"FAIL: mutant {row['id']} not proved equivalent by {row['test']}")
+            return 1
+        print(f"PASS: mutant {row['id']} proved equivalent by {row['test']}")
+        shutil.rmtree(work, ignore_errors=True)
+        return 0
     if "FAIL: build of" in output:
         print(output[-2000:])
         print(f"FAIL: mutant {row['id']} does not build, which is no kill")
         return 1
-    passed = result.returncode == 0 and re.search(r"^PASS\b", output, re.M) \
-        and not re.search(r"^FAIL\b", output, re.M)
     if passed:
         print(output[-1500:])
         print(f"FAIL: mutant {row['id']} survived {row['test']}")
