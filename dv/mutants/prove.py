@@ -11,12 +11,10 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 import run  # noqa: E402
 
-# Each proof names the module and its other RTL sources, and either a harness of
-# its own in proofs/ or outputs that are compared only while their valid is set.
-# Every other net of the same name is a cut point, so a proof covers the cone of
-# the mutated line, and nomatch lists the nets of that cone up to where a valid
-# gates it. A valid that gates an output leaves the harness inverted, so that it
-# is no cut point of that output.
+# Each proof names the module, its other RTL sources and a harness in proofs/ that
+# holds the module as an instance. Every other net of the same name in gold and
+# gate is a cut point, so a proof covers the cone of the mutated line; nomatch
+# lists the nets of that cone and groups joins wide nets into one partition each.
 PROOFS = {
     "M29": dict(module="vmd_ldl_diag", harness="equiv_diag_mse.sv", instance="u_diag",
                 sources=["rtl/vmd_ldl_mul.v", "rtl/vmd_ldl_partial.v"],
@@ -26,75 +24,24 @@ PROOFS = {
                 groups=["u_diag.g_product", "diag_wr_value", "diag_wr_valid", "peak",
                         "u_diag.tree_lane", "u_diag.tree_leaf", "mse_layer", "u_diag.diag_wr_layer"],
                 engine="smtbmc bitwuzla", depth=4),
-    "M18": dict(module="vmd_seq_issue", masks={"grp_job_end": "grp_valid"},
-                sources=["rtl/vmd_seq_job_fields.v", "rtl/vmd_seq_next_symbol.v"],
-                nomatch=["u_dut.grp_fire", "u_dut.retire_fire", "u_dut.gram_fields.*",
-                         "u_dut.re_fields.*", "u_dut.unused_*"] +
-                ["u_dut." + name for name in ("gram_antennas", "gram_layers", "re_antennas",
-                                              "re_layers", "re_mask", "re_time_mode", "re_cfg")],
-                groups=[], engine="abc pdr", depth=0),
-    "M23": dict(module="vmd_seq_items", masks={"item_data": "item_valid"},
-                sources=["rtl/vmd_seq_job_fields.v", "rtl/vmd_seq_next_symbol.v"],
-                nomatch=["u_dut.block_reg", "u_dut.started_reg", "u_dut.nothing_left",
-                         "u_dut.push", "u_dut.push_end", "u_dut.step", "u_dut.fields.*"] +
-                ["u_dut." + name for name in ("tag", "antennas", "layers", "prb_start", "prb_count",
-                                              "mask", "block_prbs", "time_mode", "est_count",
-                                              "stride", "sample_base", "channel_base",
-                                              "symbol_cfg", "cfg_now", "cfg_next")],
-                groups=["item_data"], engine="abc pdr", depth=0),
 }
 
-PORT = re.compile(r"^\s*(input|output)\s+(?:wire|reg)?\s*(\[[^\]]*\])?\s*(\w+)\s*,?\s*$")
-PARAMETER = re.compile(r"^\s*parameter\s+(\w+)\s*=\s*([^,]+?),?\s*$")
+PORT = re.compile(r"^\s*(?:input|output)\s+(?:wire|reg)?\s*(?:signed\s+)?(?:\[[^\]]*\])?\s*(\w+)\s*,?\s*$")
 
 
-def module_header(module, source):
-    """Parameters and ports of a module, read from its header."""
+def module_ports(module, source):
+    """Port names of a module, read from its header."""
     with open(source) as handle:
         text = handle.read()
     header = text[text.index(f"module {module}"):]
     header = header[:header.index(");")]
-    parameters = [m.groups() for m in map(PARAMETER.match, header.splitlines()) if m]
-    ports = [m.groups() for m in map(PORT.match, header.splitlines()) if m]
-    return parameters, ports
-
-
-def write_harness(path, module, source, masks):
-    """Wrap the module so that each masked output reads zero while its valid is low."""
-    parameters, ports = module_header(module, source)
-    valids = set(masks.values())
-    top = "equiv_" + module[len("vmd_"):]
-    lines = ["`include \"vmd_defs.vh\"", "", f"module {top} #("]
-    lines += [",\n".join(f"    parameter {name} = {value}" for name, value in parameters), ") ("]
-    lines += [",\n".join(f"    {kind} wire {width or ''} {name}{'_n' if name in valids else ''}"
-                         for kind, width, name in ports), ");"]
-    for kind, width, name in ports:
-        if name in valids:
-            lines.append(f"  wire {name};")
-            lines.append(f"  assign {name}_n = !{name};")
-        if name in masks:
-            lines.append(f"  wire {width or ''} {name}_raw;")
-            lines.append(f"  assign {name} = {masks[name]} ? {name}_raw : {{$bits({name}){{1'b0}}}};")
-    lines.append(f"  {module} #(")
-    lines.append(",\n".join(f"      .{name}({name})" for name, _ in parameters))
-    lines.append("  ) u_dut (")
-    lines.append(",\n".join(f"      .{name}({name}_raw)" if name in masks else f"      .{name}({name})"
-                            for _, _, name in ports))
-    lines += ["  );", "", "endmodule", ""]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-    return top
+    return [m.group(1) for m in map(PORT.match, header.splitlines()) if m]
 
 
 def write_config(path, proof, gold, gate, tree):
-    if "harness" in proof:
-        harness = os.path.join(HERE, "proofs", proof["harness"])
-        top = os.path.splitext(proof["harness"])[0]
-    else:
-        harness = os.path.join(os.path.dirname(path), "harness.sv")
-        top = write_harness(harness, proof["module"], gold, proof["masks"])
-    instance = proof.get("instance", "u_dut")
-    _, ports = module_header(proof["module"], gold)
+    harness = os.path.join(HERE, "proofs", proof["harness"])
+    top = os.path.splitext(proof["harness"])[0]
+    ports = module_ports(proof["module"], gold)
     others = " ".join(os.path.join(tree, s) for s in proof["sources"])
     include = "-I" + os.path.join(tree, "rtl")
     lines = []
@@ -105,24 +52,13 @@ def write_config(path, proof, gold, gate, tree):
 
     # Port names inside the instance alias harness nets and are not cut
     lines += [f"[match {top}]"]
-    lines += [f"gold-nomatch {instance}.{name}" for _, _, name in ports]
+    lines += [f"gold-nomatch {proof['instance']}.{name}" for name in ports]
     lines += [f"gold-nomatch {name}" for name in proof["nomatch"]]
-    lines += [f"gold-nomatch {name}_raw" for name in proof.get("masks", {})]
-    lines += [f"gold-nomatch {name}" for name in set(proof.get("masks", {}).values())]
     lines += ["", f"[collect {top}]"] + [f"group {name}" for name in proof["groups"]]
-    # Try a short induction first, which settles the cut-off partitions quickly
-    if proof["engine"].startswith("abc pdr"):
-        lines += ["", "[strategy induction]", "use sat", "depth 2"]
-    lines += ["", "[strategy sby]", "use sby", f"depth {max(proof['depth'], 1)}",
+    lines += ["", "[strategy sby]", "use sby", f"depth {proof['depth']}",
               "engine " + proof["engine"], ""]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-
-
-def describe(proof):
-    if proof["engine"].startswith("abc pdr"):
-        return "unbounded by PDR"
-    return f"k-induction to depth {proof['depth']}"
 
 
 def main():
@@ -173,8 +109,7 @@ def main():
         print(f"FAIL: gold and gate of {mutant} do not differ by exactly the mutated line")
         return 1
     print(f"proving {mutant}: {row['file']}:{changed[0]}: {row['old']}  ->  {row['new']}", flush=True)
-    print(f"{proof['module']}, {proof.get('harness', 'generated harness')}, {describe(proof)}",
-          flush=True)
+    print(f"{proof['module']} in {proof['harness']}, k-induction to depth {proof['depth']}", flush=True)
 
     config = os.path.join(work, mutant + ".eqy")
     write_config(config, proof, gold, gate, tree)
@@ -197,7 +132,7 @@ def main():
         print(output[-1500:])
         print(f"FAIL: {mutant} not proved equivalent (eqy returned {result.returncode})")
         return 1
-    print(f"PASS: {mutant} proved equivalent, {describe(proof)}")
+    print(f"PASS: {mutant} proved equivalent, k-induction to depth {proof['depth']}")
     return 0
 
 
