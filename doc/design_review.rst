@@ -34,9 +34,9 @@ Findings on the plan
      - A group is always the 12 REs of one PRB in one data symbol, for
        passes, reservation, iterative state and LLR chunks, whatever the
        block size.
-     - planned: top_blocks_2prb_4prb (direct and iterative, 16 layers,
-       256QAM); the shipped build rejects 2- and 4-PRB blocks as
-       UNSUPPORTED
+     - top_blocks (direct, 1-, 2- and 4-PRB blocks with a short last
+       block, 16 layers, 256QAM); planned: top_iterative_blocks, listed
+       as a known failure until iterative mode is wired
    * - 2
      - A direct 64 x 16 job fills all four W slots. The next iterative
        job's Gram runs before the last RE pass of the direct job and
@@ -55,9 +55,9 @@ Findings on the plan
      - Copies start at multiples of S = 2^ceil(log2 antennas), PEs past
        the antennas add zero, and the data lane scatters each RE to its
        copy.
-     - model-sweep in the model; planned: a top-level sweep of every
-       antenna count once RE packing is built (the shipped build rejects
-       counts other than 64 as UNSUPPORTED)
+     - model-sweep in the model; top_antennas (every antenna count from
+       8 to 64 in steps of 8, layers up to min(16, antennas)) and
+       mac_array_pe64 (every antenna count in the unit testbench)
    * - 4
      - Iterative SINR taken from diag(A) is the matched-filter SINR. At 64
        x 8 and 20 dB its mean is 64 P/sigma^2 against about 57 P/sigma^2
@@ -76,8 +76,8 @@ Findings on the plan
      - An estimate FIFO between the array and the demapper, reserved
        with the pass.
      - demapper_packed (16 estimates per cycle into the FIFO, with its
-       overflow assertion); planned: top_small_arrays (8 and 16
-       antennas, 256QAM)
+       overflow assertion); top_antennas and top_exponent_packed (8 and
+       16 antennas, 256QAM)
    * - 6
      - Job 2's descriptor fetch returns SLVERR while jobs 0 and 1 are in
        flight. Neither gets a record, which breaks exactly-once
@@ -132,8 +132,8 @@ Findings on the plan
        period. The remaining limit for multi-interval 1-PRB blocks is
        stated in the specification's rate table. The throughput target's
        configuration is not affected.
-     - planned: rate-table entries from the throughput testbench for
-       multi-interval 1-PRB blocks
+     - top_rate_hold_two (long suite, two hold intervals of 1-PRB
+       blocks at 64 x 16), listed as a missed figure
 
 Second reading
 --------------
@@ -189,8 +189,8 @@ and each fix is now in the specification.
        the job is zero.
      - model-convergence (long suite, 18.54 dB measured and 18.53 dB
        reported, against 60.2 dB reported under the plan's rule);
-       planned: top_whitening with the feature built (the shipped build
-       rejects whitening as UNSUPPORTED)
+       top_whiten (unequal variances, one dead antenna, every variance
+       zero) and chan_cond_dead_antenna
    * - 15
      - At 64 x 8 and 20 dB, starting from x_0 = 0 and x_1 = alpha y_MF,
        three iterations leave a residual polynomial of degree 4 with
