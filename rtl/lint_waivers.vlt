@@ -23,11 +23,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'data_beat_last'*"
 // AXI_ATTR holds 15 defined bits; the rest read as zero.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'axi_attr'*"
 
-// Inputs held for the features that follow: interpolation (second estimate
-// and weight). Read errors reach the scheduler through rd_err, so the beat
-// error flags are not used here.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'hload_weight'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'hload_est1'*"
+// Read errors reach the scheduler through rd_err, so the beat error flags
+// are not used here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'chan_beat_err'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_data_lane.v" -match "*'sb_rd_err'*"
 
@@ -41,12 +38,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'sum_*"
 // they never run iterative mode.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_mac_array.v" -match "*'aq_data'*"
 
-// Bits dropped on purpose: the error address is beat aligned, and the
-// rounding and mean steps keep only their upper bits.
+// Bits dropped on purpose, such as the low bits of the beat-aligned error
+// address and the fields of a decoded command that a stage does not use.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_job_sched.v" -match "*'rd_err_addr'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_noise.v" -match "*'rounded_sum'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_noise.v" -match "*'product_sum'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_noise.v" -match "*'mean_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_array_ctrl.v" -match "*'cmd_layers_less'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_array_ctrl.v" -match "*'first'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_array_ctrl.v" -match "*'base'*"
