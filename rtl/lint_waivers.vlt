@@ -41,6 +41,11 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'sum_*"
 // they never run iterative mode.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_mac_array.v" -match "*'aq_data'*"
 
+// The adder trees pick a half of eight copies only in the 64-PE build,
+// the only one with eight copies.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_adder_tree.v" -match "*'copy_high'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_adder_tree.v" -match "*'high'*"
+
 // Bits dropped on purpose: the error address is beat aligned, and the
 // rounding and mean steps keep only their upper bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_job_sched.v" -match "*'rd_err_addr'*"

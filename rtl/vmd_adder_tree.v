@@ -4,21 +4,27 @@ module vmd_adder_tree #(
     parameter COUNT = 64,
     parameter IN_W  = 33
 ) (
-    input  wire                                                            clk,
-    input  wire                                                            rst_n,
+    input  wire                                                                        clk,
+    input  wire                                                                        rst_n,
     // Levels above span_log keep the copy sums apart
-    input  wire [                                                     2:0] span_log,
-    input  wire [                                          COUNT*IN_W-1:0] in_data,
-    output wire [((COUNT >= 16) ? COUNT / 8 : 1)*(IN_W+$clog2(COUNT))-1:0] sums
+    input  wire [                                                                 2:0] span_log,
+    // With eight copies, pass copies 4 to 7 instead of 0 to 3
+    input  wire                                                                        copy_high,
+    input  wire [                                                      COUNT*IN_W-1:0] in_data,
+    output wire [((COUNT >= 32) ? 4 : (COUNT >= 16) ? 2 : 1)*(IN_W+$clog2(COUNT))-1:0] sums
 );
 
   localparam LEVELS = $clog2(COUNT);
-  localparam COPIES = (COUNT >= 16) ? COUNT / 8 : 1;
+  localparam OCTETS = (COUNT >= 16) ? COUNT / 8 : 1;
+  localparam COPIES = (OCTETS > 4) ? 4 : OCTETS;
+  localparam SELECT_LEVEL = 4;
 
-  // Carry the split control down the levels
+  // Carry the split control down the levels, and the copy half to the select level
   wire [3*LEVELS-1:0] span;
+  wire [SELECT_LEVEL-1:0] high;
 
   assign span[2:0] = span_log;
+  assign high[0]   = copy_high;
 
   genvar level, node;
   generate
@@ -35,16 +41,37 @@ module vmd_adder_tree #(
 
       assign span[3*level+:3] = span_reg;
     end
+
+    if (OCTETS > COPIES) begin : g_high
+      reg [SELECT_LEVEL-2:0] high_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          high_reg <= {(SELECT_LEVEL - 1) {1'b0}};
+        end else begin
+          high_reg <= high[SELECT_LEVEL-2:0];
+        end
+      end
+
+      assign high[SELECT_LEVEL-1:1] = high_reg;
+    end else begin : g_no_high
+      assign high[SELECT_LEVEL-1:1] = {(SELECT_LEVEL - 1) {1'b0}};
+    end
   endgenerate
 
   // Register every level. Level L holds COUNT >> L sums of IN_W + L bits,
   // and at least COPIES entries, so that unmerged copy sums pass through.
+  // Above the 8-PE level at most four copy sums go on; with eight copies
+  // each op is issued twice and the first level above picks one half.
   generate
     for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
       localparam SUMS = COUNT >> level;
       localparam NODES = (SUMS > COPIES) ? SUMS : COPIES;
       localparam NODE_W = IN_W + level;
-      localparam PREV_NODES = (level == 1) ? COUNT : ((2 * SUMS > COPIES) ? 2 * SUMS : COPIES);
+      localparam PREV_SUMS = 2 * SUMS;
+      localparam PREV_NODES = (level == 1) ? COUNT :
+          ((level <= 3) ? PREV_SUMS : ((PREV_SUMS > COPIES) ? PREV_SUMS : COPIES));
+      localparam SELECT = (level == SELECT_LEVEL) && (OCTETS > COPIES);
       wire merge = (span[3*(level-1)+:3] >= level);
       reg [NODES*NODE_W-1:0] sums_reg;
 
@@ -65,7 +92,11 @@ module vmd_adder_tree #(
             assign left  = {(NODE_W - 1) {1'b0}};
             assign right = {(NODE_W - 1) {1'b0}};
           end
-          if (node < PREV_NODES) begin : g_own
+          if (SELECT) begin : g_select
+            assign own = high[SELECT_LEVEL-1] ?
+                g_level[level-1].sums_reg[(node+COPIES)*(NODE_W-1)+:NODE_W-1] :
+                g_level[level-1].sums_reg[node*(NODE_W-1)+:NODE_W-1];
+          end else if (node < PREV_NODES) begin : g_own
             assign own = g_level[level-1].sums_reg[node*(NODE_W-1)+:NODE_W-1];
           end else begin : g_no_own
             assign own = {(NODE_W - 1) {1'b0}};

@@ -352,19 +352,20 @@ module vmd_mac_array #(
 
   // Copy split of the trees, aligned with the PE sums
   wire [2:0] tree_span_log;
+  wire       tree_copy_high;
 
   vmd_array_pipe #(
-      .WIDTH(3),
+      .WIDTH(4),
       .DEPTH(OP_READ_DELAY + PE_DELAY)
   ) u_span_pipe (
       .clk(clk),
       .rst_n(rst_n),
-      .in_data(op_span_log),
-      .out_data(tree_span_log)
+      .in_data({op_copy_high, op_span_log}),
+      .out_data({tree_copy_high, tree_span_log})
   );
 
-  // Adder trees, one per lane and component, each with a sum per copy
-  wire [`VMD_LANES*2*COPIES*TREE_W-1:0] tree_sum;
+  // Adder trees, one per lane and component, each with a sum per port copy
+  wire [`VMD_LANES*2*PORT_COPIES*TREE_W-1:0] tree_sum;
 
   genvar tree, leaf;
   generate
@@ -382,8 +383,9 @@ module vmd_mac_array #(
           .clk(clk),
           .rst_n(rst_n),
           .span_log(tree_span_log),
+          .copy_high(tree_copy_high),
           .in_data(leaves),
-          .sums(tree_sum[tree*COPIES*TREE_W+:COPIES*TREE_W])
+          .sums(tree_sum[tree*PORT_COPIES*TREE_W+:PORT_COPIES*TREE_W])
       );
     end
   endgenerate
@@ -535,10 +537,7 @@ module vmd_mac_array #(
       if (COPY < PORT_COPIES) begin : g_copy_port
         for (part = 0; part < 2; part = part + 1) begin : g_part
           localparam TREE = 2 * LANE + part;
-          localparam HIGH = (COPIES > 4) ? COPY + 4 : COPY;
-          wire [TREE_W-1:0] sum_low = tree_sum[(TREE*COPIES+COPY)*TREE_W+:TREE_W];
-          wire [TREE_W-1:0] sum_high = tree_sum[(TREE*COPIES+HIGH)*TREE_W+:TREE_W];
-          wire [TREE_W-1:0] sum = tag_copy_high ? sum_high : sum_low;
+          wire [TREE_W-1:0] sum = tree_sum[(TREE*PORT_COPIES+COPY)*TREE_W+:TREE_W];
           reg [ROUND_W-1:0] round_reg;
           reg [`VMD_EST_W-1:0] est_reg;
           wire [ROUND_W-1:0] shifted = $signed(round_reg) >>> round_shift_reg;
