@@ -42,8 +42,8 @@ Piece                            Role
 ``dv/tb/vmd_tb_pkg.sv``          Hex image class and a seeded random source
 ``dv/tb/vmd_regs_dpi.cpp``       Register offsets taken from ``sw/vmd_regs.h`` through DPI
 ``dv/tb/run_tb.py``              Generates the case folder, builds and runs
-``dv/tb/unequal_power.py``       Runs the strong-UE iterative case and compares each
-                                 layer's error with exact MMSE
+``dv/tb/iterative_rtl.py``       Runs an iterative case with the estimate dump and
+                                 compares the model's error with exact MMSE
 ================================ ===========================================================
 
 The build rejects some descriptor features with field code UNSUPPORTED
@@ -73,7 +73,10 @@ A case run goes as follows:
    records.
 
 When every record has arrived, the testbench prints the span from the
-doorbell to the last write response of the run. Options move both rings to a nonzero start entry (the descriptors are
+doorbell to the last write response, with the bursts and beats of the
+master in that span.
+
+Options move both rings to a nonzero start entry (the descriptors are
 moved in the image, and DESC_INDEX is expected at the new entries), shrink
 the completion ring and keep it full for a number of cycles after each
 record, so that ring wrap and a full completion ring are tested with the
@@ -261,10 +264,15 @@ top_iterative_blocks        ``tb_iter_blocks --backpressure 20``         Iterati
 top_iterative_square        ``tb_iter_square``                           Iterative at 8 x 8, 16 x 16 and 24 x 16
 top_iterative_mixed         ``iterative``                                Iterative with interpolation, 2-PRB blocks,
                                                                          whitening and 16 and 24 antennas
-top_iterative_unequal_power ``unequal_power.py``                         64 x 8, eight UEs, UE 0 10 dB above the
+top_iterative_unequal_power ``iterative_rtl.py tb_iter_unequal``         64 x 8, eight UEs, UE 0 10 dB above the
                                                                          others, ITERS 3: every layer of the model
                                                                          within 0.3 dB of exact MMSE error, RTL bytes
                                                                          and estimates equal to the model
+top_convergence             ``iterative_rtl.py tb_iter_convergence       The convergence target at 64 x 8, Rayleigh,
+                            --check mean``                               20 dB, ITERS 3, 3,072 REs per layer: mean
+                                                                         SINR of the model's unbiased estimates
+                                                                         within 0.3 dB of exact MMSE, RTL equal to
+                                                                         the model
 top_direct_then_iterative   ``tb_direct_iter --backpressure 30``         Direct 16-layer 1-PRB jobs of one data
                                                                          symbol, each followed by an iterative job
 top_iterative_then_direct   ``tb_iter_direct --backpressure 30``         The reverse order
@@ -348,25 +356,31 @@ Status
 ~~~~~~
 
 Every test of the first top-level table passes against the shipped
-build, which rejects the features of ``BUILD_UNSUPPORTED``. The tests of
-the feature table and the error tests in iterative mode and with packed
-antennas fail on those rejections and are listed in
-``dv/known_failures.txt``. Their cases were generated, and their records
-were seen to carry field code UNSUPPORTED, but they have not run against
-an implementation of the features. The testbench's abort-and-resume path
-ran in top_slot40, where no job was in flight at the abort because every
-job but the invalid ones was rejected, so that test's check that the abort
-stopped a job has not yet been met.
+build. Of the feature table, top_antennas, top_exponent_packed, every
+top_packed_* error test and top_whiten pass with RE packing and whitening
+built. The other feature
+tests fail on the UNSUPPORTED records of the features still in
+``BUILD_UNSUPPORTED`` and are listed in ``dv/known_failures.txt``. Their
+cases were generated, but they have not run against an implementation of
+those features. The testbench's abort-and-resume path ran in top_slot40,
+where every job that the abort could have met was rejected, so that
+test's check that the abort stopped a job has not yet been met.
 
 top_slot_16ues fails its cycle budget. Its bytes equal the model, but the
 job takes 399,173 cycles against 245,760, with 57,945 write bursts of
-113,842 beats in the span, one burst about every 6.9 cycles. The same slot
-with one UE (top_throughput) meets the budget.
+113,842 beats in the span. A write engine that splits four UE segments a
+cycle, run from a scratch merge, brings it to 257,832 cycles. The same
+slot with one UE (top_throughput) takes 201,697 and 202,080 cycles.
 
-The unequal-power check of the model runs in top_iterative_unequal_power
-before the RTL comparison. With seed 209 (24 PRBs, 8 data symbols) every
-layer's error is within 0.07 to 0.15 dB of exact MMSE, the strong layer
-0.10 dB.
+top_rate_hold_two misses by 144 cycles. Its bytes equal the model, and
+205 PRBs with two hold intervals take 245,904 cycles against the 245,760
+that the rate table's figure implies.
+
+The model checks of top_iterative_unequal_power and top_convergence run
+after the RTL comparison and print their figures whatever its outcome.
+With the unequal-power case (24 PRBs, 8 data symbols) every layer's error
+is 0.07 to 0.15 dB above exact MMSE, the strong layer 0.10 dB. The
+convergence case loses 0.10 dB of mean SINR against exact MMSE (28.45 dB).
 
 Not covered yet
 ~~~~~~~~~~~~~~~
