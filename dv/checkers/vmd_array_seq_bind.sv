@@ -48,6 +48,7 @@ bind vmd_array_seq vmd_array_seq_checker #(
     .load_start        (issue.load_start),
     .next_hreg         (issue.next_hreg_reg),
     .hreg_busy         (issue.hreg_busy_reg),
+    .free_hreg         (issue.free_hreg),
     .hreg_loaded       (issue.hreg_loaded_reg),
     .buf_busy          (issue.buf_busy_reg),
     .ainv_ready        (issue.ainv_ready_reg),

@@ -47,6 +47,7 @@ module vmd_array_seq_checker #(
     input logic                         load_start,
     input logic                         next_hreg,
     input logic [                  1:0] hreg_busy,
+    input logic [                  1:0] free_hreg,
     input logic [                  1:0] hreg_loaded,
     input logic [                  1:0] buf_busy,
     input logic [                  1:0] ainv_ready,
@@ -120,9 +121,14 @@ module vmd_array_seq_checker #(
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 3'(write_ptr - re_ptr) <= 3'd4);
 
-  // H registers: a load only into a free register, a Gram only on a loaded one
+  // H registers: a load only into a free register, a release only of a busy one that no
+  // load takes in the same cycle, and a Gram only on a loaded one
   a_hload_free :
   assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !hreg_busy[next_hreg]);
+  a_release_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_hreg & ~hreg_busy) == 2'b00);
+  a_load_not_released :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !free_hreg[next_hreg]);
   a_gram_inputs :
   assert property (@(posedge clk) disable iff (!rst_n) take_gram |-> hreg_loaded[gram_hreg]);
 
