@@ -15,7 +15,7 @@ module vmd_top #(
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
     parameter       SB_DEPTH        = 1024,
-    parameter [4:0] FEATURES        = 5'b10100
+    parameter [4:0] FEATURES        = 5'b11110
 ) (
     input wire clk,
     input wire rst_n,
@@ -248,6 +248,10 @@ module vmd_top #(
   wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] item_llr_scale;
   wire [             `VMD_MAX_LAYERS*32-1:0] item_sinr;
   wire                                       item_pivot;
+  // Iterative item port of the demapper, tied off until the iterative control is wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                       iter_item_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Demapper
   wire                                       grp_valid;
@@ -289,6 +293,9 @@ module vmd_top #(
   wire [                                1:0] wr_job_err_resp;
   wire [                `VMD_AXI_ADDR_W-1:0] wr_job_err_addr;
   wire [                               31:0] wr_job_llr_bytes;
+  wire                                       wr_resp_valid;
+  wire [                    `VMD_SLOT_W-1:0] wr_resp_slot;
+  wire [                  `VMD_SLOTS*32-1:0] wr_llr_bytes;
 
   // Unit handshake outputs before the reset gate
   wire                                       s_axil_awready_unit;
@@ -427,6 +434,9 @@ module vmd_top #(
       .wr_job_err_resp       (wr_job_err_resp),
       .wr_job_err_addr       (wr_job_err_addr),
       .wr_job_llr_bytes      (wr_job_llr_bytes),
+      .wr_resp_valid         (wr_resp_valid),
+      .wr_resp_slot          (wr_resp_slot),
+      .wr_llr_bytes          (wr_llr_bytes),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
       .cpl_addr              (cpl_addr),
@@ -650,6 +660,9 @@ module vmd_top #(
       .pass_antennas  (pass_antennas),
       .pass_ainv_buf  (pass_ainv_buf),
       .pass_shift     (pass_shift),
+      .pass_iter      (1'b0),
+      .pass_ctx       ({`VMD_ITER_CTX_W{1'b0}}),
+      .pass_wslot     (2'd0),
       .pass_done_valid(pass_done_valid),
       .pass_done_type (pass_done_type),
       .pass_done_hreg (pass_done_hreg),
@@ -662,12 +675,21 @@ module vmd_top #(
       .ainv_rd_buf    (ainv_rd_buf),
       .ainv_rd_index  (ainv_rd_index),
       .ainv_rd_data   (ainv_rd_data),
+      .x_rd_valid     (),
+      .x_rd_ctx       (),
+      .x_rd_re        (),
+      .x_rd_data      (512'd0),
+      .aq_valid       (1'b0),
+      .aq_wslot       (2'd0),
+      .aq_col         (4'd0),
+      .aq_data        (512'd0),
       .lane_pop       (lane_pop),
       .lane_pop_tag   (lane_pop_tag),
       .lane_valid     (lane_valid),
       .lane_tag       (lane_tag),
       .lane_data      (lane_data),
       .gram_valid     (gram_valid),
+      .gram_iter      (),
       .gram_index     (gram_index),
       .gram_mask      (gram_mask),
       .gram_data      (gram_data),
@@ -676,7 +698,14 @@ module vmd_top #(
       .est_re         (est_re),
       .est_layer      (est_layer),
       .est_data       (est_data),
-      .est_last       (est_last)
+      .est_last       (est_last),
+      .sum_valid      (),
+      .sum_iter       (),
+      .sum_ctx        (),
+      .sum_re         (),
+      .sum_layer      (),
+      .sum_data       (),
+      .sum_last       ()
   );
 
   vmd_ldl_solver u_ldl_solver (
@@ -720,48 +749,54 @@ module vmd_top #(
   assign pivot_slot  = solve_done_slot;
 
   vmd_demapper u_demapper (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .flush           (flush),
-      .abort           (abort_req),
-      .dem_quiet       (dem_quiet),
-      .job_desc        (job_desc),
-      .grp_valid       (grp_valid),
-      .grp_ready       (grp_ready),
-      .grp_slot        (grp_slot),
-      .grp_prb_index   (grp_prb_index),
-      .grp_symbol_index(grp_symbol_index),
-      .grp_item_first  (grp_item_first),
-      .grp_drop        (grp_drop),
-      .grp_job_end     (grp_job_end),
-      .grp_pivot       (grp_pivot),
-      .est_valid       (est_valid),
-      .est_re          (est_re),
-      .est_layer       (est_layer),
-      .est_data        (est_data),
-      .est_last        (est_last),
-      .item_valid      (item_valid),
-      .item_ready      (item_ready),
-      .item_unbias     (item_unbias),
-      .item_llr_scale  (item_llr_scale),
-      .item_sinr       (item_sinr),
-      .item_pivot      (item_pivot),
-      .llr_valid       (llr_valid),
-      .llr_ready       (llr_ready),
-      .llr_slot        (llr_slot),
-      .llr_prb_index   (llr_prb_index),
-      .llr_symbol_index(llr_symbol_index),
-      .llr_re          (llr_re),
-      .llr_layer0      (llr_layer0),
-      .llr_layers      (llr_layers),
-      .llr_data        (llr_data),
-      .llr_group_last  (llr_group_last),
-      .llr_job_end     (llr_job_end),
-      .sinr_valid      (sinr_valid),
-      .sinr_ready      (sinr_ready),
-      .sinr_slot       (sinr_slot),
-      .sinr_block_index(sinr_block_index),
-      .sinr_data       (sinr_data)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .flush              (flush),
+      .abort              (abort_req),
+      .dem_quiet          (dem_quiet),
+      .job_desc           (job_desc),
+      .grp_valid          (grp_valid),
+      .grp_ready          (grp_ready),
+      .grp_slot           (grp_slot),
+      .grp_prb_index      (grp_prb_index),
+      .grp_symbol_index   (grp_symbol_index),
+      .grp_item_first     (grp_item_first),
+      .grp_drop           (grp_drop),
+      .grp_job_end        (grp_job_end),
+      .grp_pivot          (grp_pivot),
+      .est_valid          (est_valid),
+      .est_re             (est_re),
+      .est_layer          (est_layer),
+      .est_data           (est_data),
+      .est_last           (est_last),
+      .item_valid         (item_valid),
+      .item_ready         (item_ready),
+      .item_unbias        (item_unbias),
+      .item_llr_scale     (item_llr_scale),
+      .item_sinr          (item_sinr),
+      .item_pivot         (item_pivot),
+      .iter_item_valid    (1'b0),
+      .iter_item_ready    (iter_item_ready),
+      .iter_item_unbias   ({`VMD_MAX_LAYERS * `VMD_UNBIAS_W{1'b0}}),
+      .iter_item_llr_scale({`VMD_MAX_LAYERS * `VMD_LLRSCALE_W{1'b0}}),
+      .iter_item_sinr     ({`VMD_MAX_LAYERS * 32{1'b0}}),
+      .iter_item_pivot    (1'b0),
+      .llr_valid          (llr_valid),
+      .llr_ready          (llr_ready),
+      .llr_slot           (llr_slot),
+      .llr_prb_index      (llr_prb_index),
+      .llr_symbol_index   (llr_symbol_index),
+      .llr_re             (llr_re),
+      .llr_layer0         (llr_layer0),
+      .llr_layers         (llr_layers),
+      .llr_data           (llr_data),
+      .llr_group_last     (llr_group_last),
+      .llr_job_end        (llr_job_end),
+      .sinr_valid         (sinr_valid),
+      .sinr_ready         (sinr_ready),
+      .sinr_slot          (sinr_slot),
+      .sinr_block_index   (sinr_block_index),
+      .sinr_data          (sinr_data)
   );
 
   vmd_wr_engine #(
@@ -804,6 +839,9 @@ module vmd_top #(
       .wr_job_err_resp  (wr_job_err_resp),
       .wr_job_err_addr  (wr_job_err_addr),
       .wr_job_llr_bytes (wr_job_llr_bytes),
+      .wr_resp_valid    (wr_resp_valid),
+      .wr_resp_slot     (wr_resp_slot),
+      .wr_llr_bytes     (wr_llr_bytes),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),

@@ -127,10 +127,35 @@ module tb_chan_cond;
   end
   assign sb_rd_data = sb_pipe[`VMD_SB_RD_LATENCY-1];
 
+  // Report the cycles from each dispatch to the job's weights
+  longint dispatch_cycle[`VMD_SLOTS];
+  logic [`VMD_SLOTS-1:0] ready_seen = '0;
+  always @(posedge clk) begin
+    for (int slot = 0; slot < `VMD_SLOTS; slot++) begin
+      if (job_start_valid && job_start_slot == slot) dispatch_cycle[slot] = cycle;
+      if (rst_n && dut.job_ready[slot] && !ready_seen[slot])
+        $display(
+            "tb_chan_cond: job slot %0d ready %0d cycles after its dispatch",
+            slot,
+            cycle - dispatch_cycle[slot]
+        );
+    end
+    ready_seen <= dut.job_ready;
+  end
+
+  // The lane whitens antenna 0 of slot 0 by its weight: sat16(rnd(y w, 16))
+  function automatic logic [31:0] whitened(input integer sample, input logic [16:0] weight);
+    longint product = (longint'(sample) * weight + 32768) >>> 16;
+    if (product > 32767) product = 32767;
+    return {16'd0, product[15:0]};
+  endfunction
+
   integer lane_seen = 0;
   always @(posedge clk) begin
     if (rst_n && lane_valid) begin
-      if (lane_data[31:0] != lane_seen || lane_tag[`VMD_LT_LO_DEST] != lane_seen[2:0]) begin
+      if (lane_data[31:0] != whitened(
+              lane_seen, dut.job_weights[16:0]
+          ) || lane_tag[`VMD_LT_LO_DEST] != lane_seen[2:0]) begin
         $display("FAIL: data lane beat %0d carries %0d, tag %0d", lane_seen, lane_data[31:0],
                  lane_tag);
         errors++;
@@ -211,6 +236,8 @@ module tb_chan_cond;
 
   // Pop thread: a stream of data lane pops with gaps
   task automatic pop_thread();
+    repeat (4) @(negedge clk);
+    while (!dut.job_ready[0]) @(negedge clk);
     for (int pop = 0; pop < 200; pop++) begin
       @(negedge clk);
       lane_pop = ($urandom % 2 == 0);
@@ -281,6 +308,28 @@ module tb_chan_cond;
     recording = 1'b1;
   endtask
 
+  // Dispatch every job with scrambled variances, then flush or dispatch
+  // again with the real ones while the weights are still being computed
+  task automatic disturb_weights();
+    reg [`VMD_SLOTS*`VMD_DESC_W-1:0] saved = job_desc;
+    for (int slot = 0; slot < `VMD_SLOTS; slot++) begin
+      job_desc[slot*`VMD_DESC_W+37] = 1'b1;
+      for (int a = 0; a < `VMD_MAX_ANT; a++)
+      job_desc[slot*`VMD_DESC_W+`VMD_D_NOISE_LSB+32*a+:32] = 32'd1000 + 32'd77 * a;
+    end
+    start_jobs(0);
+    repeat (40 + $urandom % 80) @(negedge clk);
+    job_desc = saved;
+    if (disturb == 3) begin
+      $display("tb_chan_cond: flush at cycle %0d with weights in progress", cycle);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+    end else begin
+      $display("tb_chan_cond: jobs dispatched again at cycle %0d with weights in progress", cycle);
+    end
+  endtask
+
   // Nothing from before the reset or flush may leave after it
   always @(posedge clk) begin
     if (rst_n && disturb_release >= 0 && cycle < disturb_release + 8 &&
@@ -339,9 +388,11 @@ module tb_chan_cond;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    if (disturb != 0) begin
+    if (disturb == 1 || disturb == 2) begin
       start_jobs(0);
       disturb_traffic();
+    end else if (disturb != 0) begin
+      disturb_weights();
     end
     fork
       start_jobs(start_delay);
