@@ -296,6 +296,8 @@ top_slot40                  ``tb_slot40 --inject data:3:0x40             40 swee
                             --abort-at-record 20 --backpressure 10``     an abort after 20 records, then the rest of
                                                                          the ring; every region byte for byte,
                                                                          nothing written outside, span reported
+top_sweep_built_1 to _4,    the same with ``--as-built``                 The same draws and slot with the features of
+top_slot40_built                                                         ``BUILD_UNSUPPORTED`` expected as UNSUPPORTED
 top_slot_16ues (long)       ``tb_slot_16ues``                            273 PRBs, 64 x 16, 256QAM, 13 symbols, 16
                                                                          one-layer UEs, CYCLES at most 245,760
 top_fast_fading (long)      ``tb_fast_fading``                           150 PRBs, 64 x 16, 256QAM, ITERS 2,
@@ -356,15 +358,18 @@ Status
 ~~~~~~
 
 Every test of the first top-level table passes against the shipped
-build. Of the feature table, top_antennas, top_exponent_packed, every
-top_packed_* error test and top_whiten pass with RE packing and whitening
-built. The other feature
-tests fail on the UNSUPPORTED records of the features still in
-``BUILD_UNSUPPORTED`` and are listed in ``dv/known_failures.txt``. Their
-cases were generated, but they have not run against an implementation of
-those features. The testbench's abort-and-resume path ran in top_slot40,
-where every job that the abort could have met was rejected, so that
-test's check that the abort stopped a job has not yet been met.
+build. Of the feature table, every test that needs only RE packing,
+whitening, 2- and 4-PRB blocks or interpolation passes (top_antennas,
+top_exponent_packed, top_blocks, top_interp, top_blocks_interp,
+top_whiten and every top_packed_* error test). The tests that need
+iterative mode fail on its UNSUPPORTED records and are listed in
+``dv/known_failures.txt``. Their cases were generated, but they have not
+run against an implementation of iterative mode. The sweeps and top_slot40
+draw iterative jobs, so they wait for it as well. Their ``--as-built``
+versions pass: in top_slot40_built the abort after 20 records stopped one
+job, job 3 completed with READ_ERROR, the other valid jobs matched byte for
+byte, and the 40 jobs spanned 75,022 cycles with the iterative jobs
+rejected.
 
 top_slot_16ues fails its cycle budget. Its bytes equal the model, but the
 job takes 399,173 cycles against 245,760, with 57,945 write bursts of
