@@ -10,14 +10,17 @@ module vmd_array_seq_checker #(
     input logic                         flush,
     input logic                         job_start_valid,
     input logic                         job_start_ready,
+    input logic [       `VMD_SLOTS-1:0] job_fail,
     input logic                         chan_req_valid,
     input logic                         chan_req_ready,
     input logic [                 63:0] chan_req_addr,
     input logic [                 15:0] chan_req_len,
+    input logic [      `VMD_SLOT_W-1:0] chan_req_slot,
     input logic                         data_req_valid,
     input logic                         data_req_ready,
     input logic [                 63:0] data_req_addr,
     input logic [                 15:0] data_req_len,
+    input logic [      `VMD_SLOT_W-1:0] data_req_slot,
     input logic                         hload_valid,
     input logic                         hload_ready,
     input logic [                 26:0] hload_payload,
@@ -44,6 +47,7 @@ module vmd_array_seq_checker #(
     input logic                         load_start,
     input logic                         next_hreg,
     input logic [                  1:0] hreg_busy,
+    input logic [                  1:0] free_hreg,
     input logic [                  1:0] hreg_loaded,
     input logic [                  1:0] buf_busy,
     input logic [                  1:0] ainv_ready,
@@ -81,6 +85,22 @@ module vmd_array_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       grp_valid && !grp_ready |=> grp_valid && $stable(grp_payload));
 
+  // No request of a failed job is presented after the cycle in which job_fail rises
+  logic [`VMD_SLOTS-1:0] fail_seen;
+  logic                  chan_held;
+  logic                  data_held;
+  always @(posedge clk) begin
+    fail_seen <= job_fail;
+    chan_held <= rst_n && !flush && chan_req_valid && !chan_req_ready;
+    data_held <= rst_n && !flush && data_req_valid && !data_req_ready;
+  end
+  a_chan_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      chan_req_valid && !chan_held |-> !fail_seen[chan_req_slot]);
+  a_data_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      data_req_valid && !data_held |-> !fail_seen[data_req_slot]);
+
   // Requests are at most 65,535 bytes and never empty
   a_data_len :
   assert property (@(posedge clk) disable iff (!rst_n) data_req_valid |-> data_req_len != 16'd0);
@@ -101,9 +121,14 @@ module vmd_array_seq_checker #(
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 3'(write_ptr - re_ptr) <= 3'd4);
 
-  // H registers: a load only into a free register, a Gram only on a loaded one
+  // H registers: a load only into a free register, a release only of a busy one that no
+  // load takes in the same cycle, and a Gram only on a loaded one
   a_hload_free :
   assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !hreg_busy[next_hreg]);
+  a_release_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_hreg & ~hreg_busy) == 2'b00);
+  a_load_not_released :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !free_hreg[next_hreg]);
   a_gram_inputs :
   assert property (@(posedge clk) disable iff (!rst_n) take_gram |-> hreg_loaded[gram_hreg]);
 
