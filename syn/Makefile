@@ -33,6 +33,7 @@ UNITS := vmd_regs \
          vmd_mac_pe \
          vmd_adder_tree \
          vmd_array_ctrl \
+         vmd_iter_ctrl \
          vmd_ldl_input \
          vmd_ldl_ainv_buf \
          vmd_ldl_lane \
