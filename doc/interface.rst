@@ -315,6 +315,7 @@ Code Field        Rule
 13   STRIDE       SYMBOL_STRIDE is at least
                   ``(PRB_START + PRB_COUNT) * 12 * ANTENNAS * 4``
 14   UNSUPPORTED  The descriptor asks for a feature this build does not implement
+                  (iterative mode, MODE 1, in the current build)
 ==== ============ ================================================================
 
 Code 0 (NONE) never appears in a record. Note that the TIME_MODE rule comes

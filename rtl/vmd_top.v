@@ -14,8 +14,7 @@ module vmd_top #(
     parameter       PE_COUNT        = `VMD_TOP_PE_COUNT,
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
-    parameter       SB_DEPTH        = 1024,
-    parameter [4:0] FEATURES        = 5'b11110
+    parameter       SB_DEPTH        = 1024
 ) (
     input wire clk,
     input wire rst_n,
@@ -84,6 +83,10 @@ module vmd_top #(
 );
 
   localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
+
+  // Descriptor features of this build: everything but iterative mode, which
+  // the descriptor check rejects as UNSUPPORTED until it is wired
+  localparam [4:0] FEATURES = 5'b11110;
 
   // Reset
   wire                                       rst_sync_n;

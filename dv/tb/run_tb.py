@@ -21,8 +21,8 @@ def top_sources():
             + ["dv/tb/vmd_regs_dpi.cpp", "dv/tb/vmd_tb_top.sv"])
 
 
-# Features that vmd_top reports as UNSUPPORTED with its default FEATURES
-# parameter. Cases run with --as-built expect the same field code for them,
+# Features that vmd_top reports as UNSUPPORTED (its FEATURES constant).
+# Cases run with --as-built expect the same field code for them,
 # and every other case expects the feature to work.
 BUILD_UNSUPPORTED = "iterative"
 
