@@ -13,7 +13,7 @@ master for all data.
  s_axil --> vmd_regs <------> vmd_job_sched <------------------------------+
                                 | descriptors, job table                   | job done, errors
  m_axi AR/R <--> vmd_rd_engine -+--> vmd_chan_cond --> H rows -------------+
-                      |                (exponent, normalization)           |
+                      |          (whitening, exponent, interpolation)      |
                       +--> vmd_sample_buf --> data lane --> y -------------+
                                                                            v
                vmd_array_seq --pass commands--> vmd_mac_array (64 PEs x 4 lanes)
@@ -25,68 +25,79 @@ master for all data.
  m_axi AW/W/B <-- vmd_wr_engine <-- vmd_demapper (unbias, max-log, 8-bit LLR, SINR report)
 ```
 
+
 ## What works
 
 The shipped build runs direct-mode MMSE detection end to end through the
-real AXI engines, bit for bit against the reference model:
+real AXI engines, bit for bit against the reference model, over the
+parameter range of the descriptor:
 
-- 64 antennas, 1 to 16 layers, QPSK, 16QAM, 64QAM and 256QAM, up to 16
-  UEs per job with their own modulations, any PRB range of the 273-PRB
-  carrier, any data-symbol mask, 1-PRB channel blocks held per DMRS
-  interval (1 to 4 estimates), byte-aligned sample, channel, LLR and SINR
-  addresses.
+- 8 to 64 antennas in steps of 8, with RE packing below 64 antennas
+  (copies of H and W at multiples of the next power of two), 1 to 16
+  layers up to the antenna count, QPSK, 16QAM, 64QAM and 256QAM, up to 16
+  UEs per job with their own modulations.
+- Any PRB range of the 273-PRB carrier and any data-symbol mask, channel
+  blocks of 1, 2 and 4 PRBs (the last one may be shorter), channels held
+  per DMRS interval (1 to 4 estimates) or interpolated per data symbol
+  between two estimates, and noise whitening by the per-antenna variances.
+- Byte-aligned sample, channel, LLR and SINR addresses.
 - LDL^H solver with a Newton-Raphson reciprocal, exact post-equalization
   SINR, unbiasing, max-log LLRs for the TS 38.211 Gray constellations,
   8-bit saturation, and SINR records in Q8.8 dB.
 - Descriptor validation with a field code per rule, in-order completion,
   completion ring back-pressure, read and write errors, abort, and the
-  fatal halts. Pivot underflow zeroes the item's LLRs and SINR.
+  fatal halts. A pivot-flagged item has zero W, LLRs and SINR.
 
-Not built yet, and rejected as UNSUPPORTED by the descriptor check:
-iterative mode, noise whitening, DMRS interpolation, 2- and 4-PRB blocks,
-and antenna counts other than 64 (RE packing). See the known issues.
+Iterative mode (second-order Richardson) is not wired into `vmd_top` yet,
+so the descriptor check rejects it with field code UNSUPPORTED. Its
+iterative control unit, `vmd_iter_ctrl`, and the MF and ITER passes of the
+MAC array are built and pass their unit tests against the model; the
+sequencer's iterative items are missing. See the known issues.
 
 ## Using it
 
 `doc/interface.rst` specifies everything seen at the ports and registers,
 `doc/microarchitecture.rst` the units and their contracts, and
 `doc/numerics.rst` every format and rounding. `sw/vmd_regs.h` is the
-register header for software.
+register header for software. `doc/verification.rst` lists the tests and
+`doc/design_review.rst` the review findings with the tests that cover
+them.
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3.11 with NumPy and SciPy, and py3gpp (`.ci/run` installs the
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
+eqy, Python 3.11 with NumPy and SciPy, and py3gpp (`.ci/run` installs the
 Python packages into `.ci/py`).
 
 The test command is `make ci`, which runs the lint, test, elab and
-mutants suites and closes with one `N passed, N failed` line. Other
-targets:
+mutants suites and closes with one `N passed, N failed` line. A test
+listed in `dv/known_failures.txt` is reported but does not fail the run.
+Other targets:
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped, layout (16 PE) and proof (4 PE) builds |
 | `make test` | Unit and top-level testbenches and the model's self-tests |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make mutants` | The deliberate one-line faults of `dv/mutants/table.tsv` against their tests |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/table.tsv` against their tests, and the equivalence proofs |
 | `make formal` | SymbiYosys proofs of the scheduler, read engine and sequencer |
-| `make long` | Longer runs: sweeps, the throughput run, the model's accuracy and convergence studies |
+| `make long` | Longer runs: rate runs, long sweeps, the model's accuracy and convergence studies |
 | `make accuracy`, `make convergence`, `make throughput` | One target of `make long` each |
-| `make synth DESIGN=<unit>`, `make pnr` | ASAP7 synthesis and layout through the OpenROAD flow (`syn/`) |
+| `make synth` | ASAP7 synthesis of every unit and post-synthesis timing (`syn/README.rst`) |
 
 ## Measured results
 
 | Figure | Result | Target | Make target (test) |
 |---|---|---|---|
-| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, two back-to-back slots | 201,697 and 202,080 cycles | 245,760 each | `make throughput` (top_throughput) |
+| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, two back-to-back slots | 204,502 and 204,844 cycles | 245,760 each | `make throughput` (top_throughput) |
 | RTL accuracy margin, 9 points, 64 x 16 | 38.35 to 59.68 dB | 15 dB | `make accuracy` (top_accuracy) |
-| Model accuracy margin, same 9 points | 38.12 to 59.77 dB | 15 dB | `make accuracy` (model-accuracy) |
 | Model convergence loss, 64 x 8, 20 dB, ITERS 3 | 0.091 dB | 0.3 dB | `make convergence` (model-convergence) |
 | Solver, 16 x 16, last Gram entry to last result | 597 cycles | 600 | `make test` (ldl_solver_budget) |
 | Solver at 1, 4 and 8 layers | 51, 153, 289 cycles | | `make test` (ldl_solver_budget) |
-| MAC array item period, 64 x 16, 13 groups | 723 cycles | 722 planned | `make test` (mac_array_pe64_period) |
+| MAC array item period, 64 x 16, 13 groups | 689 to 723 cycles | 722 planned | `make test` (mac_array_pe64_period) |
 | Sequencer PRB period with modelled units, 64 x 16 | 726 cycles | 722 planned | `make test` (array_seq_rate) |
-| Read R-channel use, long stream, 300-cycle latency | 96.9 percent | 95 percent | `make test` (rd_engine_stream) |
-| Write port use, 16 layers 256QAM, 1 UE / 4 UEs / 16 UEs | 1.000 / 0.781 / 0.361 | | `make test` (wr_rate) |
-| Mutants killed | 19 of 30 | every one, at most 2 waived | `make mutants` |
+| Read R-channel use, 300-cycle latency, groups of 8, 16 and 32 antennas | 98.5, 98.3, 98.3 percent | 95 percent planned | `make test` (rd_engine_stream_8ant, _16ant, _32ant) |
+| Write engine, 16 layers 256QAM, cycles per group with 1, 4 and 16 UEs | 25.0, 35.8, 71.5 | 48 (the array's) | `make test` (wr_rate) |
+| Iterative control, 64 x 16, ITERS 2, one group per item, modelled array and sequencer | 120 cycles per item, 234,000 for 150 PRBs of 13 symbols | 150 PRBs of 13 symbols in 245,760 cycles | `make test` (iter_ctrl_rate) |
+| Mutants killed or proved equivalent | 24 killed by their tests and 1 proved equivalent (M29) of 30 | every one, at most 2 waived | `make mutants` |
 
 The RTL's accuracy against double-precision MMSE (64 x 16, 256QAM, 2,004
 REs per point, `make accuracy`). The estimates that the demapper reads
@@ -110,49 +121,68 @@ SNR is the per-receive-antenna SNR, total received signal power over
 noise power. The model's own table, on its own draws, is in
 `doc/numerics.rst`.
 
+Post-synthesis timing per unit at the slow corner is in
+`syn/README.rst` (`make synth`). Every unit that finished synthesis has
+positive setup slack at 491.52 MHz.
+
 ## Known issues
 
-- Not built: iterative mode (second-order Richardson, MF and ITER
-  passes), noise whitening, DMRS interpolation, 2- and 4-PRB blocks, and
-  RE packing for antenna counts other than 64. The shipped build rejects
-  them with field code UNSUPPORTED, and the top-level cases that use them
-  (top_whitening, top_corners, top_invalid, top_random_1 to 4) check that
-  rejection. The 16 x 16 corner case therefore runs only as a rejection.
-- Convergence target: the model meets 0.3 dB only when ITERS 3 counts
-  three second-order passes after one first-order step, which is four
-  products A x per group. With three products the loss is 0.63 to 0.66
-  dB whatever the bound constants are, which misses. No iterative RTL
-  exists, so the convergence and fast-fading targets are not measured on
-  the RTL. The fast-fading budget (150 PRBs of 13 symbols at 126 cycles
-  per PRB and symbol) needs 245,700 of 245,760 cycles.
-- Mutants: 11 of the 30 deliberate faults survive their tests (listed
-  with reasons in `dv/known_failures.txt`). Each needs a new test or an
-  equivalence proof; none has been run through eqy or mcy yet.
-- Write engine rate with many UEs: 16 single-layer UEs use the write port
-  at 0.36 and run about 2.3 times slower than the array at 64 antennas.
-- Read engine with short requests: 384-byte groups (8 antennas) reach
-  only 46.8 percent R-channel use, because 32 short bursts do not cover
-  300 cycles of latency.
-- A pivot-flagged item whose pass shifts fall out of range (t below
-  e + 12) gets zero LLRs, but its SINR report and W are not zeroed.
-- An aborted job that had already written data reports LLR_BYTES 0, and
-  its CYCLES runs to its record rather than its last write response.
-- After a job fails, up to three requests already in the sequencer's
-  address pipeline are still issued.
+- Iterative mode is not built end to end. `vmd_iter_ctrl` and the MF and
+  ITER passes exist, but the sequencer does not issue iterative items and
+  `vmd_iter_ctrl` is not instantiated in `vmd_top`, so iterative
+  descriptors get UNSUPPORTED. The 30 top-level iterative tests, the
+  random sweeps and the 40-job slot (which draw iterative jobs), and the
+  convergence and fast-fading runs on the RTL are listed in
+  `dv/known_failures.txt`. The convergence and fast-fading targets are
+  therefore measured in the model and in the iterative control's unit
+  testbench only.
+- The array returns MF and ITER sums 24 cycles after a pass's last booked
+  cycle, while the iterative chapter budgets 16. The recurrence then needs
+  about 40 cycles against the 34-cycle gap before the last ITER pass of
+  the schedule, which by estimate gives about 124 cycles per item instead
+  of 118 (still within the 150-PRB fast-fading budget). Nothing has run
+  this at the top level.
+- A slot of 16 single-layer UEs (273 PRBs, 64 x 16, 256QAM, 13 symbols)
+  takes 257,832 cycles against 245,760 (`top_slot_16ues`, long suite),
+  because the write engine's staging takes one write a cycle and every
+  UE's beat fills in the same RE (71.5 cycles per group, `wr_rate_array`).
+  This is the best figure after two attempts.
+- Two hold intervals per 1-PRB block at 64 x 16 reach 205 PRBs in
+  245,904 cycles, 144 over the slot that the rate table gives
+  (`top_rate_hold_two`, long suite).
+- The SINR report's four-deep item queue can overflow when SINR records
+  wait on a slow write port for several blocks of one-group items
+  (`sinr_report_item_backlog`). It has not been shown to be reachable at
+  the top level.
+- Items pivot-flagged because their pass shifts fall out of range are
+  zeroed but not counted in PIVOT_BLOCKS, and the model does not flag
+  them. No test reaches that case.
+- After a job fails, at most one channel and one data request that were
+  already on the read port are accepted, and the read engine still issues
+  every burst of the requests it accepted before the failure.
 - The demapper spends 25 cycles per 16-layer group instead of 24.
-- The MAC array holds about 213,000 flops at 64 PEs (estimated from 4-
-  and 16-PE elaboration), against the plan's 140,000.
-- Formal proofs are partly bounded: read-engine delivery at depth 16 and
-  byte contents at depth 11, the sequencer's no-lost-RE property at
-  depth 28 and its completion bound at depth 70, and the scheduler's
-  progress at depth 90. The sequencer proof covers one job without
-  job_fail or abort. The formal suite (`make formal`) is not part of CI.
-- Synthesis has run on five units only (all with positive setup slack
-  at the slow corner after synthesis). Flat synthesis of the solver ran
-  out of memory, the demapper, MAC array and conditioner runs were not
-  finished, the top was not synthesized, and no layout has completed.
-  Input-to-output paths (abort to request ready, bready to awready) are
-  combinational within units and have not been timed across the top.
+- Combinational paths from inputs to outputs remain inside units:
+  `s_axil_bready` to `s_axil_wready` and `s_axil_awready`, and
+  `s_axil_rready` to `s_axil_arready`, which reach the top-level ports;
+  `abort` and `flush` to request readies and quiet signals between units.
+  All have positive slack in unit synthesis, but they are not registered.
+- Synthesis (`make synth`) is incomplete: the whole solver, the
+  demapper, the conditioner, the iterative control and the top with the
+  16-PE array did not finish, and several unit rows predate their units'
+  latest changes (`syn/README.rst` says which). No layout has completed.
+- The MAC array holds about 222,500 flops at 64 PEs (estimated from 4- and
+  16-PE elaboration), against the plan's 140,000. Nearly all of it is
+  storage or a multiply or wide-add stage. The iterative control holds
+  about 173,000 flop bits plus 93,000 bits in small register arrays.
+- Five of the 30 deliberate faults survive their tests (M04, M06, M16,
+  M18 and M23, listed with reasons in `dv/known_failures.txt`). M04 needs
+  a direct job followed by an iterative one. The other four change reset
+  values or flags that are read only behind a valid bit, and their eqy
+  proofs did not finish.
+- Formal proofs are partly bounded (depths are in `doc/verification.rst`),
+  the sequencer proof covers neither `job_fail` nor interpolation, and
+  on a loaded machine the scheduler's unbounded proof can exceed the
+  30-minute limit. The formal suite is not part of CI.
 - Coverage has not been measured.
-- CI (`make ci`) takes longer than the ten minutes it aims at, mostly in
-  the 64-PE Verilator builds and the mutant builds.
+- CI (`make ci`) took 17 minutes on 8 cores against the ten minutes it
+  aims at, mostly in the 64-PE Verilator builds and the mutant builds.
