@@ -14,7 +14,7 @@ master for all data.
                                 | descriptors, job table                   | job done, errors
  m_axi AR/R <--> vmd_rd_engine -+--> vmd_chan_cond --> H rows -------------+
                       |          (whitening, exponent, interpolation)      |
-                      +--> vmd_sample_buf --> data lane (whiten, pack) ---+
+                      +--> vmd_sample_buf --> data lane (whiten, pack) ----+
                                                                            v
                vmd_array_seq --pass commands--> vmd_mac_array (64 PEs x 4 lanes)
                                                   | Gram A           ^ A^-1
