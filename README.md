@@ -183,5 +183,5 @@ positive setup slack at 491.52 MHz.
   on a loaded machine the scheduler's unbounded proof can exceed the
   30-minute limit. The formal suite is not part of CI.
 - Coverage has not been measured.
-- CI (`make ci`) took 17 minutes on 8 cores against the ten minutes it
+- CI (`make ci`) took about 16 minutes on 8 cores against the ten minutes it
   aims at, mostly in the 64-PE Verilator builds and the mutant builds.
