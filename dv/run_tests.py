@@ -50,6 +50,12 @@ def load_known():
     return known
 
 
+def verdict(code, text):
+    """A run passes when it exits 0, prints a PASS line and no FAIL line."""
+    return code == 0 and re.search(r"^PASS\b", text, re.M) is not None \
+        and re.search(r"^FAIL\b", text, re.M) is None
+
+
 def run_one(name, command, logdir, timeout):
     log = os.path.join(logdir, name + ".log")
     start = time.time()
@@ -63,8 +69,7 @@ def run_one(name, command, logdir, timeout):
             code = -1
     with open(log) as handle:
         text = handle.read()
-    passed = code == 0 and re.search(r"^PASS\b", text, re.M) is not None \
-        and re.search(r"^FAIL\b", text, re.M) is None
+    passed = verdict(code, text)
     return name, passed, time.time() - start, log
 
 

@@ -96,8 +96,7 @@ def main():
         print(f"FAIL: {row['test']} hit the wall-clock limit, which is no kill")
         return 1
     output = result.stdout + result.stderr
-    passed = result.returncode == 0 and re.search(r"^PASS\b", output, re.M) \
-        and not re.search(r"^FAIL\b", output, re.M)
+    passed = run_tests.verdict(result.returncode, output)
     if proof:
         if not passed:
             print(output[-2000:])
