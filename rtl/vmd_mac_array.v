@@ -300,6 +300,59 @@ module vmd_mac_array #(
     end
   endgenerate
 
+  // PE group control: sample commit, combine control in the multiply cycle
+  // and the W write in the cycle after the sum
+  wire [GROUPS-1:0] group_commit;
+  wire [GROUPS-1:0] group_mul_conj;
+  wire [GROUPS-1:0] group_mul_filter;
+  wire [GROUPS-1:0] group_mul_first;
+  wire [GROUPS*`VMD_SHIFT_W-1:0] group_mul_shift;
+  wire [GROUPS-1:0] group_w_write;
+  wire [GROUPS*2-1:0] group_w_slot;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [VALID_W-1:0] valid = group_valid_reg[group*VALID_W+:VALID_W];
+      wire [OP_W-1:0] op = bus_group_reg[group*BUS_W+BUS_OP+:OP_W];
+      wire [`VMD_PASS_W-1:0] op_kind = op[OP_TYPE+:`VMD_PASS_W];
+      wire filter = valid[VALID_W-1] && (op_kind == `VMD_PASS_FILTER);
+      reg commit_reg;
+      reg mul_filter_reg;
+      reg [2:0] write_reg;
+      reg mul_conj_reg;
+      reg mul_first_reg;
+      reg [`VMD_SHIFT_W-1:0] mul_shift_reg;
+      reg [5:0] slot_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          commit_reg <= 1'b0;
+          mul_filter_reg <= 1'b0;
+          write_reg <= 3'd0;
+        end else begin
+          commit_reg <= valid[VALID_W-2];
+          mul_filter_reg <= filter;
+          write_reg <= {write_reg[1:0], filter && op[OP_WRITE]};
+        end
+      end
+
+      always @(posedge clk) begin
+        mul_conj_reg <= (op_kind != `VMD_PASS_RE) && (op_kind != `VMD_PASS_ITER);
+        mul_first_reg <= op[OP_FIRST];
+        mul_shift_reg <= op[OP_SHIFT+:`VMD_SHIFT_W];
+        slot_reg <= {slot_reg[3:0], op[OP_WSLOT+:2]};
+      end
+
+      assign group_commit[group] = commit_reg;
+      assign group_mul_conj[group] = mul_conj_reg;
+      assign group_mul_filter[group] = mul_filter_reg;
+      assign group_mul_first[group] = mul_first_reg;
+      assign group_mul_shift[group*`VMD_SHIFT_W+:`VMD_SHIFT_W] = mul_shift_reg;
+      assign group_w_write[group] = write_reg[2];
+      assign group_w_slot[group*2+:2] = slot_reg[5:4];
+    end
+  endgenerate
+
   // PEs
   wire [PE_COUNT*`VMD_LANES*2*PROD_W-1:0] pe_sum;
 
@@ -319,26 +372,28 @@ module vmd_mac_array #(
       ) u_pe (
           .clk(clk),
           .rst_n(rst_n),
-          .op_valid(valid[VALID_W-1]),
           .op_type(op[OP_TYPE+:`VMD_PASS_W]),
           .op_hreg(op[OP_HREG]),
           .op_row(op[OP_ROW+:16]),
           .op_col(op[OP_COL+:16]),
           .op_wslot(op[OP_WSLOT+:2]),
-          .op_first(op[OP_FIRST]),
-          .op_write(op[OP_WRITE]),
-          .op_shift(op[OP_SHIFT+:`VMD_SHIFT_W]),
           .op_antennas(op[OP_ANTENNAS+:`VMD_ANT_W]),
           .op_span_log(op[OP_SPAN+:3]),
           .op_ainv(bus[BUS_OPERAND+:128]),
           .op_x(bus[BUS_OPERAND+32*K+:32]),
+          .mul_conj(group_mul_conj[G]),
+          .mul_filter(group_mul_filter[G]),
+          .mul_first(group_mul_first[G]),
+          .mul_shift(group_mul_shift[G*`VMD_SHIFT_W+:`VMD_SHIFT_W]),
+          .w_write(group_w_write[G]),
+          .w_write_slot(group_w_slot[G*2+:2]),
           .aq_valid(aq_group_valid_reg[G]),
           .aq_wslot(aq[132+:2]),
           .aq_col(aq[128+:4]),
           .aq_data(aq[127:0]),
           .y_load_lo(valid[1+pe/8]),
           .y_load_hi(valid[1+OCTETS+pe/8]),
-          .y_commit(valid[VALID_W-2]),
+          .y_commit(group_commit[G]),
           .y_lo(bus[BUS_LANE_DATA+32*W+:32]),
           .y_hi(bus[BUS_LANE_DATA+256+32*W+:32]),
           .row_valid(valid[0]),

@@ -8,19 +8,23 @@ module vmd_mac_pe #(
     input  wire                                    clk,
     input  wire                                    rst_n,
     // Op bus
-    input  wire                                    op_valid,
     input  wire [                 `VMD_PASS_W-1:0] op_type,
     input  wire                                    op_hreg,
     input  wire [                            15:0] op_row,
     input  wire [                            15:0] op_col,
     input  wire [                             1:0] op_wslot,
-    input  wire                                    op_first,
-    input  wire                                    op_write,
-    input  wire [                `VMD_SHIFT_W-1:0] op_shift,
     input  wire [                  `VMD_ANT_W-1:0] op_antennas,
     input  wire [                             2:0] op_span_log,
     input  wire [                           127:0] op_ainv,
     input  wire [                            31:0] op_x,
+    // Combine control of the PE group, in the multiply cycle
+    input  wire                                    mul_conj,
+    input  wire                                    mul_filter,
+    input  wire                                    mul_first,
+    input  wire [                `VMD_SHIFT_W-1:0] mul_shift,
+    // W write of the PE group, in the cycle after the sum
+    input  wire                                    w_write,
+    input  wire [                             1:0] w_write_slot,
     // Aq column writes
     input  wire                                    aq_valid,
     input  wire [                             1:0] aq_wslot,
@@ -68,7 +72,6 @@ module vmd_mac_pe #(
   // Double-buffered sample
   reg [31:0] y_load_reg;
   reg [31:0] y_use_reg;
-  reg        commit_reg;
 
   always @(posedge clk) begin
     if (y_load_lo) begin
@@ -76,16 +79,8 @@ module vmd_mac_pe #(
     end else if (y_load_hi) begin
       y_load_reg <= y_hi;
     end
-    if (commit_reg) begin
+    if (y_commit) begin
       y_use_reg <= y_load_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_reg <= 1'b0;
-    end else begin
-      commit_reg <= y_commit;
     end
   end
 
@@ -101,56 +96,52 @@ module vmd_mac_pe #(
   wire aq_write = aq_valid && (aq_col == INDEX[3:0]);
   wire active = (copy_antenna < op_antennas);
 
-  // Filter control, one entry per stage after the read cycle
-  reg [2:0] fvalid_reg;
-  reg [2:0] ffirst_reg;
-  reg [3:0] fwrite_reg;
-  reg [7:0] fslot_reg;
-  reg [4*`VMD_SHIFT_W-1:0] fshift_reg;
-  reg [1:0] conj_reg;
+  // Register the combine control next to its adders. The filter shift is
+  // kept until the next filter op, so it also serves the W write: the
+  // booked gap behind a filter keeps another filter out of its write cycle.
+  reg sum_conj_reg;
+  reg sum_start_reg;
+  reg sum_continue_reg;
+  reg [`VMD_SHIFT_W-1:0] filter_shift_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fvalid_reg <= 3'd0;
-      fwrite_reg <= 4'd0;
+      sum_start_reg <= 1'b0;
+      sum_continue_reg <= 1'b0;
     end else begin
-      fvalid_reg <= {fvalid_reg[1:0], op_valid && is_filter};
-      fwrite_reg <= {fwrite_reg[2:0], op_valid && is_filter && op_write};
+      sum_start_reg <= mul_filter && mul_first;
+      sum_continue_reg <= mul_filter && !mul_first;
     end
   end
 
   always @(posedge clk) begin
-    ffirst_reg <= {ffirst_reg[1:0], op_first};
-    fslot_reg  <= {fslot_reg[5:0], op_wslot};
-    fshift_reg <= {fshift_reg[3*`VMD_SHIFT_W-1:0], op_shift};
-    conj_reg   <= {conj_reg[0], !w_operand};
+    sum_conj_reg <= mul_conj;
+    if (mul_filter) begin
+      filter_shift_reg <= mul_shift;
+    end
   end
 
-  wire [`VMD_SHIFT_W-1:0] acc_shift = fshift_reg[2*`VMD_SHIFT_W+:`VMD_SHIFT_W];
-  wire [`VMD_SHIFT_W-1:0] w_shift = fshift_reg[3*`VMD_SHIFT_W+:`VMD_SHIFT_W];
-  wire [ACC_W-1:0] round_bias = (acc_shift == {`VMD_SHIFT_W{1'b0}}) ? {ACC_W{1'b0}} :
-      ({{(ACC_W - 1) {1'b0}}, 1'b1} << (acc_shift - 1'b1));
+  wire [ACC_W-1:0] round_bias = (filter_shift_reg == {`VMD_SHIFT_W{1'b0}}) ? {ACC_W{1'b0}} :
+      ({{(ACC_W - 1) {1'b0}}, 1'b1} << (filter_shift_reg - 1'b1));
 
   genvar lane;
   generate
     for (lane = 0; lane < `VMD_LANES; lane = lane + 1) begin : g_lane
-      reg  [  127:0] w_reg;
-      reg  [   31:0] a_reg;
-      reg  [   31:0] b_reg;
+      reg  [    127:0] w_reg;
+      reg  [     31:0] a_reg;
+      reg  [     31:0] b_reg;
       reg  [ 2*IQ-1:0] rr_reg;
       reg  [ 2*IQ-1:0] ii_reg;
       reg  [ 2*IQ-1:0] ri_reg;
       reg  [ 2*IQ-1:0] ir_reg;
-      reg  [PROD_W-1:0] sum_re_reg;
-      reg  [PROD_W-1:0] sum_im_reg;
-      reg  [ ACC_W-1:0] acc_re_reg;
-      reg  [ ACC_W-1:0] acc_im_reg;
+      reg  [ACC_W-1:0] sum_re_reg;
+      reg  [ACC_W-1:0] sum_im_reg;
 
-      wire [3:0] row = op_row[4*lane+:4];
-      wire [3:0] col = op_col[4*lane+:4];
-      wire [31:0] h_row_entry = h_sel[32*row+:32];
-      wire [31:0] h_col_entry = h_sel[32*col+:32];
-      wire [31:0] w_entry = w_reg[32*op_wslot+:32];
+      wire [      3:0] row = op_row[4*lane+:4];
+      wire [      3:0] col = op_col[4*lane+:4];
+      wire [     31:0] h_row_entry = h_sel[32*row+:32];
+      wire [     31:0] h_col_entry = h_sel[32*col+:32];
+      wire [     31:0] w_entry = w_reg[32*op_wslot+:32];
 
       // Select operands
       always @(posedge clk) begin
@@ -180,47 +171,38 @@ module vmd_mac_pe #(
         ir_reg <= $signed(a_reg[2*IQ-1:IQ]) * $signed(b_reg[IQ-1:0]);
       end
 
-      // Combine into a complex product, conjugating a for Gram, FILTER and MF
-      wire [PROD_W-1:0] rr = {rr_reg[2*IQ-1], rr_reg};
-      wire [PROD_W-1:0] ii = {ii_reg[2*IQ-1], ii_reg};
-      wire [PROD_W-1:0] ri = {ri_reg[2*IQ-1], ri_reg};
-      wire [PROD_W-1:0] ir = {ir_reg[2*IQ-1], ir_reg};
+      // Combine into a complex product, conjugating a for Gram, FILTER and MF.
+      // A filter adds the product to its running sum in the same stage, one
+      // carry-save level ahead of the adder; its first term carries the bias.
+      wire [ACC_W-1:0] rr = {{(ACC_W - 2 * IQ) {rr_reg[2*IQ-1]}}, rr_reg};
+      wire [ACC_W-1:0] ii = {{(ACC_W - 2 * IQ) {ii_reg[2*IQ-1]}}, ii_reg};
+      wire [ACC_W-1:0] ri = {{(ACC_W - 2 * IQ) {ri_reg[2*IQ-1]}}, ri_reg};
+      wire [ACC_W-1:0] ir = {{(ACC_W - 2 * IQ) {ir_reg[2*IQ-1]}}, ir_reg};
+      wire [ACC_W-1:0] ii_term = ii ^ {ACC_W{!sum_conj_reg}};
+      wire [ACC_W-1:0] ir_term = ir ^ {ACC_W{sum_conj_reg}};
+      wire [ACC_W-1:0] base_re = sum_continue_reg ? sum_re_reg :
+          (sum_start_reg ? round_bias : {ACC_W{1'b0}});
+      wire [ACC_W-1:0] base_im = sum_continue_reg ? sum_im_reg :
+          (sum_start_reg ? round_bias : {ACC_W{1'b0}});
 
       always @(posedge clk) begin
-        if (conj_reg[1]) begin
-          sum_re_reg <= rr + ii;
-          sum_im_reg <= ri - ir;
-        end else begin
-          sum_re_reg <= rr - ii;
-          sum_im_reg <= ri + ir;
-        end
+        sum_re_reg <= base_re + rr + ii_term + {{(ACC_W - 1) {1'b0}}, !sum_conj_reg};
+        sum_im_reg <= base_im + ri + ir_term + {{(ACC_W - 1) {1'b0}}, sum_conj_reg};
       end
 
-      assign lane_sum[2*PROD_W*lane+:PROD_W] = sum_re_reg;
-      assign lane_sum[2*PROD_W*lane+PROD_W+:PROD_W] = sum_im_reg;
-
-      // Accumulate filter products; the first term carries the rounding bias
-      wire [ACC_W-1:0] ext_re = {{(ACC_W - PROD_W) {sum_re_reg[PROD_W-1]}}, sum_re_reg};
-      wire [ACC_W-1:0] ext_im = {{(ACC_W - PROD_W) {sum_im_reg[PROD_W-1]}}, sum_im_reg};
-
-      always @(posedge clk) begin
-        if (fvalid_reg[2]) begin
-          acc_re_reg <= (ffirst_reg[2] ? round_bias : acc_re_reg) + ext_re;
-          acc_im_reg <= (ffirst_reg[2] ? round_bias : acc_im_reg) + ext_im;
-        end
-      end
+      assign lane_sum[2*PROD_W*lane+:PROD_W] = sum_re_reg[PROD_W-1:0];
+      assign lane_sum[2*PROD_W*lane+PROD_W+:PROD_W] = sum_im_reg[PROD_W-1:0];
 
       // Requantize into the W slot
-      wire [ACC_W-1:0] shift_re = $signed(acc_re_reg) >>> w_shift;
-      wire [ACC_W-1:0] shift_im = $signed(acc_im_reg) >>> w_shift;
-      wire [IQ-1:0] w_re = saturate(shift_re);
-      wire [IQ-1:0] w_im = saturate(shift_im);
-      wire [1:0] w_slot = fslot_reg[6+:2];
+      wire [ACC_W-1:0] shift_re = $signed(sum_re_reg) >>> filter_shift_reg;
+      wire [ACC_W-1:0] shift_im = $signed(sum_im_reg) >>> filter_shift_reg;
+      wire [   IQ-1:0] w_re = saturate(shift_re);
+      wire [   IQ-1:0] w_im = saturate(shift_im);
 
       // A filter and an Aq write never meet on one slot
       always @(posedge clk) begin
-        if (fwrite_reg[3]) begin
-          w_reg[32*w_slot+:32] <= {w_im, w_re};
+        if (w_write) begin
+          w_reg[32*w_write_slot+:32] <= {w_im, w_re};
         end
         if (aq_write) begin
           w_reg[32*aq_wslot+:32] <= aq_data[32*lane+:32];

@@ -34,5 +34,6 @@ bind vmd_mac_array vmd_mac_array_checker u_mac_array_checker (
     .op_valid(u_ctrl.op_valid),
     .op_type(u_ctrl.op_type),
     .op_wslot(u_ctrl.op_wslot),
-    .op_write(u_ctrl.op_write)
+    .op_write(u_ctrl.op_write),
+    .op_pass_last(u_ctrl.op_pass_last)
 );

@@ -6,40 +6,41 @@ module vmd_mac_array_checker #(
     parameter LANE_LATENCY = `VMD_LANE_LATENCY,
     parameter W_WRITE_LATENCY = 5
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    pass_valid,
-    input logic                    pass_ready,
-    input logic [ `VMD_PASS_W-1:0] pass_type,
-    input logic [ `VMD_SLOT_W-1:0] pass_slot,
-    input logic                    pass_hreg,
-    input logic [`VMD_LAYER_W-1:0] pass_layers,
-    input logic [  `VMD_ANT_W-1:0] pass_antennas,
-    input logic                    pass_ainv_buf,
-    input logic [`VMD_SHIFT_W-1:0] pass_shift,
-    input logic                    pass_done_valid,
-    input logic [ `VMD_PASS_W-1:0] pass_done_type,
-    input logic [             1:0] hreg_busy,
-    input logic                    h_row_valid,
-    input logic                    h_row_hreg,
-    input logic                    lane_pop,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           pass_valid,
+    input logic                           pass_ready,
+    input logic [        `VMD_PASS_W-1:0] pass_type,
+    input logic [        `VMD_SLOT_W-1:0] pass_slot,
+    input logic                           pass_hreg,
+    input logic [       `VMD_LAYER_W-1:0] pass_layers,
+    input logic [         `VMD_ANT_W-1:0] pass_antennas,
+    input logic                           pass_ainv_buf,
+    input logic [       `VMD_SHIFT_W-1:0] pass_shift,
+    input logic                           pass_done_valid,
+    input logic [        `VMD_PASS_W-1:0] pass_done_type,
+    input logic [                    1:0] hreg_busy,
+    input logic                           h_row_valid,
+    input logic                           h_row_hreg,
+    input logic                           lane_pop,
     input logic [`VMD_LANE_POP_TAG_W-1:0] lane_pop_tag,
-    input logic                    lane_valid,
-    input logic                    gram_valid,
-    input logic [             7:0] gram_index,
-    input logic                    gram_last,
-    input logic [            15:0] est_valid,
-    input logic [            63:0] est_re,
-    input logic [            63:0] est_layer,
-    input logic                    est_last,
-    input logic [            15:0] sum_valid,
-    input logic                    sum_iter,
-    input logic [            63:0] sum_re,
-    input logic                    sum_last,
-    input logic                    op_valid,
-    input logic [ `VMD_PASS_W-1:0] op_type,
-    input logic [             1:0] op_wslot,
-    input logic                    op_write
+    input logic                           lane_valid,
+    input logic                           gram_valid,
+    input logic [                    7:0] gram_index,
+    input logic                           gram_last,
+    input logic [                   15:0] est_valid,
+    input logic [                   63:0] est_re,
+    input logic [                   63:0] est_layer,
+    input logic                           est_last,
+    input logic [                   15:0] sum_valid,
+    input logic                           sum_iter,
+    input logic [                   63:0] sum_re,
+    input logic                           sum_last,
+    input logic                           op_valid,
+    input logic [        `VMD_PASS_W-1:0] op_type,
+    input logic [                    1:0] op_wslot,
+    input logic                           op_write,
+    input logic                           op_pass_last
 );
 
   wire [`VMD_PASS_W+`VMD_SLOT_W+1+`VMD_LAYER_W+`VMD_ANT_W+1+`VMD_SHIFT_W-1:0] payload = {
@@ -92,6 +93,12 @@ module vmd_mac_array_checker #(
   a_w_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op_type == `VMD_PASS_RE |-> since_write[op_wslot] >= W_WRITE_LATENCY - 1);
+
+  // The PEs keep a filter's shift for its W writes until the next filter op
+  a_filter_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op_type == `VMD_PASS_FILTER && op_pass_last |=>
+      !(op_valid && op_type == `VMD_PASS_FILTER));
 
   // Results and completions never outrun accepted passes
   int accepted_gram, accepted_re, accepted_all, gram_done, re_done, passes_done;
