@@ -237,7 +237,9 @@ module vmd_mac_array #(
     end
   endgenerate
 
-  // Broadcast to the PE groups through two register stages
+  // Broadcast to the PE groups. Ops and operands cross a root and a group
+  // stage. H rows and samples come from registers at the conditioner's and
+  // the lane's outputs, which serve as their root stage.
   localparam BUS_ROW_INDEX = 512;
   localparam BUS_ROW_HREG = BUS_ROW_INDEX + 6;
   localparam BUS_LANE_DATA = BUS_ROW_HREG + 1;
@@ -246,25 +248,25 @@ module vmd_mac_array #(
   localparam BUS_W = BUS_OP + OP_W;
   localparam VALID_W = 3 + 2 * OCTETS;
 
-  reg [BUS_W-1:0] bus_root_reg;
+  reg [BUS_W-BUS_OPERAND-1:0] bus_root_reg;
   reg [GROUPS*BUS_W-1:0] bus_group_reg;
 
   always @(posedge clk) begin
-    bus_root_reg  <= {op_aligned, operand, lane_data, h_row_hreg, h_row_index, h_row_data};
-    bus_group_reg <= {GROUPS{bus_root_reg}};
+    bus_root_reg  <= {op_aligned, operand};
+    bus_group_reg <= {GROUPS{bus_root_reg, lane_data, h_row_hreg, h_row_index, h_row_data}};
   end
 
   // Valid bits of the bus are reset
-  reg [VALID_W-1:0] root_valid_reg;
+  reg root_valid_reg;
   reg [GROUPS*VALID_W-1:0] group_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      root_valid_reg  <= {VALID_W{1'b0}};
+      root_valid_reg  <= 1'b0;
       group_valid_reg <= {GROUPS * VALID_W{1'b0}};
     end else begin
-      root_valid_reg  <= {op_aligned[OP_VALID], lane_commit, load_hi, load_lo, h_row_valid};
-      group_valid_reg <= {GROUPS{root_valid_reg}};
+      root_valid_reg  <= op_aligned[OP_VALID];
+      group_valid_reg <= {GROUPS{root_valid_reg, lane_commit, load_hi, load_lo, h_row_valid}};
     end
   end
 
