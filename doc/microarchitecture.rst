@@ -184,6 +184,69 @@ ITER pass must therefore allow 24 cycles for the array.
 ``mac_array_pe64_iter`` checks the Gram, MF and ITER results against the
 model at every antenna count.
 
+Array registers
+---------------
+
+The array is built of flops with no global enable. Each PE holds two H
+registers, four W slots per lane and a double-buffered sample, and its
+pipeline has three stages per lane: the operand registers, the four real
+products, and one sum register per component. The sum stage adds the
+two products of a component. A FILTER op also adds the running sum, or
+the rounding bias for its first term, in the same stage, through one
+carry-save level ahead of a single adder. The sum registers are
+therefore 38 bits wide, the width of a 16-term FILTER sum with its bias
+(numerics chapter), and the trees take their low 33 bits. A W slot is
+written in the cycle after the filter's last sum, so it can be read 4
+cycles after the filter's last read cycle, one cycle before the booking
+of the FILTER pass requires.
+
+The filter's valid, first, write and slot bits travel once per group of
+16 PEs, beside the group's copy of the op bus. Each PE registers only
+its combine control and the filter shift next to its adders. It keeps
+the shift until the next FILTER op and uses it for the filter's W
+writes, which is safe because a FILTER pass always books at least one
+idle cycle behind it.
+
+Ops and their operands (A^-1 entries or the ITER operand) reach the PEs
+through a root register and one register per PE group. Samples and H
+rows pass only the group register, because the data lane's output
+register and the conditioner's row register already drive the four
+groups. To keep the samples' timing against the ops, an RE or MF pass
+pops its first beat three cycles after acceptance.
+
+The table counts flop bits after Yosys elaboration (``read_slang``,
+``proc``, ``flatten``), as printed by ``mac_array_flops``
+(``dv/units/mac_array/count_flops.py``, suite ``elab``). The data lane
+is not included.
+
+====================== ============================================ ======= ======= =======
+Registers              Content                                      4 PEs   16 PEs  64 PEs
+====================== ============================================ ======= ======= =======
+H registers            Two registers of 16 entries per PE           4,096   16,384  65,536
+W slots                Four slots of four lanes per PE              2,048   8,192   32,768
+Samples                Loaded and committed sample per PE           256     1,024   4,096
+Operand registers      Two 32-bit operands per lane                 1,024   4,096   16,384
+Products               Four 32-bit products per lane                2,048   8,192   32,768
+Combine and accumulate Two 38-bit sums per lane                     1,216   4,864   19,456
+PE control             Combine control and filter shift per PE      36      144     576
+Group control          Commit, filter and W write per PE group      19      19      76
+Broadcast copies       Root and group registers of the op, operand, 2,445   2,447   8,105
+                       sample, H row and Aq buses
+Adder trees            Eight trees and their copy-split control     848     4,536   19,280
+Op and tag alignment   Op delay to the A^-1 read, result tags       502     582     662
+Pass control           Booking, op generator, pops, ``pass_done``   524     524     524
+Result staging         Rounding, estimate, Gram and sum outputs     748     1,196   2,124
+Total                                                               15,810  52,200  202,355
+====================== ============================================ ======= ======= =======
+
+Storage (H, W and samples) is half of the total at 64 PEs, and storage
+with the operand, product, sum and tree stages holds 190,288 bits, so
+the array cannot come near the plan's estimate of 140,000 without
+giving up storage or a pipeline stage. The widths of the stages are the
+bounds of their sums. A product of two 16-bit complex entries has
+components of up to ``2^31`` in magnitude (33 bits), and tree level
+``k`` sums ``2^k`` of them in ``33 + k`` bits.
+
 Direct schedule
 ---------------
 

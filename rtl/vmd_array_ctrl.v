@@ -79,14 +79,16 @@ module vmd_array_ctrl #(
   localparam LEAD = POP_DELAY + (STEP_CYCLES - 1) + LANE_LATENCY + LANE_STAGES + 2 - OP_READ_DELAY;
   localparam DELAY = LEAD - 2;
 
-  // A filter's last W slot lands 5 cycles after its read cycle. The next RE
-  // pass reads that slot in its op J - 1 (J slots in use), so the filter books
-  // 5 - J idle cycles behind it.
-  localparam W_WRITE_LATENCY = 5;
-  localparam GAP1 = W_WRITE_LATENCY - 1;
-  localparam GAP2 = W_WRITE_LATENCY - 2;
-  localparam GAP3 = W_WRITE_LATENCY - 3;
-  localparam GAP4 = W_WRITE_LATENCY - 4;
+  // A filter's last W slot can be read 4 cycles after its read cycle. The
+  // next RE pass reads that slot in its op J - 1 (J slots in use), and the
+  // filter books 5 - J idle cycles behind it. That is one more than the
+  // write needs, and the PEs rely on the idle cycle to keep the filter's
+  // shift until its last W write.
+  localparam W_BOOK_LATENCY = 5;
+  localparam GAP1 = W_BOOK_LATENCY - 1;
+  localparam GAP2 = W_BOOK_LATENCY - 2;
+  localparam GAP3 = W_BOOK_LATENCY - 3;
+  localparam GAP4 = W_BOOK_LATENCY - 4;
 
   localparam BOOK_W = 7;
   localparam CMD_TYPE = `VMD_SHIFT_W + 1 + `VMD_ANT_W + `VMD_LAYER_W + 1;

@@ -4,7 +4,7 @@
 
 module vmd_mac_array_checker #(
     parameter LANE_LATENCY = `VMD_LANE_LATENCY,
-    parameter W_WRITE_LATENCY = 5
+    parameter W_WRITE_LATENCY = 4
 ) (
     input logic                           clk,
     input logic                           rst_n,

@@ -169,9 +169,9 @@ positive setup slack at 491.52 MHz.
   demapper, the conditioner, the iterative control and the top with the
   16-PE array did not finish, and several unit rows predate their units'
   latest changes (`syn/README.rst` says which). No layout has completed.
-- The MAC array holds about 222,500 flops at 64 PEs (estimated from 4- and
-  16-PE elaboration), against the plan's 140,000. Nearly all of it is
-  storage or a multiply or wide-add stage. The iterative control holds
+- The MAC array holds 202,355 flops at 64 PEs (Yosys elaboration,
+  `mac_array_flops`), against the plan's 140,000. Nearly all of it is
+  storage or a multiply, wide-add or broadcast stage. The iterative control holds
   about 173,000 flop bits plus 93,000 bits in small register arrays.
 - Five of the 30 deliberate faults survive their tests (M04, M06, M16,
   M18 and M23, listed with reasons in `dv/known_failures.txt`). M04 needs
