@@ -557,12 +557,11 @@ module vmd_ldl_core (
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_lane
-      localparam [3:0] LANE_INDEX = g;
-
-      vmd_ldl_lane u_lane (
+      vmd_ldl_lane #(
+          .LANE(g)
+      ) u_lane (
           .clk          (clk),
           .rst_n        (rst_n),
-          .lane_index   (LANE_INDEX),
           .cmd_valid    (cmd_valid_reg),
           .cmd_op       (cmd_op_reg),
           .cmd_lo       (cmd_lo_reg),
@@ -579,7 +578,7 @@ module vmd_ldl_core (
           .cmd_first    (cmd_first_reg),
           .cmd_last     (cmd_last_reg),
           .cmd_dst      (cmd_dst_reg),
-          .mirror_entry (bcast_row[64*g+:64]),
+          .bcast_row    (bcast_row),
           .load_valid   (load_valid_reg),
           .load_k       (load_k_reg),
           .load_re      (load_re_reg[g]),

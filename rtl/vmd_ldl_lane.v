@@ -1,28 +1,31 @@
 // Solver row lane
 
-module vmd_ldl_lane (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [3:0] lane_index,
+module vmd_ldl_lane #(
+    parameter LANE = 0
+) (
+    input wire clk,
+    input wire rst_n,
 
     // broadcast command
-    input wire               cmd_valid,
-    input wire        [ 1:0] cmd_op,
-    input wire        [ 4:0] cmd_lo,
-    input wire        [ 4:0] cmd_hi,
-    input wire        [ 3:0] cmd_k,
-    input wire        [ 1:0] cmd_a_src,
-    input wire               cmd_b_local,
-    input wire               cmd_b_recip,
-    input wire        [31:0] recip_y,
-    input wire signed [32:0] cmd_b_re,
-    input wire signed [32:0] cmd_b_im,
-    input wire               cmd_conj,
-    input wire        [ 5:0] cmd_shift,
-    input wire               cmd_first,
-    input wire               cmd_last,
-    input wire        [ 3:0] cmd_dst,
-    input wire        [63:0] mirror_entry,
+    input wire                 cmd_valid,
+    input wire        [   1:0] cmd_op,
+    input wire        [   4:0] cmd_lo,
+    input wire        [   4:0] cmd_hi,
+    input wire        [   3:0] cmd_k,
+    input wire        [   1:0] cmd_a_src,
+    input wire                 cmd_b_local,
+    input wire                 cmd_b_recip,
+    input wire        [  31:0] recip_y,
+    input wire signed [  32:0] cmd_b_re,
+    input wire signed [  32:0] cmd_b_im,
+    input wire                 cmd_conj,
+    input wire        [   5:0] cmd_shift,
+    input wire                 cmd_first,
+    input wire                 cmd_last,
+    input wire        [   3:0] cmd_dst,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        [1023:0] bcast_row,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // normalized load of column load_k
     input wire               load_valid,
@@ -95,16 +98,19 @@ module vmd_ldl_lane (
   assign row_out = row_store;
   assign lm_out  = lm_store;
 
-  // The lane index is a port rather than a parameter so that every lane is one
-  // module, which hierarchical synthesis maps once for all sixteen.
-  wire active = cmd_valid && (cmd_lo <= {1'b0, lane_index}) && ({1'b0, lane_index} <= cmd_hi);
-  wire mirror_k = cmd_k > lane_index;
-  wire load_here = lane_index >= load_k;
-  wire out_here = lane_index >= out_k;
+  // the lane bounds compare against a constant, so the first and last lanes fold them
+  /* verilator lint_off CMPCONST */
+  /* verilator lint_off UNSIGNED */
+  wire active = cmd_valid && (cmd_lo <= LANE) && (LANE <= cmd_hi);
+  wire mirror_k = cmd_k > LANE;
+  wire load_here = LANE >= load_k;
+  wire out_here = LANE >= out_k;
+  /* verilator lint_on UNSIGNED */
+  /* verilator lint_on CMPCONST */
 
   // select operands
   wire [63:0] row_k = row_store[64*cmd_k+:64];
-  wire [63:0] mirror = mirror_entry;
+  wire [63:0] mirror = bcast_row[64*LANE+:64];
   wire [63:0] lm_dst = lm_store[64*cmd_dst+:64];
   reg signed [32:0] a_re;
   reg signed [32:0] a_im;
@@ -262,7 +268,7 @@ module vmd_ldl_lane (
       reg [63:0] lm_entry_reg;
 
       always @(posedge clk) begin
-        if (diag_wr_valid && lane_index == entry) begin
+        if (diag_wr_valid && entry == LANE) begin
           row_entry_reg <= {32'd0, diag_wr_value};
         end else if (wb_valid && wb_dst_out_reg == entry) begin
           row_entry_reg <= wb_value;
