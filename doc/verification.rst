@@ -227,6 +227,11 @@ top_decerr_chan          ``case tb_errors --inject chan:2:0x0:3``          DECER
 top_slverr_cpl           ``case tb_errors --inject cpl:1:0``               Fatal completion write error on job 1
 top_hold_intervals       ``case tb_hold --backpressure 10``                Hold over 1 to 4 DMRS intervals, indices
                                                                            that go back and forth
+top_shift_range          ``case tb_shift_range``                           14-layer blocks at block exponent 14 and
+                                                                           zero noise with ``t`` at ``e + 8`` (pass
+                                                                           shifts out of range, item flagged), at
+                                                                           ``e + 12`` and at ``e + 15``; PIVOT_BLOCKS
+                                                                           and FLAGS count the flagged items
 ======================== ================================================= ==========================================
 
 Features
@@ -344,7 +349,8 @@ Error stream and response           descriptor, data, channel, LLR, SINR, comple
                                     SLVERR, DECERR; direct, iterative, packed            top_iter_*, top_packed_*
 Fatal halt                          descriptor read error, completion write error        top_desc_read_error,
                                                                                          top_slverr_cpl
-Pivot flag                          rank-deficient block, zero channel                   top_corners
+Pivot flag                          rank-deficient block, zero channel, pass shifts out  top_corners,
+                                    of range                                             top_shift_range
 Abort                               while idle, with 32 reads outstanding, in mid-slot   top_regs, top_*abort_*,
                                     followed by the rest of the ring                     top_slot40
 Reset                               alone, in mid-traffic, first-cycle access            top_reset_*, every case

@@ -293,15 +293,18 @@ def test_records(c):
 
 
 def test_pivot_job(c):
-    """A rank-deficient zero-noise job and a zero block give flagged items and zero LLRs."""
-    for kind in ("rankdef", "zero"):
+    """Rank-deficient and zero channels and out-of-range pass shifts give flagged items and zero LLRs."""
+    for kind, layers in (("rankdef", 4), ("zero", 4), ("shift_range", 14)):
         rng = np.random.default_rng(5)
         params = dict(casegen.JOB_DEFAULTS)
-        params.update({"antennas": 16, "layers": 4, "mods": "2", "prb_count": 2, "mask": "0x30",
-                       "noise": "zero", "channel": kind})
+        params.update({"antennas": 16, "layers": layers, "mods": "2", "prb_count": 1, "block": 1,
+                       "mask": "0x30", "time": "interp", "est": 2, "noise": "zero", "channel": kind})
         memory = Memory()
         desc = casegen.build_job(rng, params, casegen.Allocator(rng), memory, 9)
-        result = job.run_job(memory, pack(desc))
+        result = job.run_job(memory, pack(desc), keep_items=True)
+        if kind == "shift_range":
+            c.check(all(not item["solve"].pivot and not item["shift_in_range"] for item in result.items),
+                    "shift_range: items must pass the solver and fail the shift range")
         llr = b"".join(d for a, d in result.writes if len(d) != 32)
         sinr = [d for a, d in result.writes if len(d) == 32]
         c.check(result.pivot_items == 2, f"{kind}: {result.pivot_items} flagged items, expected 2")

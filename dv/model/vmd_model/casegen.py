@@ -252,6 +252,36 @@ def _symbol_cfg(rng, params, data_symbols, est):
     return cfg
 
 
+# Blocks of the shift_range channel in turn: pass shifts out of range
+# (t = e + 8), exactly at the limit (t = e + 12), through the third shift
+# step (t = e + 15), then a Rayleigh block
+SHIFT_RANGE_BLOCKS = ["searched", "band2", "band1", "rayleigh"]
+
+
+def shift_range_block(kind, antennas, layers):
+    """Integer channel [antenna][layer] of one shift_range block, e = 14."""
+    if layers != 14 or antennas < 16:
+        raise SystemExit("the shift_range channel needs 14 layers and at least 16 antennas")
+    h = np.zeros((antennas, layers), dtype=complex)
+    if kind == "searched":
+        path = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "channels", "shift_range.txt")
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#")[0].split()
+                if fields:
+                    a, l, i, q = map(int, fields)
+                    h[a, l] = complex(i, q)
+        return h
+    supers = [1 + 1j, 1 + 1j] if kind == "band2" else [1 + 1j]
+    band = np.eye(layers, dtype=complex)
+    for i in range(layers):
+        for k, value in enumerate(supers, 1):
+            if i + k < layers:
+                band[i, i + k] = value
+    h[:layers, :] = band[::-1, ::-1]
+    return h
+
+
 def build_job(rng, params, alloc, memory, tag, record=None):
     """Fill memory with one job's inputs; return its descriptor fields.
 
@@ -314,11 +344,16 @@ def build_job(rng, params, alloc, memory, tag, record=None):
     # Draw channels per block and estimate
     kind = params["channel"]
     truth = []
-    for _ in range(blocks):
+    exact = {}
+    for b in range(blocks):
         estimates = []
+        if kind == "shift_range" and b % len(SHIFT_RANGE_BLOCKS) < len(SHIFT_RANGE_BLOCKS) - 1:
+            exact[b] = shift_range_block(SHIFT_RANGE_BLOCKS[b % len(SHIFT_RANGE_BLOCKS)], antennas, layers)
         for _ in range(est):
-            if kind in CHANNELS:
-                h = ch.rayleigh(rng, antennas, layers, CHANNELS[kind])
+            if b in exact:
+                h = exact[b]
+            elif kind in CHANNELS or kind == "shift_range":
+                h = ch.rayleigh(rng, antennas, layers, CHANNELS.get(kind, 0.0))
             elif kind == "rankdef":
                 h = ch.rayleigh(rng, antennas, layers)
                 if layers > 1:
@@ -338,6 +373,8 @@ def build_job(rng, params, alloc, memory, tag, record=None):
     if int(params["fullscale"]):
         peak = max(max(np.max(np.abs(h.real)), np.max(np.abs(h.imag))) for b in truth for h in b)
         scale = 31000 / peak
+    for b, h in exact.items():
+        truth[b] = [h / scale] * est
     variances = noise_unit * profile * scale ** 2
     desc["NOISE"][:antennas] = [min((1 << 32) - 1, int(round(v * 256))) for v in variances]
 

@@ -195,18 +195,23 @@ def run_job(memory, raw, desc_index=0, unsupported=(), keep_items=False):
                 solved = nm.iter_prepare(g_re, g_im, sigma2, layers, antennas, mods)
             else:
                 solved = nm.solve(g_re, g_im, sigma2, layers, mods)
-            flagged = solved.pivot
             assert solved.pivot or not zero
+
+            # Flag a direct item whose estimate shift cannot reach Q3.12 as well
+            filter_shift = estimate_shift = 0
+            in_range = True
+            if not iterative and not solved.pivot:
+                filter_shift, estimate_shift, in_range = nm.pass_shifts(solved.exponent, exponent)
+            flagged = solved.pivot or not in_range
             if flagged:
                 result.pivot_items += 1
-            filter_shift = estimate_shift = 0
+                filter_shift = nm.SHIFT_MAX
             if iterative:
                 w_re = w_im = None
             elif flagged:
                 w_re = np.zeros((layers, antennas), dtype=np.int64)
                 w_im = np.zeros((layers, antennas), dtype=np.int64)
             else:
-                filter_shift, estimate_shift, _ = nm.pass_shifts(solved.exponent, exponent)
                 w_re, w_im = nm.filter_w(solved.ainv_re, solved.ainv_im, h_re, h_im,
                                          layers, filter_shift)
             if keep_items:
@@ -214,6 +219,7 @@ def run_job(memory, raw, desc_index=0, unsupported=(), keep_items=False):
                                      "weights": weights, "h": (h_re, h_im), "gram": (g_re, g_im),
                                      "solve": solved, "filter_shift": filter_shift,
                                      "estimate_shift": estimate_shift, "flagged": flagged,
+                                     "shift_in_range": in_range,
                                      "w": (w_re, w_im)})
             for l in range(layers):
                 value = 0 if flagged else solved.sinr[l]
