@@ -14,7 +14,7 @@ BUILD_VARIANTS := rtl/vmd_top.f rtl/vmd_top_pe16.f rtl/vmd_top_pe4.f
 export VMD_BUILD := $(abspath $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang elab test long formal mutants \
-        accuracy convergence throughput synth pnr model clean
+        accuracy convergence throughput rate-table synth pnr model clean
 
 all: ci
 
@@ -68,6 +68,10 @@ convergence:
 
 throughput:
 	$(PYTHON) dv/run_tests.py long -k throughput -j $(JOBS)
+
+# Rows of the rate table measured at the top level, outside CI
+rate-table:
+	$(PYTHON) dv/tb/rate_table.py -j $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth

@@ -311,6 +311,12 @@ top_fast_fading (long)      ``tb_fast_fading``                           150 PRB
 top_rate_hold_two (long)    ``tb_rate_hold2``                            205 PRBs at 64 x 16, 256QAM, 13 symbols, two
                                                                          hold intervals per 1-PRB block, CYCLES at
                                                                          most 245,760 (the rate table's figure)
+top_rate_a8, _a16, _a32     ``tb_rate_a8``, ``tb_rate_a16``,             273 PRBs at 8 x 8, 16 x 16 and 32 x 16,
+(long)                      ``tb_rate_a32``                              256QAM, 13 symbols, 1-PRB blocks held over
+                                                                         one interval, CYCLES at most 245,760
+top_rate_interp4_l1 to _l16 ``tb_rate_interp4_l1`` to ``_l16``           4-PRB blocks interpolated per symbol at 64
+(long)                                                                   x 1, 4, 8 and 16 with 273, 273, 261 and 126
+                                                                         PRBs, CYCLES at most 245,760
 top_sweep_long (long)       ``sweep:100:24``, 20 percent stalls          24 sweep jobs
 =========================== ============================================ ==============================================
 
@@ -392,6 +398,37 @@ after the RTL comparison and print their figures whatever its outcome.
 With the unequal-power case (24 PRBs, 8 data symbols) every layer's error
 is 0.07 to 0.15 dB above exact MMSE, the strong layer 0.10 dB. The
 convergence case loses 0.10 dB of mean SINR against exact MMSE (28.45 dB).
+
+Measured rates
+~~~~~~~~~~~~~~
+
+``make rate-table`` runs the rate tests of the long suite at 300-cycle
+read latency and compares each with the figure of "Rate by
+configuration" in the microarchitecture chapter. Each test runs one job
+of the planned PRB count (two for top_throughput), and the measured
+figure is ``PRB_COUNT * 245,760 / CYCLES`` of its slowest job, capped
+at 273 PRBs as the plan is. The uncapped figure includes the start and
+the end of the job, so it is a lower bound of the steady rate.
+
+=================================== ======= ======= ======== ======== ==================== ======================
+Configuration (13 symbols, 256QAM)  Planned CYCLES  Measured Uncapped Result               Test
+=================================== ======= ======= ======== ======== ==================== ======================
+64 x 16, hold, one interval, 1 PRB  273     204,844 273      327      met                  top_throughput
+32 x 16, hold, one interval, 1 PRB  273     164,224 273      408      met                  top_rate_a32
+16 x 16, hold, one interval, 1 PRB  273     164,092 273      408      met                  top_rate_a16
+8 x 8, hold, one interval, 1 PRB    273     85,494  273      784      met                  top_rate_a8
+64 x 16, hold, two intervals, 1 PRB 205     245,904 204      204      missed by 144 cycles top_rate_hold_two
+64 x 1, interpolated, 4 PRBs        273     180,587 273      371      met                  top_rate_interp4_l1
+64 x 4, interpolated, 4 PRBs        273     182,529 273      367      met                  top_rate_interp4_l4
+64 x 8, interpolated, 4 PRBs        261     248,251 258      258      missed by 2,491      top_rate_interp4_l8
+64 x 16, interpolated, 4 PRBs       126     249,228 124      124      missed by 3,468      top_rate_interp4_l16
+=================================== ======= ======= ======== ======== ==================== ======================
+
+The 8, 16 and 32 antenna rows confirm at 16 layers (8 at 8 antennas) that
+fewer antennas do not lower the figure. The interpolated rows at 8 and 16
+layers miss their figures by about one percent, with every byte equal to
+the model, and are listed in ``dv/known_failures.txt``. The interpolated
+1-PRB column and the hold column of 4-PRB blocks were not measured.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
