@@ -77,13 +77,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suite")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("-k", "--filter", default="")
+    parser.add_argument("-k", "--filter", default="", help="comma-separated name parts")
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
     tests = []
     for suite in args.suite.split(","):
-        tests += [t for t in load_manifest(suite) if args.filter in t[0]]
+        parts = args.filter.split(",")
+        tests += [t for t in load_manifest(suite) if any(part in t[0] for part in parts)]
     known = load_known()
     logdir = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "logs")
     os.makedirs(logdir, exist_ok=True)
