@@ -156,8 +156,9 @@ operand ``X[k]`` in PE ``16g + k``, run with every PE active and split
 the trees at 16 PEs, so port ``4g + l`` gives row ``4g + l`` of
 ``Aq X``. The operand read has the latency of the A^-1 read and shares
 its field of the broadcast bus, because a cycle's op is either a FILTER
-or an ITER op. Aq columns cross two register stages of their own, and a
-PE writes its entry into the W slot three cycles after ``aq_valid``.
+or an ITER op. Aq columns cross one register stage of their own, a
+register per PE group, and a PE writes its entry into the W slot two
+cycles after ``aq_valid``.
 
 MF and ITER sums leave from the rounding stage with a zero shift, so
 they are exact and need no extra register. Every pass has the same
@@ -208,11 +209,11 @@ writes, which is safe because a FILTER pass always books at least one
 idle cycle behind it.
 
 Ops and their operands (A^-1 entries or the ITER operand) reach the PEs
-through a root register and one register per PE group. Samples and H
-rows pass only the group register, because the data lane's output
-register and the conditioner's row register already drive the four
-groups. To keep the samples' timing against the ops, an RE or MF pass
-pops its first beat three cycles after acceptance.
+through a root register and one register per PE group. Samples, H rows
+and Aq columns pass only the group register, because the output
+registers of the data lane, the conditioner and ``vmd_iter_ctrl``
+already drive the four groups. To keep the samples' timing against the
+ops, an RE or MF pass pops its first beat three cycles after acceptance.
 
 The table counts flop bits after Yosys elaboration (``read_slang``,
 ``proc``, ``flatten``), as printed by ``mac_array_flops``
@@ -230,13 +231,13 @@ Products               Four 32-bit products per lane                2,048   8,19
 Combine and accumulate Two 38-bit sums per lane                     1,216   4,864   19,456
 PE control             Combine control and filter shift per PE      36      144     576
 Group control          Commit, filter and W write per PE group      19      19      76
-Broadcast copies       Root and group registers of the op, operand, 2,445   2,447   8,105
+Broadcast copies       Root and group registers of the op, operand, 2,310   2,312   7,586
                        sample, H row and Aq buses
 Adder trees            Eight trees and their copy-split control     848     4,536   19,280
 Op and tag alignment   Op delay to the A^-1 read, result tags       502     582     662
 Pass control           Booking, op generator, pops, ``pass_done``   524     524     524
 Result staging         Rounding, estimate, Gram and sum outputs     748     1,196   2,124
-Total                                                               15,810  52,200  202,355
+Total                                                               15,675  52,065  201,836
 ====================== ============================================ ======= ======= =======
 
 Storage (H, W and samples) is half of the total at 64 PEs, and storage

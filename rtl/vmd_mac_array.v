@@ -270,34 +270,26 @@ module vmd_mac_array #(
     end
   end
 
-  // Aq columns; each group takes the four rows of its lanes
+  // Aq columns; each group takes the four rows of its lanes. The iterative
+  // control's output register serves as the root stage.
   localparam AQ_W = 2 + 4 + 128;
-  localparam AQ_ROWS_W = 128 * GROUPS;
 
-  reg aq_root_valid_reg;
-  reg [2+4+AQ_ROWS_W-1:0] aq_root_reg;
   reg [GROUPS-1:0] aq_group_valid_reg;
   reg [GROUPS*AQ_W-1:0] aq_group_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aq_root_valid_reg  <= 1'b0;
       aq_group_valid_reg <= {GROUPS{1'b0}};
     end else begin
-      aq_root_valid_reg  <= aq_valid;
-      aq_group_valid_reg <= {GROUPS{aq_root_valid_reg}};
+      aq_group_valid_reg <= {GROUPS{aq_valid}};
     end
-  end
-
-  always @(posedge clk) begin
-    aq_root_reg <= {aq_wslot, aq_col, aq_data[AQ_ROWS_W-1:0]};
   end
 
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_aq_group
       always @(posedge clk) begin
-        aq_group_reg[group*AQ_W+:AQ_W] <= {aq_root_reg[AQ_ROWS_W+:6], aq_root_reg[128*group+:128]};
+        aq_group_reg[group*AQ_W+:AQ_W] <= {aq_wslot, aq_col, aq_data[128*group+:128]};
       end
     end
   endgenerate

@@ -169,7 +169,7 @@ positive setup slack at 491.52 MHz.
   demapper, the conditioner, the iterative control and the top with the
   16-PE array did not finish, and several unit rows predate their units'
   latest changes (`syn/README.rst` says which). No layout has completed.
-- The MAC array holds 202,355 flops at 64 PEs (Yosys elaboration,
+- The MAC array holds 201,836 flops at 64 PEs (Yosys elaboration,
   `mac_array_flops`), against the plan's 140,000. Nearly all of it is
   storage or a multiply, wide-add or broadcast stage. The iterative control holds
   about 173,000 flop bits plus 93,000 bits in small register arrays.
