@@ -196,10 +196,10 @@ two products of a component. A FILTER op also adds the running sum, or
 the rounding bias for its first term, in the same stage, through one
 carry-save level ahead of a single adder. The sum registers are
 therefore 38 bits wide, the width of a 16-term FILTER sum with its bias
-(numerics chapter), and the trees take their low 33 bits. A W slot is
-written in the cycle after the filter's last sum, so it can be read 4
-cycles after the filter's last read cycle, one cycle before the booking
-of the FILTER pass requires.
+(numerics chapter), and the trees take their low 33 bits. A filter's W
+slot is written in the cycle after its last sum, and an op can read it
+4 cycles after the read cycle of the filter's last op. The FILTER
+booking of ``5 - J`` idle cycles therefore leaves one cycle to spare.
 
 The filter's valid, first, write and slot bits travel once per group of
 16 PEs, beside the group's copy of the op bus. Each PE registers only
