@@ -38,9 +38,7 @@ def run_yosys(pe_count, workdir):
         f"tee -q -o {stat} stat -width; "
         f"tee -q -o {dump} dump t:$dff t:$sdff t:$adff t:$dffe t:$sdffe t:$adffe"
     )
-    env = dict(os.environ, TMPDIR="/tmp")
-    result = subprocess.run(["yosys", "-q", "-p", script], cwd=ROOT, env=env,
-                            capture_output=True, text=True)
+    result = subprocess.run(["yosys", "-q", "-p", script], cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         sys.stdout.write(result.stdout + result.stderr)
         raise SystemExit(f"FAIL: yosys stopped at {pe_count} PEs")
@@ -53,6 +51,9 @@ def run_yosys(pe_count, workdir):
 
 def stat_total(text):
     """Flop bits in the stat report: count times width of every flop cell type."""
+    # Constant tables read as ROMs are fine; a written memory or a latch is not counted
+    if re.search(r"^\s*\d+\s+\$(memwr\w*|mem_v2|\w*latch\w*)\s*$", text, re.M):
+        raise SystemExit("FAIL: a written memory or a latch holds bits that this count leaves out")
     total = 0
     for count, kind in re.findall(r"^\s*(\d+)\s+(\$\w*dff\w*)\s*$", text, re.M):
         width = re.search(r"_(\d+)$", kind)
@@ -90,7 +91,7 @@ def main():
 
     columns = {}
     totals = {}
-    with tempfile.TemporaryDirectory(dir="/tmp") as workdir:
+    with tempfile.TemporaryDirectory() as workdir:
         for pe_count in counts:
             print(f"elaborating vmd_mac_array at {pe_count} PEs", flush=True)
             dump_text, stat_text = run_yosys(pe_count, workdir)
