@@ -15,15 +15,20 @@ DESIGN       ?= vmd_top
 FLOW_VARIANT ?= base
 NUM_CORES    ?= 2
 
+# Stop a unit's synthesis at these limits so that one unit that does not
+# finish is reported as a failure instead of holding up the rest
+SYNTH_TIME_LIMIT   ?= 90m
+SYNTH_MEMORY_LIMIT ?= 8589934592
+
 export TMPDIR := /tmp
 export TERM   ?= xterm
 
 # Units at their shipped size. The 64-PE array does not fit the machine
 # flat, so its PE, one of its eight adder trees and its control are run
-# alone, and the top is run with the 16-PE array. The solver's pieces are
-# also run alone, because the whole solver takes the better part of an
-# hour. The solver and the top keep their large modules apart so that ABC
-# maps them one by one, because ABC runs out of memory on the flat solver.
+# alone, and the top is run with the 16-PE array. The solver and the top
+# keep their large modules apart so that ABC maps them one by one, because
+# ABC runs out of memory on the flat solver. The solver's pieces below can
+# still be run alone with synth-unit; the whole solver covers them here.
 UNITS := vmd_regs \
          vmd_job_sched \
          vmd_rd_engine \
@@ -34,11 +39,6 @@ UNITS := vmd_regs \
          vmd_adder_tree \
          vmd_array_ctrl \
          vmd_iter_ctrl \
-         vmd_ldl_input \
-         vmd_ldl_ainv_buf \
-         vmd_ldl_lane \
-         vmd_ldl_diag \
-         vmd_ldl_report \
          vmd_ldl_solver \
          vmd_demapper \
          vmd_wr_engine \
@@ -62,12 +62,18 @@ vmd_top_pe16_VARIANT := pe16
 vmd_top_pe16_PARAMS  := PE_COUNT 16
 vmd_top_pe16_ARGS    := SYNTH_HIERARCHICAL=1
 
+# Ports of paths that continue into a neighbouring unit, timed from or to the port
+vmd_job_sched_CROSSING := abort_flush_next
+vmd_rd_engine_CROSSING := abort_flush_next
+vmd_demapper_CROSSING  := item_ready iter_item_ready
+
 UNIT          ?= $(DESIGN)
 UNIT_DESIGN   := $(or $($(UNIT)_DESIGN),$(UNIT))
 UNIT_VARIANT  := $(or $($(UNIT)_VARIANT),$(FLOW_VARIANT))
 UNIT_LISTS    := $($(UNIT)_LISTS)
 UNIT_PARAMS   := $($(UNIT)_PARAMS)
 UNIT_ARGS     := $($(UNIT)_ARGS)
+UNIT_CROSSING := $($(UNIT)_CROSSING)
 
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
        WORK_HOME=$(WORK_HOME) NUM_CORES=$(NUM_CORES)
@@ -100,14 +106,18 @@ synth: check-flow
 synth-unit: check-flow
 	@echo "Synthesizing $(UNIT) as $(UNIT_DESIGN) ($(UNIT_VARIANT))"
 	rm -rf $(REPORTS) $(RESULTS) $(WORK_HOME)/logs/asap7/$(UNIT_DESIGN)/$(UNIT_VARIANT)
-	/usr/bin/time -f "peak memory %M kB, wall %e s" $(UNIT_FLOW) synth
+	/usr/bin/time -f "peak memory %M kB, wall %e s" \
+	    timeout -k 60 $(SYNTH_TIME_LIMIT) prlimit --as=$(SYNTH_MEMORY_LIMIT) $(UNIT_FLOW) synth || \
+	    { status=$$?; echo "FAIL: synthesis of $(UNIT) exited with $$status" \
+	      "(124 is the $(SYNTH_TIME_LIMIT) time limit)"; exit $$status; }
 	python3 $(FLOW_HOME)/scripts/mem_dump.py $(RESULTS)/mem.json > $(REPORTS)/synth_memories.txt
 	grep -H "problems" $(REPORTS)/synth_check.txt
 	$(MAKE) --no-print-directory timing-unit UNIT=$(UNIT)
 
 # Timing of a unit that is already synthesized
 timing-unit: check-flow
-	$(UNIT_FLOW) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_synth_timing
+	$(UNIT_FLOW) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_synth_timing \
+	    SYNTH_CROSSING_PORTS="$(UNIT_CROSSING)"
 
 pnr: check-flow
 	@echo "Laying out $(UNIT_DESIGN) ($(UNIT_VARIANT))"

@@ -27,7 +27,10 @@ def read_unit(work, unit, design, variant):
     if not (head and setup and hold and io and area):
         return None, "a report section is missing"
 
-    io_paths = re.findall(r"io path (\S+) -> (\S+) (slack -?[\d.]+ ps|unconstrained)", text)
+    io_paths = re.findall(r"io path (\S+) -> (\S+) (slack -?[\d.]+ ps levels \d+|unconstrained)",
+                          text)
+    crossing = re.findall(r"crossing (?:path (\S+) -> (\S+) slack (-?[\d.]+) ps levels (\d+)|"
+                          r"port (\S+) (missing|unconstrained))", text)
     return {
         "cells": int(head.group(1)),
         "flops": int(head.group(2)),
@@ -38,6 +41,7 @@ def read_unit(work, unit, design, variant):
         "tns": float(setup.group(2)),
         "hold": float(hold.group(1)),
         "io": io_paths,
+        "crossing": crossing,
     }, None
 
 
@@ -51,14 +55,22 @@ def main():
             status[name] = int(code)
 
     rows = []
+    paths = []
     failures = []
     for spec in sys.argv[2:]:
         unit, design, variant = spec.split(":")
         print(f"Reading {unit}")
         row, reason = read_unit(work, unit, design, variant)
         if row is None:
+            log = work / f"{unit}.log"
+            stopped = re.search(r"FAIL: synthesis of \S+ exited with (\d+)",
+                                log.read_text(errors="replace") if log.exists() else "")
+            if stopped and stopped.group(1) == "124":
+                reason = "stopped at the time limit"
+            elif stopped:
+                reason = f"synthesis exited with {stopped.group(1)}"
             failures.append(f"{unit}: did not finish ({reason})")
-            rows.append(f"| {unit} | did not finish | | | | | | |")
+            rows.append(f"| {unit} | did not finish ({reason}) | | | | | | |")
             continue
         if row["setup"] < 0:
             failures.append(f"{unit}: setup slack {row['setup']:.1f} ps at WC")
@@ -66,6 +78,14 @@ def main():
             failures.append(f"{unit}: {row['latches']} latches")
         if design == "vmd_top" and row["io"]:
             failures.append(f"{unit}: {len(row['io'])} input to output paths")
+        for start, end, result in row["io"]:
+            paths.append(f"| {unit} | {start} | {end} | {result} |")
+        for start, end, slack, levels, port, problem in row["crossing"]:
+            if port:
+                failures.append(f"{unit}: crossing port {port} {problem}")
+                paths.append(f"| {unit} | {port} | | {problem} |")
+            else:
+                paths.append(f"| {unit} | {start} | {end} | slack {slack} ps levels {levels} |")
         rows.append(
             f"| {unit} | {row['setup']:.1f} | {row['tns']:.1f} | {row['cells']:,} | "
             f"{row['flops']:,} | {row['macros']} | {row['area']:,.1f} | {len(row['io'])} |"
@@ -77,7 +97,13 @@ def main():
         "| Unit | Worst slack ps | Total negative ps | Cells | Flops | Macros | Area um2 "
         "| In-out paths |",
         "|---|---|---|---|---|---|---|---|",
-    ] + rows
+    ] + rows + [
+        "",
+        "Input-to-output and unit-crossing paths",
+        "",
+        "| Unit | From | To | Result |",
+        "|---|---|---|---|",
+    ] + paths
     (work / "summary.md").write_text("\n".join(table) + "\n")
     print("\n".join(table))
 

@@ -45,6 +45,20 @@ report_checks -corner WC -path_delay max -group_path_count 30 -endpoint_path_cou
   -format end -digits 1 >> $report_file
 report_checks -corner BC -path_delay min -group_path_count 1 -digits 1 >> $report_file
 
+# Count the cells a path passes through, leaving out a launching register
+proc path_levels { path } {
+  set levels 0
+  set points [get_property $path points]
+  set from_register [expr { ![get_property [get_property [lindex $points 0] pin] is_port] }]
+  foreach point $points {
+    set pin [get_property $point pin]
+    if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
+      incr levels
+    }
+  }
+  return [expr { $levels - $from_register }]
+}
+
 # List the worst combinational path from an input port into each output port
 set input_names {}
 foreach port [all_inputs -no_clocks] {
@@ -67,9 +81,9 @@ foreach output [all_outputs] {
         [get_full_name [lindex $sources 0]] [get_full_name $output]]
     } else {
       set path [lindex $paths 0]
-      lappend io_lines [format "io path %s -> %s slack %.1f ps" \
+      lappend io_lines [format "io path %s -> %s slack %.1f ps levels %d" \
         [get_full_name [get_property $path startpoint]] [get_full_name $output] \
-        [get_property $path slack]]
+        [get_property $path slack] [path_levels $path]]
     }
   }
 }
@@ -77,6 +91,33 @@ set report [open $report_file a]
 puts $report "input to output paths [llength $io_lines]"
 foreach line $io_lines {
   puts $report $line
+}
+
+# Time the named ports that cross into a neighbouring unit, from an input or to an output
+set crossing_ports {}
+if { [info exists ::env(SYNTH_CROSSING_PORTS)] } {
+  set crossing_ports $::env(SYNTH_CROSSING_PORTS)
+}
+foreach name $crossing_ports {
+  set port [get_ports -quiet $name]
+  if { [llength $port] == 0 } {
+    puts $report "crossing port $name missing"
+    continue
+  }
+  if { [get_property [lindex $port 0] direction] == "input" } {
+    set paths [find_timing_paths -from $port -corner WC -path_delay max]
+  } else {
+    set paths [find_timing_paths -to $port -corner WC -path_delay max]
+  }
+  if { [llength $paths] == 0 } {
+    puts $report "crossing port $name unconstrained"
+  } else {
+    set path [lindex $paths 0]
+    puts $report [format "crossing path %s -> %s slack %.1f ps levels %d" \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]] \
+      [get_property $path slack] [path_levels $path]]
+  }
 }
 close $report
 
