@@ -532,6 +532,26 @@ sequencer refuse new requests while ``abort`` is high). Streams without a
 ready signal are delivered into space that the receiver reserved
 beforehand, so they are always accepted.
 
+The ready and quiet outputs of the register file, the read and write
+engines and the demapper come straight from registers. Each ready register
+is loaded from the queue fill of the next cycle, so it costs no
+throughput. The read engine's request readies also take
+``abort_flush_next``, which the scheduler raises in the cycle before
+``abort`` or ``flush`` is high, so they are low in exactly the cycles of
+``abort`` and ``flush``. The write engine's LLR and SINR readies follow
+``abort`` one cycle late, which only delays its drain by a cycle. No
+top-level input reaches a top-level output through logic except
+``rst_n``, which gates the handshake outputs at once through the reset
+synchronizer (``top_comb_paths``, run on the 4-PE build, and the
+``*_comb_paths`` elab tests of the units).
+
+Two unit-crossing paths remain combinational. ``item_valid`` and
+``iter_item_valid`` reach ``item_ready`` and ``iter_item_ready`` through
+the demapper's item take, and ``cpl_done_valid`` and ``cpl_done_err`` of
+the write engine pass through the scheduler's ``abort_flush_next`` into
+the read engine's ready registers. Both start and end at registers, and
+their logic depth and slack have not been measured in synthesis yet.
+
 Registers and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -569,9 +589,10 @@ job_start_slot    sched>seq  Slot of the job
 job_fail[2:0]     sched>all  Level per slot, set on the job's first read error
 fetch_hint        seq>sched  Pulse when the job's read requests are nearly all
                              issued; the next descriptor may be fetched after it
-pivot_valid       top>sched  A pivot-flagged item, with ``pivot_slot``, from
-                             the solver's ``solve_done_*``
+pivot_valid       dem>sched  A pivot-flagged item, with ``pivot_slot``, one cycle
+                             after the demapper takes its parameters
 abort             sched>all  Level from the abort request until flush
+abort_flush_next  sched>rd   ``abort`` or ``flush`` will be high in the next cycle
 rd_quiet          rd>sched   The read engine has drained every outstanding burst
 seq_quiet         seq>sched  The sequencer has nothing in flight
 dem_quiet         dem>sched  The demapper has nothing in flight
@@ -907,7 +928,12 @@ an item even when ``grp_drop`` is set. ``grp_prb_index`` counts PRBs from
 the start of the job, so the SINR report finds the block as
 ``grp_prb_index`` divided by the block size. The FIFO holds two groups of
 12 REs by 16 layers, so a group can be reserved while the previous one is
-still in the array or draining.
+still in the array or draining. An end marker is accepted only while a
+group could be, because ``grp_ready`` comes from a register.
+
+The demapper reads eight layers of one RE a cycle and takes the next group
+in the cycle of the previous group's last read, so a 16-layer group takes
+24 cycles (``demapper_rate``).
 
 An item is pivot-flagged when the solver reports ``solve_done_pivot`` for
 it, or when its pass shifts fall out of range (the FILTER shift would have
@@ -915,7 +941,13 @@ to go below 0). Its FILTER pass carries ``pass_shift`` 63, which rounds
 every W entry to zero, and ``grp_pivot`` is set on every one of its
 groups, including the one with ``grp_item_first``. The demapper writes
 zero LLRs for such a group, and the SINR report counts the item's SINR as
-zero for every data symbol of the item.
+zero for every data symbol of the item. The demapper counts every
+pivot-flagged item once for PIVOT_BLOCKS, when it takes the item's
+parameters: the item is flagged when ``item_pivot`` of its source (the
+solver or ``vmd_iter_ctrl``, by the job's MODE) or ``grp_pivot`` of its
+first group is set. The solver never sees the block exponent, so only
+``grp_pivot`` carries the out-of-range shifts. A dropped first group
+counts too, because it takes its item like any other.
 
 The demapper's ``iter_item_*`` port is tied off at the top until
 ``vmd_iter_ctrl`` is wired.
@@ -928,7 +960,10 @@ with ``llr_slot``, ``llr_prb_index``, ``llr_symbol_index``, ``llr_re``,
 ``sinr_ready`` with ``sinr_slot``, ``sinr_block_index`` and
 ``sinr_data[255:0]``. The SINR report inside the demapper follows the
 group and item handshakes, and every SINR record of a job is accepted
-before the job's ``llr_job_end``.
+before the job's ``llr_job_end``. Its item queue holds four items. While
+it is full the demapper takes no item, which stalls the drain and, behind
+it, the group reservations, so records that wait on the write port never
+cost an item (``sinr_report_item_backlog``).
 
 The write engine reports ``wr_job_done_valid`` with ``wr_job_done_slot``,
 ``wr_job_done_err``, ``wr_job_err_resp``, ``wr_job_err_addr`` and

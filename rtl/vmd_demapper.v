@@ -8,11 +8,12 @@ module vmd_demapper #(
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire                              flush,
-    /* verilator lint_off SYMRSVDWORD */
-    input  wire                              abort,
-    /* verilator lint_on SYMRSVDWORD */
     output wire                              dem_quiet,
     input  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+
+    // Pivot-flagged items, counted by the scheduler
+    output wire                   pivot_valid,
+    output wire [`VMD_SLOT_W-1:0] pivot_slot,
 
     // Group reservations from the sequencer
     input  wire                   grp_valid,
@@ -86,9 +87,9 @@ module vmd_demapper #(
   wire                                          cmd_valid;
   wire                                          cmd_ready;
   wire    [                          CMD_W-1:0] cmd_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The FIFO fill and the upper layer-field bits are not needed
   wire    [                                2:0] cmd_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The upper layer-field bits are not needed
   wire    [                                2:0] head_layers_high;
   wire                                          out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -126,8 +127,14 @@ module vmd_demapper #(
   wire                                          read_fire;
   wire                                          marker_fire;
   wire                                          credit_ok;
+  wire                                          group_end;
+  wire                                          drain_open;
+  wire                                          head_full;
   wire                                          head_group;
   wire                                          head_ready;
+  wire                                          start_fire;
+  wire                                          drop_fire;
+  wire                                          item_space;
   wire                                          take_item;
   wire                                          head_iterative;
   wire                                          next_item_valid;
@@ -156,9 +163,24 @@ module vmd_demapper #(
   wire                                          sinr_job_done;
 
 
-  // Reserve one of the two groups per group command; markers need no space
-  assign grp_ready    = cmd_in_ready && (grp_job_end || (reserved_reg != 2'd2)) && rst_n;
-  assign cmd_in_valid = grp_valid && grp_ready;
+  // Reserve one of the two groups per group command. The ready is registered from the fill of
+  // the next cycle, so an end marker waits for group space as well.
+  reg grp_ready_reg;
+  wire [2:0] cmd_count_next = flush ? 3'd0 :
+      cmd_count + {2'd0, cmd_in_valid} - {2'd0, cmd_valid && cmd_ready};
+  wire [1:0] reserved_next = flush ? 2'd0 :
+      reserved_reg + ((cmd_in_valid && !grp_job_end) ? 2'd1 : 2'd0) - (release_valid ? 2'd1 : 2'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grp_ready_reg <= 1'b0;
+    end else begin
+      grp_ready_reg <= (cmd_count_next != 3'd4) && (reserved_next != 2'd2);
+    end
+  end
+
+  assign grp_ready    = grp_ready_reg;
+  assign cmd_in_valid = grp_valid && grp_ready && cmd_in_ready;
 
   vmd_fifo #(
       .WIDTH(CMD_W),
@@ -201,12 +223,19 @@ module vmd_demapper #(
       .rd_data      (read_data)
   );
 
-  // Head group and its job
+  // Head group and its job. The head command is taken when its group starts, so the next one
+  // can follow the last read of a group without an idle cycle; its estimates are then in the
+  // other buffer.
   assign head_desc = job_desc[cmd_slot*`VMD_DESC_W+:`VMD_DESC_W];
   assign {head_layers_high, head_layers_field} = head_desc[`VMD_D_LAYERS];
   assign head_group = cmd_valid && !cmd_job_end;
-  assign head_ready = head_group && group_full[drain_buf] && (!cmd_item_first || next_item_valid);
-  assign take_item = (state_reg == D_IDLE) && head_ready && cmd_item_first;
+  assign head_full = (state_reg == D_IDLE) ? group_full[drain_buf] : group_full[!drain_buf];
+  assign head_ready = head_group && head_full &&
+                      (!cmd_item_first || (next_item_valid && item_space));
+  assign drain_open = (state_reg == D_IDLE) || group_end;
+  assign start_fire = drain_open && head_ready && !cmd_drop;
+  assign drop_fire = (state_reg == D_IDLE) && head_ready && cmd_drop;
+  assign take_item = (start_fire || drop_fire) && cmd_item_first;
 
   // Take the item from the solver or the iterative control by the job's mode, so that each
   // source is read in its own item order
@@ -227,9 +256,9 @@ module vmd_demapper #(
   assign word_layers  = read_half_reg ? group_layers_reg[3:0] - 4'd8 :
                         (group_layers_reg > 5'd8) ? 4'd8 : group_layers_reg[3:0];
   assign last_read    = (read_re_reg == `VMD_RE_PER_PRB - 1) && (read_half_reg || (group_layers_reg <= 5'd8));
-  assign release_valid = (read_fire && last_read) ||
-                         ((state_reg == D_IDLE) && head_ready && cmd_drop);
-  assign cmd_ready = marker_fire || release_valid;
+  assign group_end = read_fire && last_read;
+  assign release_valid = group_end || drop_fire;
+  assign cmd_ready = marker_fire || start_fire || drop_fire;
 
   // Take item parameters and walk the group, eight layers per read
   always @(posedge clk) begin
@@ -241,12 +270,11 @@ module vmd_demapper #(
       pivot_reg        <= 1'b0;
       reserved_reg     <= 2'd0;
     end else begin
-      reserved_reg <= reserved_reg + ((cmd_in_valid && !grp_job_end) ? 2'd1 : 2'd0) -
-                      (release_valid ? 2'd1 : 2'd0);
+      reserved_reg <= reserved_next;
       if (take_item) pivot_reg <= next_item_pivot;
       case (state_reg)
         D_IDLE: begin
-          if (head_ready && !cmd_drop) begin
+          if (start_fire) begin
             state_reg        <= D_READ;
             read_re_reg      <= {`VMD_RE_W{1'b0}};
             read_half_reg    <= 1'b0;
@@ -254,7 +282,11 @@ module vmd_demapper #(
           end
         end
         D_READ: begin
-          if (read_fire) begin
+          if (start_fire) begin
+            read_re_reg      <= {`VMD_RE_W{1'b0}};
+            read_half_reg    <= 1'b0;
+            group_layers_reg <= head_layers_field[4:0];
+          end else if (read_fire) begin
             if (last_read) begin
               state_reg <= D_IDLE;
             end else if (read_half_reg || (group_layers_reg <= 5'd8)) begin
@@ -270,13 +302,36 @@ module vmd_demapper #(
     end
   end
 
+  // Count each pivot-flagged item once, when its parameters are taken. The item port flags a
+  // pivot of the solver or the iterative control, and the sequencer adds the items whose pass
+  // shifts fall out of range on grp_pivot, which the solver cannot see.
+  reg                   pivot_event_reg;
+  reg [`VMD_SLOT_W-1:0] pivot_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pivot_event_reg <= 1'b0;
+    end else begin
+      pivot_event_reg <= take_item && (next_item_pivot || cmd_pivot);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_item) begin
+      pivot_slot_reg <= cmd_slot;
+    end
+  end
+
+  assign pivot_valid = pivot_event_reg;
+  assign pivot_slot  = pivot_slot_reg;
+
   // Item parameters and layer modulations of the group
   always @(posedge clk) begin
     if (take_item) begin
       unbias_reg <= next_item_unbias;
       scale_reg  <= next_item_llr_scale;
     end
-    if ((state_reg == D_IDLE) && head_ready && !cmd_drop) begin
+    if (start_fire) begin
       for (layer = 0; layer < `VMD_MAX_LAYERS; layer = layer + 1) begin
         bits_reg[3*layer+:3] <= head_desc[`VMD_D_LAYER_MOD_LSB+`VMD_D_LAYER_MOD_W*layer+:3];
       end
@@ -290,7 +345,7 @@ module vmd_demapper #(
   reg                   group_pivot_reg;
 
   always @(posedge clk) begin
-    if ((state_reg == D_IDLE) && head_ready && !cmd_drop) begin
+    if (start_fire) begin
       group_slot_reg   <= cmd_slot;
       group_prb_reg    <= cmd_prb;
       group_symbol_reg <= cmd_symbol;
@@ -403,6 +458,7 @@ module vmd_demapper #(
       .grp_job_end     (grp_job_end),
       .grp_pivot       (grp_pivot),
       .item_fire       (take_item),
+      .item_space      (item_space),
       .item_sinr       (next_item_sinr),
       .sinr_valid      (sinr_valid),
       .sinr_ready      (sinr_ready),
@@ -420,6 +476,6 @@ module vmd_demapper #(
     end
   end
 
-  assign dem_quiet = abort && !llr_valid && (inflight_reg == {COUNT_W{1'b0}}) && (state_reg == D_IDLE);
+  assign dem_quiet = !llr_valid && (inflight_reg == {COUNT_W{1'b0}}) && (state_reg == D_IDLE);
 
 endmodule

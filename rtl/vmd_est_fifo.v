@@ -30,6 +30,8 @@ module vmd_est_fifo #(
 
   localparam ENTRIES = `VMD_RE_PER_PRB * `VMD_MAX_LAYERS;
   localparam GROUP_BITS = ENTRIES * `VMD_CPLX_W;
+  localparam LANES = 4;
+  localparam COPIES = `VMD_EST_PORTS / LANES;
 
   // Two groups of 12 REs by 16 layers, written as registers
   reg     [2*GROUP_BITS-1:0] store_reg;
@@ -39,18 +41,43 @@ module vmd_est_fifo #(
 
   wire    [  GROUP_BITS-1:0] drain_group;
 
-  integer                    port;
+  // Write every valid estimate into the group being filled. Port 4c + l always carries a layer
+  // equal to l mod 4, so each entry decodes only the four ports of its layer lane and no entry
+  // needs a shifter across the whole store.
+  genvar buffer;
+  genvar re;
+  genvar layer;
+  genvar copy;
+  generate
+    for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buffer
+      for (re = 0; re < `VMD_RE_PER_PRB; re = re + 1) begin : g_re
+        for (layer = 0; layer < `VMD_MAX_LAYERS; layer = layer + 1) begin : g_layer
+          localparam ENTRY = (buffer * `VMD_RE_PER_PRB + re) * `VMD_MAX_LAYERS + layer;
+          localparam [`VMD_RE_W-1:0] RE_INDEX = re;
+          localparam [LAYER_INDEX_W-1:0] LAYER_INDEX = layer;
 
-  // Write every valid estimate into the group being filled
-  always @(posedge clk) begin
-    for (port = 0; port < `VMD_EST_PORTS; port = port + 1) begin
-      if (est_valid[port]) begin
-        store_reg[(fill_buf_reg*ENTRIES + est_re[port*`VMD_RE_W+:`VMD_RE_W]*`VMD_MAX_LAYERS +
-                   {28'd0, est_layer[port*LAYER_INDEX_W+:LAYER_INDEX_W]})*`VMD_CPLX_W+:`VMD_CPLX_W] <=
-            est_data[port*`VMD_CPLX_W+:`VMD_CPLX_W];
+          wire [      COPIES-1:0] hit;
+          wire [`VMD_CPLX_W-1:0] hit_data[0:COPIES];
+
+          assign hit_data[0] = {`VMD_CPLX_W{1'b0}};
+          for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+            localparam PORT = LANES * copy + layer % LANES;
+            assign hit[copy] = est_valid[PORT] &&
+                (est_re[PORT*`VMD_RE_W+:`VMD_RE_W] == RE_INDEX) &&
+                (est_layer[PORT*LAYER_INDEX_W+:LAYER_INDEX_W] == LAYER_INDEX);
+            assign hit_data[copy+1] = hit_data[copy] |
+                ({`VMD_CPLX_W{hit[copy]}} & est_data[PORT*`VMD_CPLX_W+:`VMD_CPLX_W]);
+          end
+
+          always @(posedge clk) begin
+            if ((fill_buf_reg == buffer) && (|hit)) begin
+              store_reg[ENTRY*`VMD_CPLX_W+:`VMD_CPLX_W] <= hit_data[COPIES];
+            end
+          end
+        end
       end
     end
-  end
+  endgenerate
 
   // Mark a group full on its last beat, and empty after its drain
   always @(posedge clk) begin

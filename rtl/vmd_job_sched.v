@@ -83,6 +83,7 @@ module vmd_job_sched #(
     /* verilator lint_off SYMRSVDWORD */
     output wire abort,
     /* verilator lint_on SYMRSVDWORD */
+    output wire abort_flush_next,
     input  wire rd_quiet,
     input  wire seq_quiet,
     input  wire dem_quiet,
@@ -143,7 +144,8 @@ module vmd_job_sched #(
   reg kill_reg;
   reg fatal_valid_reg;
   wire purge;
-  wire all_quiet = rd_quiet & seq_quiet & dem_quiet & wr_quiet;
+  // Count quiet only under abort, so both samples that release the flush fall inside it
+  wire all_quiet = abort_reg & rd_quiet & seq_quiet & dem_quiet & wr_quiet;
 
   // Descriptor fetch
   wire fetch_alloc;
@@ -376,6 +378,10 @@ module vmd_job_sched #(
       endcase
     end
   end
+
+  // Abort or flush in the next cycle, for the read engine's registered request readies
+  assign abort_flush_next = (abort_state_reg == ABORT_WAIT) ||
+                            ((abort_state_reg == ABORT_IDLE) && (ctrl_abort || cpl_failed));
 
   assign purge      = kill_reg && abort_state_reg == ABORT_DRAIN;
   assign abort      = abort_reg;

@@ -10,6 +10,7 @@ module vmd_rd_engine #(
     input wire rst_n,
     input wire flush,
     input wire abort,
+    input wire abort_flush_next,
 
     input wire [3:0] arcache,
     input wire [2:0] arprot,
@@ -106,17 +107,14 @@ module vmd_rd_engine #(
   localparam READ_BEATS_W = $clog2(READ_BEATS + 1);
   localparam [READ_BEATS_W:0] READ_BEATS_LIMIT = READ_BEATS;
 
-  // Hold off requests through reset and the cycle after it
-  reg accept_enable_reg;
+  // Hold off read data through reset
   reg rready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      accept_enable_reg <= 1'b0;
-      rready_reg        <= 1'b0;
+      rready_reg <= 1'b0;
     end else begin
-      accept_enable_reg <= 1'b1;
-      rready_reg        <= 1'b1;
+      rready_reg <= 1'b1;
     end
   end
 
@@ -154,7 +152,7 @@ module vmd_rd_engine #(
           .clk             (clk),
           .rst_n           (rst_n),
           .drop            (drop),
-          .accept_enable   (accept_enable_reg),
+          .drop_next       (abort_flush_next),
           .req_valid       (req_valid[stream]),
           .req_ready       (req_ready[stream]),
           .req_addr        (req_addr[stream*`VMD_AXI_ADDR_W+:`VMD_AXI_ADDR_W]),

@@ -8,7 +8,7 @@ module vmd_rd_splitter #(
     input wire clk,
     input wire rst_n,
     input wire drop,
-    input wire accept_enable,
+    input wire drop_next,
 
     // Request port
     input  wire                       req_valid,
@@ -51,13 +51,29 @@ module vmd_rd_splitter #(
   wire [PAGE_W-1:0] req_page_next = req_addr[`VMD_AXI_ADDR_W-1:`VMD_AXI_BOUNDARY_SHIFT] + 1'b1;
 
   // Queue accepted requests
+  /* verilator lint_off UNUSEDSIGNAL */
   wire fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire fifo_out_valid;
   wire fifo_out_ready;
   wire [ENTRY_W-1:0] fifo_out_data;
   wire [1:0] fifo_count;
+  reg ready_reg;
 
-  assign req_ready = fifo_in_ready && accept_enable && !drop;
+  // Register the ready from the queue fill and drop of the next cycle, so that neither the
+  // abort level nor the flush pulse reaches the requester through logic
+  wire push = req_valid && ready_reg;
+  wire [1:0] count_next = drop ? 2'd0 : fifo_count + {1'b0, push} - {1'b0, fifo_out_ready};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg <= 1'b0;
+    end else begin
+      ready_reg <= !drop_next && (count_next != 2'd2);
+    end
+  end
+
+  assign req_ready = ready_reg;
 
   vmd_fifo #(
       .WIDTH(ENTRY_W),
@@ -66,7 +82,7 @@ module vmd_rd_splitter #(
       .clk(clk),
       .rst_n(rst_n),
       .flush(drop),
-      .in_valid(req_valid && accept_enable && !drop),
+      .in_valid(push && !drop),
       .in_ready(fifo_in_ready),
       .in_data({
         req_slot, req_addr, req_page_next, req_axi_beats, req_extra, req_len[OFFSET_W-1:0]

@@ -134,13 +134,14 @@ module vmd_regs (
   wire [IDX_W-1:0] desc_mask = ring_mask(desc_size_reg);
   wire [IDX_W-1:0] cpl_mask = ring_mask(cpl_size_reg);
 
-  // Write channel: one address and one data entry, drained into B
+  // Write channel: one address and one data entry, drained into B. The readies come from
+  // registers only, so BREADY never reaches AWREADY or WREADY in the same cycle.
   wire write_fire = aw_full_reg & w_full_reg & (~b_valid_reg | s_axil_bready);
   wire aw_fire = s_axil_awvalid & s_axil_awready;
   wire w_fire = s_axil_wvalid & s_axil_wready;
 
-  assign s_axil_awready = ready_en_reg & (~aw_full_reg | write_fire);
-  assign s_axil_wready  = ready_en_reg & (~w_full_reg | write_fire);
+  assign s_axil_awready = ready_en_reg & ~aw_full_reg;
+  assign s_axil_wready  = ready_en_reg & ~w_full_reg;
   assign s_axil_bvalid  = b_valid_reg;
   assign s_axil_bresp   = b_resp_reg;
 
@@ -425,7 +426,8 @@ module vmd_regs (
   assign read_value = image(read_offset);
   assign write_image = image(write_offset);
 
-  assign s_axil_arready = ready_en_reg & (~r_valid_reg | s_axil_rready);
+  // Take a read only into an empty response slot, so RREADY never reaches ARREADY
+  assign s_axil_arready = ready_en_reg & ~r_valid_reg;
   assign s_axil_rvalid = r_valid_reg;
   assign s_axil_rdata = r_data_reg;
   assign s_axil_rresp = r_resp_reg;

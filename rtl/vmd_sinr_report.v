@@ -18,6 +18,7 @@ module vmd_sinr_report (
     input  wire                              grp_job_end,
     input  wire                              grp_pivot,
     input  wire                              item_fire,
+    output wire                              item_space,
     input  wire [    `VMD_MAX_LAYERS*32-1:0] item_sinr,
     output wire                              sinr_valid,
     input  wire                              sinr_ready,
@@ -27,8 +28,9 @@ module vmd_sinr_report (
     output wire                              sinr_job_done
 );
 
-  // The observed streams cannot be stalled. The depths hold an item lead of one and a lag of
-  // three, and records that wait up to a few block times for the write engine.
+  // The group stream cannot be stalled, and the demapper holds its next item while the item
+  // queue is full. The tally depth covers the queued items and the reserved groups behind
+  // them, and the record queue holds records that wait for the write engine.
   localparam ITEM_DEPTH = 4;
   localparam TALLY_DEPTH = 8;
   localparam OUT_DEPTH = 2;
@@ -112,8 +114,8 @@ module vmd_sinr_report (
   wire        [      TALLY_W-1:0] tally_in;
 
   // Queues
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                            item_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire        [ ITEM_COUNT_W-1:0] item_count;
   wire                            tally_in_ready;
   wire        [TALLY_COUNT_W-1:0] tally_count;
@@ -363,6 +365,10 @@ module vmd_sinr_report (
       .out_data (item_head),
       .count    (item_count)
   );
+
+  // Hold the next item back while the queue is full. The demapper then stalls its drain,
+  // which stops the group reservations upstream.
+  assign item_space = item_in_ready;
 
   vmd_fifo #(
       .WIDTH(TALLY_W),

@@ -124,6 +124,7 @@ module vmd_top #(
   wire [                     `VMD_SLOTS-1:0] job_fail;
   wire                                       fetch_hint;
   wire                                       abort_req;
+  wire                                       abort_flush_next;
   wire                                       flush;
   wire                                       rd_quiet;
   wire                                       seq_quiet;
@@ -447,6 +448,7 @@ module vmd_top #(
       .cpl_done_valid        (cpl_done_valid),
       .cpl_done_err          (cpl_done_err),
       .abort                 (abort_req),
+      .abort_flush_next      (abort_flush_next),
       .rd_quiet              (rd_quiet),
       .seq_quiet             (seq_quiet),
       .dem_quiet             (dem_quiet),
@@ -462,6 +464,7 @@ module vmd_top #(
       .rst_n          (rst_sync_n),
       .flush          (flush),
       .abort          (abort_req),
+      .abort_flush_next(abort_flush_next),
       .arcache        (axi_attr[`VMD_ATTR_ARCACHE]),
       .arprot         (axi_attr[`VMD_ATTR_ARPROT]),
       .desc_req_valid (desc_req_valid),
@@ -747,17 +750,14 @@ module vmd_top #(
       .solver_quiet      (solver_quiet)
   );
 
-  // Pivot-flagged items are counted per job by the scheduler
-  assign pivot_valid = solve_done_valid & solve_done_pivot;
-  assign pivot_slot  = solve_done_slot;
-
   vmd_demapper u_demapper (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .flush              (flush),
-      .abort              (abort_req),
       .dem_quiet          (dem_quiet),
       .job_desc           (job_desc),
+      .pivot_valid        (pivot_valid),
+      .pivot_slot         (pivot_slot),
       .grp_valid          (grp_valid),
       .grp_ready          (grp_ready),
       .grp_slot           (grp_slot),

@@ -193,13 +193,12 @@ module vmd_wr_engine #(
   );
 
   // SINR intake: command and payload queues pushed together
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] unused_sinr_cmd_count;
-  wire [2:0] unused_payload_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] sinr_cmd_count;
+  wire [2:0] payload_count;
   wire sinr_cmd_in_ready;
   wire sinr_payload_in_ready;
-  wire                   sinr_push = sinr_valid && ports_ready_reg && !abort && sinr_cmd_in_ready &&
+  reg sinr_ready_reg;
+  wire sinr_push = sinr_valid && sinr_ready_reg && !abort && sinr_cmd_in_ready &&
       sinr_payload_in_ready;
   wire sinr_cmd_valid;
   wire sinr_cmd_ready;
@@ -208,7 +207,22 @@ module vmd_wr_engine #(
   wire [255:0] payload_data;
   wire payload_pop;
 
-  assign sinr_ready = ports_ready_reg && (abort || (sinr_cmd_in_ready && sinr_payload_in_ready));
+  // Register the ready from the fill of both queues in the next cycle, as for LLR words
+  wire [1:0] sinr_cmd_count_next = flush ? 2'd0 :
+      sinr_cmd_count + {1'b0, sinr_push} - {1'b0, sinr_cmd_valid && sinr_cmd_ready};
+  wire [2:0] payload_count_next = flush ? 3'd0 :
+      payload_count + {2'b0, sinr_push} - {2'b0, payload_valid && payload_pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sinr_ready_reg <= 1'b0;
+    end else begin
+      sinr_ready_reg <= ports_ready_reg &&
+          (abort || ((sinr_cmd_count_next != 2'd2) && (payload_count_next != 3'd4)));
+    end
+  end
+
+  assign sinr_ready = sinr_ready_reg;
 
   vmd_fifo #(
       .WIDTH(SINR_W),
@@ -223,7 +237,7 @@ module vmd_wr_engine #(
       .out_valid(sinr_cmd_valid),
       .out_ready(sinr_cmd_ready),
       .out_data (sinr_cmd_data),
-      .count    (unused_sinr_cmd_count)
+      .count    (sinr_cmd_count)
   );
 
   vmd_fifo #(
@@ -239,7 +253,7 @@ module vmd_wr_engine #(
       .out_valid(payload_valid),
       .out_ready(payload_pop),
       .out_data (payload_data),
-      .count    (unused_payload_count)
+      .count    (payload_count)
   );
 
   // Chunk addresses
@@ -343,7 +357,7 @@ module vmd_wr_engine #(
   );
 
   // Quiet once nothing issued is left to finish
-  assign wr_quiet = abort && stage_idle && !group_valid && addr_idle && axi_idle &&
-      !sinr_cmd_valid && !payload_valid;
+  assign wr_quiet = stage_idle && !group_valid && addr_idle && axi_idle && !sinr_cmd_valid &&
+      !payload_valid;
 
 endmodule

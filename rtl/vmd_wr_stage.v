@@ -66,12 +66,27 @@ module vmd_wr_stage #(
   wire head_pop;
   wire [IN_W-1:0] head_data;
 
-  assign llr_ready = ports_ready && (abort || in_ready);
-  assign in_push   = llr_valid && ports_ready && !abort && in_ready;
+  wire [1:0] in_count;
+  reg        llr_ready_reg;
+
+  // Register the ready from the queue fill of the next cycle. Under abort every word is taken
+  // and dropped. The ready follows the abort level a cycle late, which only delays the drain,
+  // because the flush that ends an abort comes while the demapper holds no word.
+  wire [1:0] in_count_next = flush ? 2'd0 : in_count + {1'b0, in_push} - {1'b0, head_pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      llr_ready_reg <= 1'b0;
+    end else begin
+      llr_ready_reg <= ports_ready && (abort || (in_count_next != 2'd2));
+    end
+  end
+
+  assign llr_ready = llr_ready_reg;
+  assign in_push   = llr_valid && llr_ready_reg && !abort && in_ready;
 
   // Occupancy and full flags that this unit does not need
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] unused_in_count;
   wire [2:0] unused_group_count;
   wire       unused_group_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -98,7 +113,7 @@ module vmd_wr_stage #(
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data(head_data),
-      .count(unused_in_count)
+      .count(in_count)
   );
 
   wire                   head_job_end = head_data[IN_W-1];

@@ -30,6 +30,7 @@ bind vmd_job_sched vmd_job_sched_checker u_job_sched_checker (
     .cpl_data         (cpl_data),
     .cpl_done_valid   (cpl_done_valid),
     .abort            (abort),
+    .abort_flush_next (abort_flush_next),
     .flush            (flush),
     .purge            (purge),
     .rd_quiet         (rd_quiet),

@@ -32,6 +32,7 @@ module vmd_job_sched_checker (
     input logic [                511:0] cpl_data,
     input logic                         cpl_done_valid,
     input logic                         abort,
+    input logic                         abort_flush_next,
     input logic                         flush,
     input logic                         purge,
     input logic                         rd_quiet,
@@ -209,6 +210,10 @@ module vmd_job_sched_checker (
     flush |-> $past(rd_quiet && seq_quiet && dem_quiet && wr_quiet));
   a_abort_until_flush :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(abort) |-> flush);
+  a_abort_flush_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_flush_next |=> abort || flush);
+  a_abort_flush_unannounced :
+  assert property (@(posedge clk) disable iff (!rst_n) !abort_flush_next |=> !abort && !flush);
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
 

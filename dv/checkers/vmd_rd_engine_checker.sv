@@ -94,7 +94,7 @@ module vmd_rd_engine_checker #(
       a_req_len :
       assert property (@(posedge clk) disable iff (!rst_n) req_valid[s] |-> req_len[16*s+:16] != 16'd0);
       a_req_closed_in_abort :
-      assert property (@(posedge clk) disable iff (!rst_n) abort |-> !req_ready[s]);
+      assert property (@(posedge clk) disable iff (!rst_n) abort || flush |-> !req_ready[s]);
       a_req_closed_in_reset :
       assert property (@(posedge clk) primed && !past_rst_n |-> !req_ready[s]);
 

@@ -12,6 +12,7 @@ module rd_engine_formal #(
     input logic         rst_n_in,
     input logic         flush,
     input logic         abort,
+    input logic         abort_flush_next,
     input logic [  2:0] req_valid,
     input logic [ 47:0] req_addr_low,
     input logic [ 47:0] req_len,
@@ -91,6 +92,7 @@ module rd_engine_formal #(
       .rst_n          (rst_n),
       .flush          (flush),
       .abort          (abort),
+      .abort_flush_next(abort_flush_next),
       .arcache        (4'h3),
       .arprot         (3'h0),
       .desc_req_valid (req_valid[0]),
@@ -189,8 +191,13 @@ module rd_engine_formal #(
   end
 `endif
 
+  // Abort or flush as announced a cycle ahead
+  logic announced = 1'b0;
+  always @(posedge clk) announced <= abort_flush_next;
+
   // Environment rules
   always @* begin
+    if (rst_n) assume ((abort || flush) == announced);
     if (!rd_quiet) assume (!flush);
     if (aborted && !flush) assume (abort);
     assume (tracked_stream != 2'd3);

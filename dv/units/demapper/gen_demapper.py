@@ -61,6 +61,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--groups", type=int, default=120)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--rate", action="store_true",
+                        help="16-layer jobs of 20 PRBs, two items of three groups each, no drops")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -70,17 +72,17 @@ def main():
     groups_left = args.groups
     while groups_left > 0:
         # One job per slot in turn, PRBs of one or more hold intervals
-        layers = rng.randint(1, 16)
+        layers = 16 if args.rate else rng.randint(1, 16)
         mods = ue_mods(rng, layers)
         stim.append(f"job {slot} {layers} " + " ".join(str(m) for m in mods))
-        for prb in range(rng.randint(1, 3)):
+        for prb in range(20 if args.rate else rng.randint(1, 3)):
             symbol = 0
-            for _ in range(rng.randint(1, 3)):
+            for _ in range(2 if args.rate else rng.randint(1, 3)):
                 pivot, unbias, scale, sinrs = random_item(rng, mods, layers)
                 stim.append(f"item {int(pivot)} " + " ".join(str(v) for v in unbias) + " " +
                             " ".join(str(v) for v in scale) + " " + " ".join(str(v) for v in sinrs))
-                for index in range(rng.randint(1, 3)):
-                    drop = rng.random() < 0.05
+                for index in range(3 if args.rate else rng.randint(1, 3)):
+                    drop = rng.random() < 0.05 and not args.rate
                     group_pivot = int(rng.random() < 0.03)
                     kind = "full" if rng.random() < 0.2 else "near"
                     x = np.array([[random_estimate(rng, kind) for _ in range(RES)]

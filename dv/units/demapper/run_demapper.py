@@ -19,6 +19,8 @@ def main():
     parser.add_argument("--ports", type=int, default=16)
     parser.add_argument("--iter-jobs", action="store_true",
                         help="make every second job iterative, with items on the second port")
+    parser.add_argument("--rate", type=float,
+                        help="16-layer jobs without stalls, at most this many cycles per group")
     args = parser.parse_args()
 
     binary = simlib.build("demapper", "tb_demapper",
@@ -30,14 +32,16 @@ def main():
         folder = os.path.join(simlib.BUILD, "demapper", f"seed{seed}")
         print(f"seed {seed}: model vectors in {os.path.relpath(folder, simlib.ROOT)}", flush=True)
         result = subprocess.run([sys.executable, os.path.join(HERE, "gen_demapper.py"),
-                                 "--seed", str(seed), "--groups", str(args.groups), "--out", folder])
+                                 "--seed", str(seed), "--groups", str(args.groups), "--out", folder]
+                                + (["--rate"] if args.rate else []))
         if result.returncode != 0:
             print("FAIL: vector generation")
             return 1
         dump = os.path.join(folder, "dump.txt")
         code = simlib.run(binary, [f"+vectors={folder}", f"+stall={args.stall}",
                                    f"+ports={args.ports}", f"+est_dump={dump}"] +
-                         (["+iter_jobs"] if args.iter_jobs else []), seed=seed)
+                         (["+iter_jobs"] if args.iter_jobs else []) +
+                         ([f"+max_group_cycles={args.rate}", "+full_beats"] if args.rate else []), seed=seed)
         failed += code != 0
 
         # Compare the monitor's estimate dump with the stimulus

@@ -43,7 +43,6 @@ module tb_demapper;
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (1'b0),
-      .abort           (1'b0),
       .dem_quiet       (dem_quiet),
       .job_desc        (job_desc),
       .grp_valid       (grp_valid),
@@ -100,6 +99,7 @@ module tb_demapper;
   longint cycle = 0;
   int stall_pct;
   int port_max;
+  bit full_beats;
   always @(posedge clk) cycle <= cycle + 1;
 
   task automatic fail_check(input string text);
@@ -139,6 +139,9 @@ module tb_demapper;
   bit     iter_jobs;
   word_t  words[$];
   int     job_layers[3];
+  int     pivots_expected = 0;
+  int     pivots_seen = 0;
+  bit     last_item_pivot;
   int     job_mods[3][16];
   logic [`VMD_DESC_W-1:0] descs[$];
   int     desc_slot[$];
@@ -192,6 +195,7 @@ module tb_demapper;
           code = $fscanf(fd, "%d", wide);
           it.sinr[32*k+:32] = wide[31:0];
         end
+        last_item_pivot = it.pivot;
         if (descs[descs.size()-1][`VMD_D_MODE] == `VMD_MODE_ITERATIVE) iter_items.push_back(it);
         else items.push_back(it);
       end else if (kind == "group") begin
@@ -205,6 +209,8 @@ module tb_demapper;
         g.pivot = v[0];
         g.job_end = 0;
         g.layers = job_layers[s];
+        // A group that opens an item counts a pivot when the item or the group is flagged
+        if (g.first && (last_item_pivot || g.pivot)) pivots_expected++;
         for (re = 0; re < 12; re++) begin
           code = $fscanf(fd, "%s", kind);
           for (k = 0; k < 16; k++) begin
@@ -272,29 +278,37 @@ module tb_demapper;
     end
   end
 
-  // Estimates of reserved groups, a random number of ports per beat
-  int est_index = 0;
+  // Estimates of reserved groups, a random number of ports per beat. Port 4c + l carries
+  // layers equal to l mod 4, as the array's ports do.
+  int lane_sent[4] = '{0, 0, 0, 0};
   always @(posedge clk) begin
     est_valid <= '0;
     est_last <= 1'b0;
     if (rst_n && est_queue.size() > 0 && !stall()) begin
       group_t g;
-      int p, count, flat;
+      int p, count, lane, lane_layers, k, re, layer;
+      bit done;
       g = est_queue[0];
-      count = 1 + $urandom % port_max;
+      count = full_beats ? port_max : 1 + $urandom % port_max;
       for (p = 0; p < 16; p++) begin
-        if (p < count && est_index < 12 * g.layers) begin
-          flat = est_index;
+        lane = p % 4;
+        lane_layers = (g.layers - lane + 3) / 4;
+        if (p < count && lane_sent[lane] < 12 * lane_layers) begin
+          k = lane_sent[lane];
+          re = k / lane_layers;
+          layer = lane + 4 * (k % lane_layers);
           est_valid[p] <= 1'b1;
-          est_re[4*p+:4] <= 4'(flat / g.layers);
-          est_layer[4*p+:4] <= 4'(flat % g.layers);
-          est_data[32*p+:32] <= g.est[flat/g.layers][flat%g.layers];
-          est_index++;
+          est_re[4*p+:4] <= 4'(re);
+          est_layer[4*p+:4] <= 4'(layer);
+          est_data[32*p+:32] <= g.est[re][layer];
+          lane_sent[lane]++;
         end
       end
-      if (est_index == 12 * g.layers) begin
+      done = 1;
+      for (lane = 0; lane < 4; lane++) if (lane_sent[lane] < 12 * ((g.layers - lane + 3) / 4)) done = 0;
+      if (done) begin
         est_last <= 1'b1;
-        est_index = 0;
+        lane_sent = '{0, 0, 0, 0};
         void'(est_queue.pop_front());
       end
     end
@@ -337,6 +351,30 @@ module tb_demapper;
       end
     end
   end
+
+  // Time the groups leaving, overall and between groups of one job
+  int     groups_out = 0;
+  longint first_group_end = 0;
+  longint last_group_end = 0;
+  longint job_cycles = 0;
+  int     job_steps = 0;
+  bit     job_open = 0;
+  always @(posedge clk) begin
+    if (rst_n && llr_valid && llr_ready && llr_job_end) job_open <= 0;
+    if (rst_n && llr_valid && llr_ready && llr_group_last && !llr_job_end) begin
+      if (groups_out == 0) first_group_end <= cycle;
+      if (job_open) begin
+        job_cycles <= job_cycles + (cycle - last_group_end);
+        job_steps  <= job_steps + 1;
+      end
+      job_open <= 1;
+      last_group_end <= cycle;
+      groups_out <= groups_out + 1;
+    end
+  end
+
+  // Count the pivot reports
+  always @(posedge clk) if (rst_n && dut.pivot_valid) pivots_seen++;
 
   // Compare every LLR word with the model
   int next_word = 0;
@@ -383,6 +421,7 @@ module tb_demapper;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
     if (!$value$plusargs("ports=%d", port_max)) port_max = 16;
     iter_jobs = $test$plusargs("iter_jobs");
+    full_beats = $test$plusargs("full_beats");
     load(folder);
     job_desc = '0;
     repeat (5) @(posedge clk);
@@ -397,12 +436,23 @@ module tb_demapper;
       end
     end
     if (next_word < words.size()) fail_check($sformatf("watchdog: %0d of %0d words", next_word, words.size()));
+    if (pivots_seen != pivots_expected)
+      fail_check($sformatf("%0d pivot reports, expected %0d", pivots_seen, pivots_expected));
     if (next_item != items.size() || next_iter_item != iter_items.size())
       fail_check($sformatf("items taken %0d of %0d from the solver, %0d of %0d iterative",
                            next_item, items.size(), next_iter_item, iter_items.size()));
     repeat (50) @(posedge clk);
     $display("demapper: %0d words checked and %0d SINR records taken in %0d cycles, %0d%% stalls",
              next_word, sinr_records, cycle, stall_pct);
+    if (job_steps > 0) begin
+      real per_group;
+      real limit;
+      per_group = real'(job_cycles) / real'(job_steps);
+      $display("demapper: %0d groups out in %0d cycles, %0.2f cycles per group within a job",
+               groups_out, last_group_end - first_group_end, per_group);
+      if ($value$plusargs("max_group_cycles=%f", limit) && per_group > limit)
+        fail_check($sformatf("%0.2f cycles per group against at most %0.2f", per_group, limit));
+    end
     if (errors == 0) $display("PASS: demapper against the model, %0d words", next_word);
     $finish;
   end

@@ -26,8 +26,17 @@ module tb_rd_engine;
   logic rst_n = 1'b0;
   logic flush = 1'b0;
   logic abort = 1'b0;
+  logic flush_drive = 1'b0;
+  logic abort_drive = 1'b0;
 
   always #1 clk = ~clk;
+
+  // Give the engine abort and flush one cycle after they are driven, as the scheduler does,
+  // so that the driven values are the engine's view of the next cycle
+  always @(posedge clk) begin
+    abort <= abort_drive;
+    flush <= flush_drive;
+  end
 
   // Requests
   logic [STREAMS-1:0] req_valid;
@@ -76,6 +85,7 @@ module tb_rd_engine;
       .rst_n          (rst_n),
       .flush          (flush),
       .abort          (abort),
+      .abort_flush_next(abort_drive || flush_drive),
       .arcache        (4'h3),
       .arprot         (3'h0),
       .desc_req_valid (req_valid[0]),
@@ -552,7 +562,8 @@ module tb_rd_engine;
       while (outstanding < MAX_OUTSTANDING) @(posedge clk);
       at_abort = outstanding;
       wait_cycles(rng.range(0, 40));
-      abort <= 1'b1;
+      abort_drive <= 1'b1;
+      @(posedge clk);
       @(posedge clk);
       ar_at_abort = ar_count;
       abort_cycle = cycle;
@@ -563,10 +574,11 @@ module tb_rd_engine;
       if (outstanding != 0) fail($sformatf("quiet with %0d bursts outstanding", outstanding));
       wait_cycles(rng.range(0, 10));
       if (!rd_quiet) fail("quiet dropped under abort");
-      flush <= 1'b1;
+      flush_drive <= 1'b1;
       @(posedge clk);
-      flush <= 1'b0;
-      abort <= 1'b0;
+      flush_drive <= 1'b0;
+      abort_drive <= 1'b0;
+      @(posedge clk);
       for (int s = 0; s < STREAMS; s++) pending[s].delete();
       forget_in_flight();
       @(posedge clk);

@@ -17,6 +17,7 @@ module tb_sinr_report;
   logic [`VMD_SYM_W-1:0] grp_symbol_index;
   logic grp_item_first, grp_drop, grp_job_end, grp_pivot;
   logic item_fire = 1'b0;
+  logic item_space;
   logic [`VMD_MAX_LAYERS*32-1:0] item_sinr;
   logic sinr_valid;
   logic sinr_ready = 1'b0;
@@ -39,6 +40,7 @@ module tb_sinr_report;
       .grp_job_end     (grp_job_end),
       .grp_pivot       (grp_pivot),
       .item_fire       (item_fire),
+      .item_space      (item_space),
       .item_sinr       (item_sinr),
       .sinr_valid      (sinr_valid),
       .sinr_ready      (sinr_ready),
@@ -61,6 +63,7 @@ module tb_sinr_report;
   int done_count = 0;
   int flushed = 0;
   int record_count = 0;
+  int item_waits = 0;
   int errors = 0;
   longint cycle = 0;
   longint watchdog = 400000;
@@ -165,6 +168,11 @@ module tb_sinr_report;
           repeat (gap - 1) next_cycle();
           next_cycle();
         end
+        // Hold the item while the report's queue is full, as the demapper does
+        while (!item_space) begin
+          item_waits++;
+          next_cycle();
+        end
         item_fire = 1'b1;
         item_sinr = sinr;
       end else if (kind == "flush") begin
@@ -261,8 +269,8 @@ module tb_sinr_report;
       errors++;
     end
     if (errors == 0) begin
-      $display("PASS: %0d records and %0d job-done pulses match the model in %0d cycles",
-               record_count, done_count, cycle);
+      $display("PASS: %0d records and %0d job-done pulses match the model in %0d cycles, %0d cycles of items held",
+               record_count, done_count, cycle, item_waits);
     end else begin
       $fatal(1, "FAIL: %0d errors", errors);
     end

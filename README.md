@@ -149,22 +149,14 @@ positive setup slack at 491.52 MHz.
 - Two hold intervals per 1-PRB block at 64 x 16 reach 205 PRBs in
   245,904 cycles, 144 over the slot that the rate table gives
   (`top_rate_hold_two`, long suite).
-- The SINR report's four-deep item queue can overflow when SINR records
-  wait on a slow write port for several blocks of one-group items
-  (`sinr_report_item_backlog`). It has not been shown to be reachable at
-  the top level.
-- Items pivot-flagged because their pass shifts fall out of range are
-  zeroed but not counted in PIVOT_BLOCKS, and the model does not flag
-  them. No test reaches that case.
 - After a job fails, at most one channel and one data request that were
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
-- The demapper spends 25 cycles per 16-layer group instead of 24.
-- Combinational paths from inputs to outputs remain inside units:
-  `s_axil_bready` to `s_axil_wready` and `s_axil_awready`, and
-  `s_axil_rready` to `s_axil_arready`, which reach the top-level ports;
-  `abort` and `flush` to request readies and quiet signals between units.
-  All have positive slack in unit synthesis, but they are not registered.
+- Two unit-crossing paths stay combinational: `item_valid` to
+  `item_ready` through the demapper, and the write engine's `cpl_done_*`
+  through the scheduler's `abort_flush_next` into the read engine's ready
+  registers. Their slack has not been measured. The reset input still
+  gates the handshake outputs at once.
 - Synthesis (`make synth`) is incomplete: the whole solver, the
   demapper, the conditioner, the iterative control and the top with the
   16-PE array did not finish, and several unit rows predate their units'
