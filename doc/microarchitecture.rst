@@ -994,6 +994,10 @@ the start of the job, so the SINR report finds the block as
 still in the array or draining. An end marker is accepted only while a
 group could be, because ``grp_ready`` comes from a register.
 
+The estimate FIFO decodes each of its entries from the four ports of its
+layer lane only, so an estimate on port ``4c + l`` must belong to a layer
+equal to ``l`` mod 4, as the array's and ``vmd_iter_ctrl``'s ports do.
+
 The demapper reads eight layers of one RE a cycle and takes the next group
 in the cycle of the previous group's last read, so a 16-layer group takes
 24 cycles (``demapper_rate``).

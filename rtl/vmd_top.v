@@ -242,7 +242,10 @@ module vmd_top #(
   wire                                       solve_done_valid;
   wire                                       solve_done_buf;
   wire                                       solve_done_pivot;
+  // The demapper reports pivots to the scheduler, so the slot of a solve is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                    `VMD_SLOT_W-1:0] solve_done_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                `VMD_AINV_EXP_W-1:0] solve_done_shift;
   wire                                       ainv_release_valid;
   wire                                       ainv_release_buf;

@@ -12,6 +12,7 @@ bind vmd_demapper vmd_demapper_checker u_demapper_checker (
     .item_valid     (item_valid),
     .item_ready     (item_ready),
     .est_valid      (est_valid),
+    .est_layer      (est_layer),
     .est_last       (est_last),
     .llr_valid      (llr_valid),
     .llr_ready      (llr_ready),

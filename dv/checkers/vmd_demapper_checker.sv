@@ -13,6 +13,7 @@ module vmd_demapper_checker (
     input logic        item_valid,
     input logic        item_ready,
     input logic [15:0] est_valid,
+    input logic [63:0] est_layer,
     input logic        est_last,
     input logic        llr_valid,
     input logic        llr_ready,
@@ -50,6 +51,12 @@ module vmd_demapper_checker (
   a_est_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       (est_valid != '0 || est_last) |-> est_groups > 0 && !group_full[fill_buf]);
+  // Port 4c + l carries layers equal to l mod 4, the lanes the estimate FIFO decodes
+  for (genvar port = 0; port < 16; port++) begin : g_est_lane
+    a_est_lane :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        est_valid[port] |-> est_layer[4*port+:2] == port % 4);
+  end
   a_est_last_data :
   assert property (@(posedge clk) disable iff (!rst_n || flush) est_last |-> est_valid != '0);
   a_reserved_bound :
