@@ -33,6 +33,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_data_lane.v" -match "*'sb_rd_err'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'x_rd_*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'gram_iter'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'sum_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'it_item_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'it_group_*"
 
 // Builds below 64 PEs keep only the Aq rows of their PE groups, because
 // they never run iterative mode.

@@ -66,6 +66,9 @@ module vmd_array_seq #(
     output wire [    `VMD_ANT_W-1:0] pass_antennas,
     output wire                      pass_ainv_buf,
     output wire [  `VMD_SHIFT_W-1:0] pass_shift,
+    output wire                      pass_iter,
+    output wire [`VMD_ITER_CTX_W-1:0] pass_ctx,
+    output wire [               1:0] pass_wslot,
     input  wire                      pass_done_valid,
     input  wire [`VMD_EST_PORTS-1:0] est_valid,
     input  wire                      est_last,
@@ -83,6 +86,20 @@ module vmd_array_seq #(
     input  wire [`VMD_AINV_EXP_W-1:0] solve_done_shift,
     output wire                       ainv_release_valid,
     output wire                       ainv_release_buf,
+
+    // Iteration control
+    output wire                       it_item_valid,
+    input  wire                       it_item_ready,
+    output wire [    `VMD_SLOT_W-1:0] it_item_slot,
+    output wire [  `VMD_SIGMA2_W-1:0] it_item_sigma2,
+    output wire [     `VMD_EXP_W-1:0] it_item_exp,
+    output wire [                1:0] it_item_wslot,
+    output wire                       it_group_valid,
+    input  wire                       it_group_ready,
+    output wire                       it_group_item_first,
+    input  wire [`VMD_ITER_CTX_W-1:0] it_group_ctx,
+    input  wire [  `VMD_ITER_CTX-1:0] iter_x_ready,
+    input  wire                       iter_busy,
 
     // Demapper
     output wire                   grp_valid,
@@ -298,6 +315,21 @@ module vmd_array_seq #(
       .item_ready      (item_ready),
       .item_data       (item_data)
   );
+
+  // Iterative items are not issued yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_iter = it_item_ready | it_group_ready | (|it_group_ctx) | (|iter_x_ready) | iter_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign pass_iter = 1'b0;
+  assign pass_ctx = {`VMD_ITER_CTX_W{1'b0}};
+  assign pass_wslot = 2'd0;
+  assign it_item_valid = 1'b0;
+  assign it_item_slot = {`VMD_SLOT_W{1'b0}};
+  assign it_item_sigma2 = {`VMD_SIGMA2_W{1'b0}};
+  assign it_item_exp = {`VMD_EXP_W{1'b0}};
+  assign it_item_wslot = 2'd0;
+  assign it_group_valid = 1'b0;
+  assign it_group_item_first = 1'b0;
 
   // Pass issue
   vmd_seq_issue #(

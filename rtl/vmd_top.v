@@ -212,6 +212,9 @@ module vmd_top #(
   wire [                     `VMD_ANT_W-1:0] pass_antennas;
   wire                                       pass_ainv_buf;
   wire [                   `VMD_SHIFT_W-1:0] pass_shift;
+  wire                                       pass_iter;
+  wire [                `VMD_ITER_CTX_W-1:0] pass_ctx;
+  wire [                              1:0] pass_wslot;
   wire                                       pass_done_valid;
   wire [                    `VMD_PASS_W-1:0] pass_done_type;
   wire                                       pass_done_hreg;
@@ -582,6 +585,9 @@ module vmd_top #(
       .pass_antennas     (pass_antennas),
       .pass_ainv_buf     (pass_ainv_buf),
       .pass_shift        (pass_shift),
+      .pass_iter         (pass_iter),
+      .pass_ctx          (pass_ctx),
+      .pass_wslot        (pass_wslot),
       .pass_done_valid   (pass_done_valid),
       .est_valid         (est_valid),
       .est_last          (est_last),
@@ -597,6 +603,18 @@ module vmd_top #(
       .solve_done_shift  (solve_done_shift),
       .ainv_release_valid(ainv_release_valid),
       .ainv_release_buf  (ainv_release_buf),
+      .it_item_valid      (),
+      .it_item_ready      (1'b0),
+      .it_item_slot       (),
+      .it_item_sigma2     (),
+      .it_item_exp        (),
+      .it_item_wslot      (),
+      .it_group_valid     (),
+      .it_group_ready     (1'b0),
+      .it_group_item_first(),
+      .it_group_ctx       ({`VMD_ITER_CTX_W{1'b0}}),
+      .iter_x_ready       ({`VMD_ITER_CTX{1'b0}}),
+      .iter_busy          (1'b0),
       .grp_valid         (grp_valid),
       .grp_ready         (grp_ready),
       .grp_slot          (grp_slot),
@@ -663,9 +681,9 @@ module vmd_top #(
       .pass_antennas  (pass_antennas),
       .pass_ainv_buf  (pass_ainv_buf),
       .pass_shift     (pass_shift),
-      .pass_iter      (1'b0),
-      .pass_ctx       ({`VMD_ITER_CTX_W{1'b0}}),
-      .pass_wslot     (2'd0),
+      .pass_iter      (pass_iter),
+      .pass_ctx       (pass_ctx),
+      .pass_wslot     (pass_wslot),
       .pass_done_valid(pass_done_valid),
       .pass_done_type (pass_done_type),
       .pass_done_hreg (pass_done_hreg),
