@@ -337,15 +337,17 @@ gamma               kappa, rho, rsqrt, gamma                  68
 An item entry holds these values together with the item's job slot,
 layer count, ITERS, the Y shift ``sA - 12 - e`` and the pivot flag, and
 every group reads them through its context. The latencies are fixed, so
-``vmd_iter_ctrl`` accepts the command of the item's first group 14
-cycles before its step sizes are complete. This is safe because the
-array delivers the first sum of a MF pass at least ``VMD_MF_SUM_MIN``
-(12) cycles after accepting it, and the sums of layer quad ``q`` at
-least ``q`` cycles after the first. A MF pass can then start 26 cycles
-after its Gram pass ended, with 16 cycles from the Gram pass's last
-issue cycle to its last entry. gamma is needed only by the results of
-the second ITER pass and the demapper values only when the item's first
-group is drained, and ``iter_x_ready`` and the item port wait for them.
+``vmd_iter_ctrl`` accepts the command of the item's first group from the
+cycle after the item's last Gram entry, 21 cycles before the first quad
+of its step sizes is complete. This is safe because the array delivers
+the first sum of a MF pass at least ``VMD_MF_SUM_MIN`` (24) cycles after
+accepting it, and the sums of layer quad ``q`` at least ``q`` cycles
+after the first, so every quad is in place four cycles before its first
+sum. A MF pass can then be accepted 26 cycles after its Gram pass's last
+issue cycle, 24 of which the array takes to deliver the last entry.
+gamma is needed only by the results of the second ITER pass and the
+demapper values only when the item's first group is drained, and
+``iter_x_ready`` and the item port wait for them.
 
 Group update
 ~~~~~~~~~~~~
@@ -377,27 +379,34 @@ Cycle Work
 MF sums and the first-order step bypass the gamma stages with the same
 latency, so the lanes never carry two beats into one stage. The
 saturations of ``Y`` and of the step never change a result of the model
-(numerics chapter). ``iter_x_ready`` of the context rises in cycle 13
-of the pass's last sum.
+(numerics chapter).
+
+``iter_x_ready`` of the context rises in cycle 4 of the pass's last sum,
+before the last row of ``X`` is written in cycle 12. The array reads an
+operand row ``VMD_X_RD_MIN`` (10) cycles after accepting its pass at the
+earliest, so a pass accepted in cycle 4 reads its first row in cycle 14,
+and every row at least two cycles after its write. The x buffers swap in
+cycle 4 too, once the update has read both for the pass's last sum.
 
 Recurrence latency
 ~~~~~~~~~~~~~~~~~~
 
 The recurrence of a group runs from an ITER pass's last issue cycle
 through the array and ``vmd_iter_ctrl`` to the first cycle in which the
-next ITER pass of the group can be accepted. Its budget is 32 cycles:
+next ITER pass of the group can be accepted. It takes 29 cycles:
 
 ========================================================= ==========
 Segment                                                   Cycles
 ========================================================= ==========
-Array, last issue cycle to last sum on the sum port       at most 16
-``vmd_iter_ctrl``, last sum to ``iter_x_ready``            13
+Array, last issue cycle to last sum on the sum port       24
+``vmd_iter_ctrl``, last sum to ``iter_x_ready``            4
 Sequencer, ``iter_x_ready`` to pass acceptance            1
-Margin                                                    2
 ========================================================= ==========
 
-The same path from a MF pass's last issue cycle takes at most 30
-cycles, against a 58-cycle gap in the schedule below.
+The path from a MF pass's last issue cycle to the group's first ITER
+pass is as long. Two passes of one group therefore need 28 cycles
+between the end of one and the start of the next, and the schedule below
+leaves at least 34.
 
 Schedule
 ~~~~~~~~
@@ -417,47 +426,50 @@ different ITERS, and without this a later group could finish first and
 its estimates would enter the estimate FIFO out of order. Passes of one
 kind otherwise go in item and group order. With one group per item
 (per-symbol channel, 1-PRB blocks) at ITERS 2 the steady state repeats
-every 118 cycles with no idle cycle:
+every 119 cycles with one idle cycle:
 
 ======== ================= ======= ================================================
 Start    Pass              Cycles  Note
 ======== ================= ======= ================================================
 0        ITER0(n)          12      58 cycles after MF(n) ended
-12       MF(n+1)           48      24 cycles after Gram(n+1) ended
-60       ITER1(n)          12      48 cycles after ITER0(n) ended
-72       Gram(n+2)         34      H(n+2) is in the register that MF(n) freed
-106      ITER2(n)          12      34 cycles after ITER1(n) ended, the final pass
+12       idle              1       the step sizes of item n+1 are not yet in place
+13       MF(n+1)           48      26 cycles after the last issue cycle of Gram(n+1)
+61       ITER1(n)          12      49 cycles after ITER0(n) ended
+73       Gram(n+2)         34      H(n+2) is in the register that MF(n) freed
+107      ITER2(n)          12      34 cycles after ITER1(n) ended, the final pass
 ======== ================= ======= ================================================
 
-The gaps between the ITER passes of one group (48 and 34 cycles) cover
-the 32-cycle recurrence. Aq(n+2) is written during MF(n+2), about 90
+The gaps between the passes of one group (58, 49 and 34 cycles) cover the
+28 cycles of the recurrence. Aq(n+2) is written during MF(n+2), about 80
 cycles before ITER0(n+2) reads it. At most three W slots (Aq of n, n+1
 and n+2) and three group contexts are in use.
 
 The unit testbench of ``vmd_iter_ctrl`` runs this rule against an array
-model with the latencies of this chapter (16 cycles from an issue cycle
-to its sums). At 64 x 16 it measures these cycles per item in steady
-state (``G`` groups per item, ``run_iter_ctrl.py --layers 16 --antennas
-64 --item-stall 0`` with ``--groups G --iters ITERS``):
+model with the latencies of this chapter (sums 24 cycles after their
+issue cycle, operand reads 10 cycles after it). At 64 x 16 it measures
+these cycles per item in steady state, between the first and the third
+quarter of the items (``run_iter_ctrl.py --seeds 7 --layers 16 --antennas
+64 --item-stall 0`` with ``--groups G --iters ITERS`` and ``--rate``; the
+row of one group at ITERS 2 is ``iter_ctrl_rate``):
 
 =========== ========= ========= ========= =========
 Groups      ITERS 1   ITERS 2   ITERS 3   ITERS 4
 =========== ========= ========= ========= =========
-1           120       120       132       142
-4 (hold)    328       382       433       484
-13 (hold)   972       1,128     1,282     1,444
+1           119       119       131       142
+4 (hold)    323       370       418       466
+13 (hold)   971       1,136     1,293     1,457
 =========== ========= ========= ========= =========
 
 The array's work per item is ``34 + G (48 + 12 (ITERS + 1))`` cycles.
-The rule loses at most 4 percent against it, except at ITERS 1 and 2
-with one group per item (120 against 106 and 118 cycles). There the
+The rule loses at most 1.5 percent against it, except at ITERS 1 and 2
+with one group per item (119 against 106 and 118 cycles). There the
 item period is bound by the path from one Gram pass through the step
 sizes to the next MF pass, which needs 26 cycles where the schedule
-above leaves 24. Fewer layers shorten the Gram pass, and fewer antennas
-the MF pass, and the same rule applies. The rate target's case (64 x
-16, 256QAM, ITERS 2, per-symbol channel, 150 PRBs by 13 symbols) needs
-1,950 items at 120 cycles (``iter_ctrl_rate``), 234,000 cycles of the
-245,760.
+above would leave 25. Fewer layers shorten the Gram pass, and fewer
+antennas the MF pass, and the same rule applies. The rate target's case
+(64 x 16, 256QAM, ITERS 2, per-symbol channel, 150 PRBs by 13 symbols)
+needs 1,950 items at 119 cycles (``iter_ctrl_rate``), 232,050 cycles of
+the 245,760.
 
 W slots
 ~~~~~~~
@@ -484,7 +496,7 @@ holds ``Y`` and two x buffers. The result of an ITER pass overwrites
 cycle 0 and writes the same RE in cycle 12, and no pass reads
 ``X_(k-1)`` after that, so a third buffer is not needed. The array reads
 ``X_k`` while the update writes the other buffer, and the two swap when
-the pass's last result is written.
+``iter_x_ready`` rises.
 
 ========================== ============================================ ==========
 Storage                    Size                                         Form
@@ -817,11 +829,15 @@ mod 4``, and ports from ``4C`` up are idle. Every sum leaves a fixed
 number of cycles after its issue cycle, the same for MF and ITER passes
 (the ITER pass's shorter adder tree is delayed to match), so sums of two
 passes never share a cycle or interleave (assertion ``a_sum_contiguous``
-in ``vmd_iter_ctrl_checker``). That latency is at most 16 cycles. The
-first sum of a pass arrives at least ``VMD_MF_SUM_MIN`` (12) cycles
-after its acceptance, and in a MF pass the sums of layer quad ``q``
-(layers ``4q`` to ``4q+3``) at least ``q`` cycles after its first sum.
-The array reads the operand of every RE of an ITER pass exactly once.
+in ``vmd_iter_ctrl_checker``). That latency is 24 cycles. The first sum
+of a pass arrives at least ``VMD_MF_SUM_MIN`` (24) cycles after its
+acceptance, and in a MF pass the sums of layer quad ``q`` (layers ``4q``
+to ``4q+3``) at least ``q`` cycles after its first sum. The array reads
+the operand of every RE of an ITER pass exactly once, at least
+``VMD_X_RD_MIN`` (10) cycles after accepting the pass. The early group
+command and ``iter_x_ready`` rely on both bounds, and the checker holds
+the array to them (``a_sum_min``, ``a_read_min``, and ``a_read_written``
+for the row writes).
 Entries for layers at or above the layer count are zero on
 ``x_rd_data`` and ``aq_data``.
 
@@ -843,9 +859,9 @@ it_group_valid/ready    seq>iter   One group, before its MF pass; ready when a g
 it_group_item_first     seq>iter   The group opens the next item
 it_group_ctx[1:0]       iter>seq   Context of the next group; the sequencer copies it
                                    into ``pass_ctx`` of the group's passes
-iter_x_ready[3:0]       iter>seq   Level per context: the operand of the context's
-                                   next ITER pass is complete, with Aq and gamma;
-                                   low from that pass's acceptance
+iter_x_ready[3:0]       iter>seq   Level per context: a pass accepted now finds the
+                                   operand of the context's next ITER pass complete,
+                                   with Aq and gamma; low from that pass's acceptance
 iter_busy               iter>seq   Some group context is in use
 ======================= ========== ==================================================
 
@@ -861,7 +877,8 @@ Towards the demapper ``vmd_iter_ctrl`` drives a second estimate port
 (``iter_est_*``, in the format of the array's) and a second item port
 (``iter_item_*``, in the format of the solver's ``item_*``, in item
 order). The top ORs the two estimate ports, which are never valid in
-the same cycle. The demapper takes the item of a group with
+the same cycle (``a_est_exclusive`` in ``vmd_top_checker``), and takes
+their fields from the valid one. The demapper takes the item of a group with
 ``grp_item_first`` from the solver or from ``vmd_iter_ctrl`` by the
 MODE of the group's job, so each source stays in its own item order.
 A pivot-flagged iterative item is reported on
@@ -916,9 +933,6 @@ every W entry to zero, and ``grp_pivot`` is set on every one of its
 groups, including the one with ``grp_item_first``. The demapper writes
 zero LLRs for such a group, and the SINR report counts the item's SINR as
 zero for every data symbol of the item.
-
-The demapper's ``iter_item_*`` port is tied off at the top until
-``vmd_iter_ctrl`` is wired.
 
 The demapper sends LLRs to the write engine on ``llr_valid``/``llr_ready``
 with ``llr_slot``, ``llr_prb_index``, ``llr_symbol_index``, ``llr_re``,

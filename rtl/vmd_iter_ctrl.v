@@ -75,7 +75,6 @@ module vmd_iter_ctrl (
   localparam DIAG_W = `VMD_ITER_DIAG_W;
   localparam A_W = `VMD_ITER_A_W;
   localparam NB_W = `VMD_ITER_N_W;
-  localparam STEP_EARLY = 20 - `VMD_MF_SUM_MIN - 3;
 
   `include "vmd_iter_tables.vh"
 
@@ -219,20 +218,11 @@ module vmd_iter_ctrl (
       .unbias          (unbias)
   );
 
-  // Raise the early flag so that the sums of layer quad q meet its step sizes:
-  // quad q is complete 17 + q cycles after diag_valid, and its first sum comes
-  // no sooner than VMD_MF_SUM_MIN + q cycles after the MF pass is accepted.
-  wire [2:0] early_ctl;
-
-  vmd_array_pipe #(
-      .WIDTH(3),
-      .DEPTH(STEP_EARLY)
-  ) u_early (
-      .clk     (clk),
-      .rst_n   (rst_n && !flush),
-      .in_data ({diag_valid, gram_tag_reg}),
-      .out_data(early_ctl)
-  );
+  // Raise the early flag with the item's last Gram entry. Quad q of the step
+  // sizes is complete 21 + q cycles later, and the first sum of quad q comes
+  // VMD_MF_SUM_MIN + q cycles after a MF pass that follows the group command,
+  // so the step sizes are in place four cycles before they are needed.
+  wire early_set = gram_valid && gram_iter && gram_last;
 
   // Fill the item table
   integer t;
@@ -319,8 +309,8 @@ module vmd_iter_ctrl (
       if (noise_zero_valid) begin
         item_pivot_reg[noise_zero_tag] <= 1'b1;
       end
-      if (early_ctl[2]) begin
-        item_early_reg[early_ctl[1:0]] <= 1'b1;
+      if (early_set) begin
+        item_early_reg[gram_tag_reg] <= 1'b1;
       end
       if (aq_done) begin
         item_aq_reg[gram_tag_reg] <= 1'b1;
@@ -369,9 +359,11 @@ module vmd_iter_ctrl (
 
   wire pass_iter_fire = pass_valid && pass_ready && (pass_type == `VMD_PASS_ITER);
   wire sum_iter_last = sum_valid[0] && sum_iter && sum_last;
+  wire next_valid;
+  wire [`VMD_ITER_CTX_W-1:0] next_ctx;
+  wire next_iter;
   wire done_valid;
   wire [`VMD_ITER_CTX_W-1:0] done_ctx;
-  wire done_iter;
   wire done_final;
   integer c;
 
@@ -403,11 +395,11 @@ module vmd_iter_ctrl (
       if (sum_iter_last) begin
         ctx_results_reg[sum_ctx] <= ctx_results_reg[sum_ctx] + 3'd1;
       end
-      if (done_valid && !done_final) begin
-        ctx_complete_reg[done_ctx] <= 1'b1;
+      if (next_valid) begin
+        ctx_complete_reg[next_ctx] <= 1'b1;
       end
-      if (done_valid && done_iter && !done_final) begin
-        ctx_current_reg[done_ctx] <= !ctx_current_reg[done_ctx];
+      if (next_valid && next_iter) begin
+        ctx_current_reg[next_ctx] <= !ctx_current_reg[next_ctx];
       end
       if (done_valid && done_final) begin
         ctx_busy_reg[done_ctx] <= 1'b0;
@@ -472,9 +464,11 @@ module vmd_iter_ctrl (
       .x_rd_ctx   (x_rd_ctx),
       .x_rd_re    (x_rd_re),
       .x_rd_data  (x_rd_data),
+      .next_valid (next_valid),
+      .next_ctx   (next_ctx),
+      .next_iter  (next_iter),
       .done_valid (done_valid),
       .done_ctx   (done_ctx),
-      .done_iter  (done_iter),
       .done_final (done_final),
       .est_valid  (iter_est_valid),
       .est_re     (iter_est_re),

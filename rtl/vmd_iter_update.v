@@ -29,10 +29,13 @@ module vmd_iter_update (
     input  wire [                `VMD_ITER_CTX_W-1:0] x_rd_ctx,
     input  wire [                      `VMD_RE_W-1:0] x_rd_re,
     output reg  [                              511:0] x_rd_data,
+    // Operand of the next pass complete for any pass accepted from the next cycle
+    output wire                                       next_valid,
+    output wire [                `VMD_ITER_CTX_W-1:0] next_ctx,
+    output wire                                       next_iter,
     // Last result of a pass, in the cycle it is written
     output wire                                       done_valid,
     output wire [                `VMD_ITER_CTX_W-1:0] done_ctx,
-    output wire                                       done_iter,
     output wire                                       done_final,
     // Final estimates
     output reg  [                 `VMD_EST_PORTS-1:0] est_valid,
@@ -51,6 +54,7 @@ module vmd_iter_update (
   localparam SUM_W = 2 * `VMD_SUM_W;
   localparam Y_STAGE = 3;
   localparam X_STAGE = 11;
+  localparam NEXT_STAGE = X_STAGE + 2 - `VMD_X_RD_MIN;
 
   // State: two x buffers and Y per context, one row per RE
   wire [2*ROWS*16*X_W-1:0] x_flat;
@@ -190,7 +194,6 @@ module vmd_iter_update (
   wire [PORTS*4-1:0] y_layer = y_ctl[PORTS*4-1:0];
 
   wire [PORTS-1:0] x_valid = x_ctl[CTL_W-1-:PORTS];
-  wire x_iter = x_ctl[CTL_W-PORTS-1];
   wire x_final = x_ctl[CTL_W-PORTS-2];
   wire x_last = x_ctl[CTL_W-PORTS-3];
   wire x_buf = x_ctl[CTL_W-PORTS-4];
@@ -292,8 +295,28 @@ module vmd_iter_update (
 
   assign done_valid = x_valid[0] && x_last;
   assign done_ctx   = x_ctx;
-  assign done_iter  = x_iter;
   assign done_final = x_final;
+
+  // Announce the next operand before its last row is written. The array reads
+  // an operand row VMD_X_RD_MIN cycles after accepting the pass at the
+  // earliest, so a pass accepted after next_valid reads every row at least
+  // two cycles after its write, and with the buffers already swapped.
+  localparam NEXT_W = 3 + `VMD_ITER_CTX_W;
+  wire [NEXT_W-1:0] next_ctl;
+
+  vmd_array_pipe #(
+      .WIDTH(NEXT_W),
+      .DEPTH(NEXT_STAGE - 1)
+  ) u_next_ctl (
+      .clk     (clk),
+      .rst_n   (rst_n && !flush),
+      .in_data ({beat_valid_reg[0] && beat_last_reg, beat_iter_reg, beat_final_reg, beat_ctx_reg}),
+      .out_data(next_ctl)
+  );
+
+  assign next_valid = next_ctl[NEXT_W-1] && !next_ctl[NEXT_W-3];
+  assign next_iter  = next_ctl[NEXT_W-2];
+  assign next_ctx   = next_ctl[`VMD_ITER_CTX_W-1:0];
 
   always @(posedge clk) begin
     est_re    <= x_re;

@@ -12,6 +12,7 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
     .it_group_item_first(it_group_item_first),
     .iter_x_ready(iter_x_ready),
     .pass_iter_fire(pass_iter_fire),
+    .pass_mf_fire(pass_valid && pass_ready && (pass_type == `VMD_PASS_MF)),
     .pass_ctx(pass_ctx),
     .ctx_busy(ctx_busy_reg),
     .gram_take(gram_valid && gram_iter),
@@ -34,5 +35,7 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
     .x_rd_ctx(x_rd_ctx),
     .sum_valid(sum_valid),
     .sum_layer(sum_layer),
-    .ctx_steps(ctx_steps)
+    .ctx_steps(ctx_steps),
+    .done_valid(done_valid),
+    .done_ctx(done_ctx)
 );

@@ -14,6 +14,7 @@ module vmd_iter_ctrl_checker (
     input logic                        it_group_item_first,
     input logic [                 3:0] iter_x_ready,
     input logic                        pass_iter_fire,
+    input logic                        pass_mf_fire,
     input logic [                 1:0] pass_ctx,
     input logic [                 3:0] ctx_busy,
     input logic                        gram_take,
@@ -36,7 +37,9 @@ module vmd_iter_ctrl_checker (
     input logic [                 1:0] x_rd_ctx,
     input logic [  `VMD_EST_PORTS-1:0] sum_valid,
     input logic [`VMD_EST_PORTS*4-1:0] sum_layer,
-    input logic [                11:0] ctx_steps
+    input logic [                11:0] ctx_steps,
+    input logic                        done_valid,
+    input logic [                 1:0] done_ctx
 );
 
   // A MF sum of layer quad q needs the first q + 1 step quads of its item
@@ -138,6 +141,55 @@ module vmd_iter_ctrl_checker (
   a_sum_busy :
   assert property (@(posedge clk) disable iff (!rst_n || flush) sum_any |-> ctx_busy[sum_ctx])
   else $error("sums for a free context");
+
+  // Count the cycles since each context's last MF or ITER pass
+  localparam AGE_MAX = 63;
+  logic [5:0] age[4];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 4; c++) begin
+      if (!rst_n || flush) begin
+        age[c] <= AGE_MAX;
+      end else if ((pass_iter_fire || pass_mf_fire) && (pass_ctx == c)) begin
+        age[c] <= 6'd1;
+      end else if (age[c] != AGE_MAX) begin
+        age[c] <= age[c] + 6'd1;
+      end
+    end
+  end
+
+  // The array keeps its latencies: early group commands and operand
+  // announcements depend on them
+  a_sum_min :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      sum_any |-> age[sum_ctx] >= `VMD_MF_SUM_MIN)
+  else $error("sum sooner than VMD_MF_SUM_MIN after its pass");
+
+  a_read_min :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      x_rd_valid |-> age[x_rd_ctx] >= `VMD_X_RD_MIN)
+  else $error("operand read sooner than VMD_X_RD_MIN after its pass");
+
+  // Rows of a context are written until the last result of its pass
+  logic [3:0] writing;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 4; c++) begin
+      if (!rst_n || flush) begin
+        writing[c] <= 1'b0;
+      end else if (sum_any && (sum_ctx == c)) begin
+        writing[c] <= 1'b1;
+      end else if (done_valid && (done_ctx == c)) begin
+        writing[c] <= 1'b0;
+      end
+    end
+  end
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      x_rd_valid |-> !(sum_any && (sum_ctx == x_rd_ctx)) &&
+      !(writing[x_rd_ctx] && !(done_valid && (done_ctx == x_rd_ctx))))
+  else $error("operand read before the last write of the previous pass");
 
   // Estimates: the last beat carries layer 0
   a_est_last :

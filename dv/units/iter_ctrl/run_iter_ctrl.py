@@ -268,10 +268,15 @@ def main():
         count, done, start = compare(out, items, len(prefix), prefix_groups)
         failures += count
         if args.rate and done:
-            times = sorted(done.values())
-            low, high = len(times) // 4, 3 * len(times) // 4
-            per_item = (times[high] - times[low]) / max(1, high - low)
-            print(f"steady state: {per_item:.1f} cycles per group between groups {low} and {high}")
+            ends = []
+            group = prefix_groups
+            for item in items[len(prefix):]:
+                group += len(item["groups"])
+                if group - 1 in done:
+                    ends.append(done[group - 1])
+            low, high = len(ends) // 4, 3 * len(ends) // 4
+            per_item = (ends[high] - ends[low]) / max(1, high - low)
+            print(f"steady state: {per_item:.1f} cycles per item between items {low} and {high}")
             if per_item > args.rate:
                 print(f"FAIL: {per_item:.1f} cycles per item, above {args.rate}")
                 failures += 1

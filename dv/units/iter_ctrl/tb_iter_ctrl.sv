@@ -9,7 +9,8 @@ module tb_iter_ctrl;
   localparam MAX_ITEMS = 512;
   localparam MAX_GROUPS = 1024;
   localparam RING = 1024;
-  localparam LATENCY = 16;
+  localparam LATENCY = 24;
+  localparam X_READ_DELAY = 10;
   localparam WATCHDOG = 4000;
 
   reg clk = 1'b0;
@@ -336,12 +337,13 @@ module tb_iter_ctrl;
     array_free = now + 12 / copies * period;
   endtask
 
-  // Schedule one ITER pass: operand reads now, sums once the operands return
+  // Schedule one ITER pass: operand reads with the ops, sums once the operands
+  // return
   task automatic issue_iter(input integer g, input integer now);
     integer r;
     integer at;
     for (r = 0; r < 12; r = r + 1) begin
-      at = (now + r) % RING;
+      at = (now + r + X_READ_DELAY) % RING;
       sched_read_valid[at] = 1'b1;
       sched_read_ctx[at]   = group_ctx_of[g];
       sched_read_re[at]    = r;
@@ -363,7 +365,7 @@ module tb_iter_ctrl;
     reg signed [39:0] accum_im;
     i = group_item[g];
     slot = i % 4;
-    at = (read_cycle + LATENCY) % RING;
+    at = (read_cycle + LATENCY - X_READ_DELAY) % RING;
     sched_sum_valid[at] = 16'd0;
     sched_sum_iter[at] = 1'b1;
     sched_sum_ctx[at] = group_ctx_of[g];
