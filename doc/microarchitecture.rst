@@ -342,9 +342,12 @@ cycle after the item's last Gram entry, 21 cycles before the first quad
 of its step sizes is complete. This is safe because the array delivers
 the first sum of a MF pass at least ``VMD_MF_SUM_MIN`` (24) cycles after
 accepting it, and the sums of layer quad ``q`` at least ``q`` cycles
-after the first, so every quad is in place four cycles before its first
-sum. A MF pass can then be accepted 26 cycles after its Gram pass's last
-issue cycle, 24 of which the array takes to deliver the last entry.
+after the first. Every quad is then in place three cycles before its
+first sum, even when the sequencer accepts the MF pass in the cycle of
+its group command. A MF pass can then be accepted 25 cycles after its
+Gram pass's last issue cycle, 24 of which the array takes to deliver the
+last entry, or 26 when the sequencer takes a cycle from the group
+command to the pass, as the unit testbench does.
 gamma is needed only by the results of the second ITER pass and the
 demapper values only when the item's first group is drained, and
 ``iter_x_ready`` and the item port wait for them.
@@ -881,10 +884,11 @@ the same cycle (``a_est_exclusive`` in ``vmd_top_checker``), and takes
 their fields from the valid one. The demapper takes the item of a group with
 ``grp_item_first`` from the solver or from ``vmd_iter_ctrl`` by the
 MODE of the group's job, so each source stays in its own item order.
-A pivot-flagged iterative item is reported on
+``vmd_iter_ctrl`` also reports a pivot-flagged item on
 ``iter_pivot_valid``/``iter_pivot_ready`` with ``iter_pivot_slot``. The
-top counts it for the scheduler like a solver pivot and holds it off in
-a cycle with ``solve_done_valid`` and ``solve_done_pivot``.
+top ties ``iter_pivot_ready`` high and leaves the report unused, because
+the demapper counts the pivot-flagged items of both sources when it takes
+their parameters.
 
 Solver
 ~~~~~~

@@ -28,13 +28,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'axi_attr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'chan_beat_err'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_data_lane.v" -match "*'sb_rd_err'*"
 
-// The iterative ports of the array stay open until the iterative control
-// is wired into the top level.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'x_rd_*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'gram_iter'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'sum_*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'it_item_*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/vmd_top.v" -match "*'it_group_*"
+// Pivot-flagged iterative items are counted from the demapper's item port,
+// so the iterative control's pivot report is not consumed.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'iter_pivot_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'iter_pivot_slot'*"
 
 // Builds below 64 PEs keep only the Aq rows of their PE groups, because
 // they never run iterative mode.

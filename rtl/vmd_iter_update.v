@@ -105,6 +105,13 @@ module vmd_iter_update (
     end
   end
 
+  // Select the context's step sizes first, then each port's layer, so every
+  // select is aligned to its own width
+  localparam A_ROW_W = 16 * `VMD_ITER_A_W;
+  localparam N_ROW_W = 16 * `VMD_ITER_N_W;
+  wire [A_ROW_W-1:0] sum_a_row = ctx_a[sum_ctx*A_ROW_W+:A_ROW_W];
+  wire [N_ROW_W-1:0] sum_n_row = ctx_n[sum_ctx*N_ROW_W+:N_ROW_W];
+
   always @(posedge clk) begin
     beat_iter_reg      <= sum_iter;
     beat_first_reg     <= ctx_first[sum_ctx];
@@ -120,9 +127,9 @@ module vmd_iter_update (
     beat_gamma_reg     <= ctx_gamma[sum_ctx*`VMD_ITER_GAMMA_W+:`VMD_ITER_GAMMA_W];
     for (port = 0; port < PORTS; port = port + 1) begin
       beat_a_reg[port*`VMD_ITER_A_W+:`VMD_ITER_A_W] <=
-          ctx_a[(sum_ctx*16+sum_layer[port*4+:4])*`VMD_ITER_A_W+:`VMD_ITER_A_W];
+          sum_a_row[sum_layer[port*4+:4]*`VMD_ITER_A_W+:`VMD_ITER_A_W];
       beat_n_reg[port*`VMD_ITER_N_W+:`VMD_ITER_N_W] <=
-          ctx_n[(sum_ctx*16+sum_layer[port*4+:4])*`VMD_ITER_N_W+:`VMD_ITER_N_W];
+          sum_n_row[sum_layer[port*4+:4]*`VMD_ITER_N_W+:`VMD_ITER_N_W];
     end
   end
 
@@ -330,6 +337,9 @@ module vmd_iter_update (
   reg [`VMD_LAYER_W-1:0] x_rd_layers_reg;
   integer layer;
 
+  // Select the row first, so the wide select is aligned to a row
+  wire [16*X_W-1:0] x_rd_row = x_flat[x_rd_row_reg*16*X_W+:16*X_W];
+
   always @(posedge clk) begin
     x_rd_valid_reg <= x_rd_valid;
     x_rd_row_reg    <= {1'b0, {3'd0, x_rd_ctx} * RES[6:0] + {3'd0, x_rd_re}} +
@@ -338,7 +348,7 @@ module vmd_iter_update (
     for (layer = 0; layer < 16; layer = layer + 1) begin
       if (x_rd_valid_reg) begin
         x_rd_data[layer*X_W+:X_W] <= (layer < x_rd_layers_reg) ?
-            x_flat[(x_rd_row_reg*16+layer)*X_W+:X_W] : {X_W{1'b0}};
+            x_rd_row[layer*X_W+:X_W] : {X_W{1'b0}};
       end
     end
   end

@@ -8,6 +8,7 @@
 -f rtl/vmd_mac_array.f
 -f rtl/vmd_array_seq.f
 -f rtl/vmd_ldl_solver.f
+-f rtl/vmd_iter_ctrl.f
 -f rtl/vmd_sinr_report.f
 -f rtl/vmd_demapper.f
 rtl/vmd_top.v

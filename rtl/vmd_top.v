@@ -85,7 +85,7 @@ module vmd_top #(
   localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
 
   // Descriptor features of this build: everything but iterative mode, which
-  // the descriptor check rejects as UNSUPPORTED until it is wired
+  // the descriptor check rejects as UNSUPPORTED until the sequencer issues it
   localparam [4:0] FEATURES = 5'b11110;
 
   // Reset
@@ -220,6 +220,7 @@ module vmd_top #(
   wire                                       pass_done_hreg;
   wire [                                1:0] hreg_busy;
   wire                                       gram_valid;
+  wire                                       gram_iter;
   wire [                                7:0] gram_index;
   wire [                     `VMD_LANES-1:0] gram_mask;
   wire [       `VMD_LANES*2*`VMD_GRAM_W-1:0] gram_data;
@@ -228,6 +229,49 @@ module vmd_top #(
   wire                                       ainv_rd_buf;
   wire [                                5:0] ainv_rd_index;
   wire [       `VMD_LANES*2*`VMD_AINV_W-1:0] ainv_rd_data;
+  wire [                 `VMD_EST_PORTS-1:0] array_est_valid;
+  wire [       `VMD_EST_PORTS*`VMD_RE_W-1:0] array_est_re;
+  wire [               `VMD_EST_PORTS*4-1:0] array_est_layer;
+  wire [     `VMD_EST_PORTS*`VMD_CPLX_W-1:0] array_est_data;
+  wire                                       array_est_last;
+
+  // Iterative control
+  wire                                       it_item_valid;
+  wire                                       it_item_ready;
+  wire [                    `VMD_SLOT_W-1:0] it_item_slot;
+  wire [                  `VMD_SIGMA2_W-1:0] it_item_sigma2;
+  wire [                     `VMD_EXP_W-1:0] it_item_exp;
+  wire [                                1:0] it_item_wslot;
+  wire                                       it_group_valid;
+  wire                                       it_group_ready;
+  wire                                       it_group_item_first;
+  wire [                `VMD_ITER_CTX_W-1:0] it_group_ctx;
+  wire [                  `VMD_ITER_CTX-1:0] iter_x_ready;
+  wire                                       iter_busy;
+  wire [                 `VMD_EST_PORTS-1:0] sum_valid;
+  wire                                       sum_iter;
+  wire [                `VMD_ITER_CTX_W-1:0] sum_ctx;
+  wire [       `VMD_EST_PORTS*`VMD_RE_W-1:0] sum_re;
+  wire [               `VMD_EST_PORTS*4-1:0] sum_layer;
+  wire [    `VMD_EST_PORTS*2*`VMD_SUM_W-1:0] sum_data;
+  wire                                       sum_last;
+  wire                                       x_rd_valid;
+  wire [                `VMD_ITER_CTX_W-1:0] x_rd_ctx;
+  wire [                      `VMD_RE_W-1:0] x_rd_re;
+  wire [                              511:0] x_rd_data;
+  wire                                       aq_valid;
+  wire [                                1:0] aq_wslot;
+  wire [                                3:0] aq_col;
+  wire [                              511:0] aq_data;
+  wire [                 `VMD_EST_PORTS-1:0] iter_est_valid;
+  wire [       `VMD_EST_PORTS*`VMD_RE_W-1:0] iter_est_re;
+  wire [               `VMD_EST_PORTS*4-1:0] iter_est_layer;
+  wire [     `VMD_EST_PORTS*`VMD_CPLX_W-1:0] iter_est_data;
+  wire                                       iter_est_last;
+  wire                                       iter_pivot_valid;
+  wire [                    `VMD_SLOT_W-1:0] iter_pivot_slot;
+
+  // Estimates of both sources
   wire [                 `VMD_EST_PORTS-1:0] est_valid;
   wire [       `VMD_EST_PORTS*`VMD_RE_W-1:0] est_re;
   wire [               `VMD_EST_PORTS*4-1:0] est_layer;
@@ -254,10 +298,12 @@ module vmd_top #(
   wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] item_llr_scale;
   wire [             `VMD_MAX_LAYERS*32-1:0] item_sinr;
   wire                                       item_pivot;
-  // Iterative item port of the demapper, tied off until the iterative control is wired
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                       iter_item_valid;
   wire                                       iter_item_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  `VMD_MAX_LAYERS*`VMD_UNBIAS_W-1:0] iter_item_unbias;
+  wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] iter_item_llr_scale;
+  wire [             `VMD_MAX_LAYERS*32-1:0] iter_item_sinr;
+  wire                                       iter_item_pivot;
 
   // Demapper
   wire                                       grp_valid;
@@ -603,18 +649,18 @@ module vmd_top #(
       .solve_done_shift  (solve_done_shift),
       .ainv_release_valid(ainv_release_valid),
       .ainv_release_buf  (ainv_release_buf),
-      .it_item_valid      (),
-      .it_item_ready      (1'b0),
-      .it_item_slot       (),
-      .it_item_sigma2     (),
-      .it_item_exp        (),
-      .it_item_wslot      (),
-      .it_group_valid     (),
-      .it_group_ready     (1'b0),
-      .it_group_item_first(),
-      .it_group_ctx       ({`VMD_ITER_CTX_W{1'b0}}),
-      .iter_x_ready       ({`VMD_ITER_CTX{1'b0}}),
-      .iter_busy          (1'b0),
+      .it_item_valid      (it_item_valid),
+      .it_item_ready      (it_item_ready),
+      .it_item_slot       (it_item_slot),
+      .it_item_sigma2     (it_item_sigma2),
+      .it_item_exp        (it_item_exp),
+      .it_item_wslot      (it_item_wslot),
+      .it_group_valid     (it_group_valid),
+      .it_group_ready     (it_group_ready),
+      .it_group_item_first(it_group_item_first),
+      .it_group_ctx       (it_group_ctx),
+      .iter_x_ready       (iter_x_ready),
+      .iter_busy          (iter_busy),
       .grp_valid         (grp_valid),
       .grp_ready         (grp_ready),
       .grp_slot          (grp_slot),
@@ -696,38 +742,157 @@ module vmd_top #(
       .ainv_rd_buf    (ainv_rd_buf),
       .ainv_rd_index  (ainv_rd_index),
       .ainv_rd_data   (ainv_rd_data),
-      .x_rd_valid     (),
-      .x_rd_ctx       (),
-      .x_rd_re        (),
-      .x_rd_data      (512'd0),
-      .aq_valid       (1'b0),
-      .aq_wslot       (2'd0),
-      .aq_col         (4'd0),
-      .aq_data        (512'd0),
+      .x_rd_valid     (x_rd_valid),
+      .x_rd_ctx       (x_rd_ctx),
+      .x_rd_re        (x_rd_re),
+      .x_rd_data      (x_rd_data),
+      .aq_valid       (aq_valid),
+      .aq_wslot       (aq_wslot),
+      .aq_col         (aq_col),
+      .aq_data        (aq_data),
       .lane_pop       (lane_pop),
       .lane_pop_tag   (lane_pop_tag),
       .lane_valid     (lane_valid),
       .lane_tag       (lane_tag),
       .lane_data      (lane_data),
       .gram_valid     (gram_valid),
-      .gram_iter      (),
+      .gram_iter      (gram_iter),
       .gram_index     (gram_index),
       .gram_mask      (gram_mask),
       .gram_data      (gram_data),
       .gram_last      (gram_last),
-      .est_valid      (est_valid),
-      .est_re         (est_re),
-      .est_layer      (est_layer),
-      .est_data       (est_data),
-      .est_last       (est_last),
-      .sum_valid      (),
-      .sum_iter       (),
-      .sum_ctx        (),
-      .sum_re         (),
-      .sum_layer      (),
-      .sum_data       (),
-      .sum_last       ()
+      .est_valid      (array_est_valid),
+      .est_re         (array_est_re),
+      .est_layer      (array_est_layer),
+      .est_data       (array_est_data),
+      .est_last       (array_est_last),
+      .sum_valid      (sum_valid),
+      .sum_iter       (sum_iter),
+      .sum_ctx        (sum_ctx),
+      .sum_re         (sum_re),
+      .sum_layer      (sum_layer),
+      .sum_data       (sum_data),
+      .sum_last       (sum_last)
   );
+
+  // Iterative control, only in the 64-PE build because the ITER pass needs
+  // the whole array
+  generate
+    if (PE_COUNT >= 64) begin : g_iter
+      vmd_iter_ctrl u_iter_ctrl (
+          .clk                (clk),
+          .rst_n              (rst_sync_n),
+          .flush              (flush),
+          .job_desc           (job_desc),
+          .it_item_valid      (it_item_valid),
+          .it_item_ready      (it_item_ready),
+          .it_item_slot       (it_item_slot),
+          .it_item_sigma2     (it_item_sigma2),
+          .it_item_exp        (it_item_exp),
+          .it_item_wslot      (it_item_wslot),
+          .it_group_valid     (it_group_valid),
+          .it_group_ready     (it_group_ready),
+          .it_group_item_first(it_group_item_first),
+          .it_group_ctx       (it_group_ctx),
+          .iter_x_ready       (iter_x_ready),
+          .iter_busy          (iter_busy),
+          .pass_valid         (pass_valid),
+          .pass_ready         (pass_ready),
+          .pass_type          (pass_type),
+          .pass_ctx           (pass_ctx),
+          .gram_valid         (gram_valid),
+          .gram_iter          (gram_iter),
+          .gram_index         (gram_index),
+          .gram_mask          (gram_mask),
+          .gram_data          (gram_data),
+          .gram_last          (gram_last),
+          .sum_valid          (sum_valid),
+          .sum_iter           (sum_iter),
+          .sum_ctx            (sum_ctx),
+          .sum_re             (sum_re),
+          .sum_layer          (sum_layer),
+          .sum_data           (sum_data),
+          .sum_last           (sum_last),
+          .x_rd_valid         (x_rd_valid),
+          .x_rd_ctx           (x_rd_ctx),
+          .x_rd_re            (x_rd_re),
+          .x_rd_data          (x_rd_data),
+          .aq_valid           (aq_valid),
+          .aq_wslot           (aq_wslot),
+          .aq_col             (aq_col),
+          .aq_data            (aq_data),
+          .iter_est_valid     (iter_est_valid),
+          .iter_est_re        (iter_est_re),
+          .iter_est_layer     (iter_est_layer),
+          .iter_est_data      (iter_est_data),
+          .iter_est_last      (iter_est_last),
+          .iter_item_valid    (iter_item_valid),
+          .iter_item_ready    (iter_item_ready),
+          .iter_item_unbias   (iter_item_unbias),
+          .iter_item_llr_scale(iter_item_llr_scale),
+          .iter_item_sinr     (iter_item_sinr),
+          .iter_item_pivot    (iter_item_pivot),
+          // Pivot-flagged items are counted from the demapper's item ports
+          .iter_pivot_valid   (iter_pivot_valid),
+          .iter_pivot_ready   (1'b1),
+          .iter_pivot_slot    (iter_pivot_slot)
+      );
+    end else begin : g_no_iter
+      wire unused_iter = ^{
+        it_item_valid,
+        it_item_slot,
+        it_item_sigma2,
+        it_item_exp,
+        it_item_wslot,
+        it_group_valid,
+        it_group_item_first,
+        sum_valid,
+        sum_iter,
+        sum_ctx,
+        sum_re,
+        sum_layer,
+        sum_data,
+        sum_last,
+        x_rd_valid,
+        x_rd_ctx,
+        x_rd_re,
+        iter_item_ready
+      };
+
+      assign it_item_ready       = 1'b0;
+      assign it_group_ready      = 1'b0;
+      assign it_group_ctx        = {`VMD_ITER_CTX_W{1'b0}};
+      assign iter_x_ready        = {`VMD_ITER_CTX{1'b0}};
+      assign iter_busy           = 1'b0;
+      assign x_rd_data           = 512'd0;
+      assign aq_valid            = 1'b0;
+      assign aq_wslot            = 2'd0;
+      assign aq_col              = 4'd0;
+      assign aq_data             = 512'd0;
+      assign iter_est_valid      = {`VMD_EST_PORTS{1'b0}};
+      assign iter_est_re         = {`VMD_EST_PORTS * `VMD_RE_W{1'b0}};
+      assign iter_est_layer      = {`VMD_EST_PORTS * 4{1'b0}};
+      assign iter_est_data       = {`VMD_EST_PORTS * `VMD_CPLX_W{1'b0}};
+      assign iter_est_last       = 1'b0;
+      assign iter_item_valid     = 1'b0;
+      assign iter_item_unbias    = {`VMD_MAX_LAYERS * `VMD_UNBIAS_W{1'b0}};
+      assign iter_item_llr_scale = {`VMD_MAX_LAYERS * `VMD_LLRSCALE_W{1'b0}};
+      assign iter_item_sinr      = {`VMD_MAX_LAYERS * 32{1'b0}};
+      assign iter_item_pivot     = 1'b0;
+      assign iter_pivot_valid    = 1'b0;
+      assign iter_pivot_slot     = {`VMD_SLOT_W{1'b0}};
+    end
+  endgenerate
+
+  // Merge the estimate ports, which are never valid in one cycle. The fields
+  // are selected rather than ORed because neither source zeroes them when idle.
+  wire iter_est_any = |iter_est_valid;
+
+  assign est_valid = array_est_valid | iter_est_valid;
+  assign est_re    = iter_est_any ? iter_est_re : array_est_re;
+  assign est_layer = iter_est_any ? iter_est_layer : array_est_layer;
+  assign est_data  = iter_est_any ? iter_est_data : array_est_data;
+  assign est_last  = array_est_last | iter_est_last;
 
   vmd_ldl_solver u_ldl_solver (
       .clk               (clk),
@@ -740,7 +905,7 @@ module vmd_top #(
       .solve_slot        (solve_slot),
       .solve_layers      (solve_layers),
       .solve_sigma2      (solve_sigma2),
-      .gram_valid        (gram_valid),
+      .gram_valid        (gram_valid && !gram_iter),
       .gram_index        (gram_index),
       .gram_mask         (gram_mask),
       .gram_data         (gram_data),
@@ -796,12 +961,12 @@ module vmd_top #(
       .item_llr_scale     (item_llr_scale),
       .item_sinr          (item_sinr),
       .item_pivot         (item_pivot),
-      .iter_item_valid    (1'b0),
+      .iter_item_valid    (iter_item_valid),
       .iter_item_ready    (iter_item_ready),
-      .iter_item_unbias   ({`VMD_MAX_LAYERS * `VMD_UNBIAS_W{1'b0}}),
-      .iter_item_llr_scale({`VMD_MAX_LAYERS * `VMD_LLRSCALE_W{1'b0}}),
-      .iter_item_sinr     ({`VMD_MAX_LAYERS * 32{1'b0}}),
-      .iter_item_pivot    (1'b0),
+      .iter_item_unbias   (iter_item_unbias),
+      .iter_item_llr_scale(iter_item_llr_scale),
+      .iter_item_sinr     (iter_item_sinr),
+      .iter_item_pivot    (iter_item_pivot),
       .llr_valid          (llr_valid),
       .llr_ready          (llr_ready),
       .llr_slot           (llr_slot),

@@ -1,0 +1,2 @@
+dv/checkers/vmd_top_checker.sv
+dv/checkers/vmd_top_bind.sv
