@@ -316,21 +316,6 @@ module vmd_array_seq #(
       .item_data       (item_data)
   );
 
-  // Iterative items are not issued yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_iter = it_item_ready | it_group_ready | (|it_group_ctx) | (|iter_x_ready) | iter_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign pass_iter = 1'b0;
-  assign pass_ctx = {`VMD_ITER_CTX_W{1'b0}};
-  assign pass_wslot = 2'd0;
-  assign it_item_valid = 1'b0;
-  assign it_item_slot = {`VMD_SLOT_W{1'b0}};
-  assign it_item_sigma2 = {`VMD_SIGMA2_W{1'b0}};
-  assign it_item_exp = {`VMD_EXP_W{1'b0}};
-  assign it_item_wslot = 2'd0;
-  assign it_group_valid = 1'b0;
-  assign it_group_item_first = 1'b0;
-
   // Pass issue
   vmd_seq_issue #(
       .SB_DEPTH(SB_DEPTH),
@@ -373,6 +358,9 @@ module vmd_array_seq #(
       .pass_antennas     (pass_antennas),
       .pass_ainv_buf     (pass_ainv_buf),
       .pass_shift        (pass_shift),
+      .pass_iter         (pass_iter),
+      .pass_ctx          (pass_ctx),
+      .pass_wslot        (pass_wslot),
       .pass_done_valid   (pass_done_valid),
       .est_valid         (est_valid),
       .est_last          (est_last),
@@ -388,6 +376,18 @@ module vmd_array_seq #(
       .solve_done_shift  (solve_done_shift),
       .ainv_release_valid(ainv_release_valid),
       .ainv_release_buf  (ainv_release_buf),
+      .it_item_valid     (it_item_valid),
+      .it_item_ready     (it_item_ready),
+      .it_item_slot      (it_item_slot),
+      .it_item_sigma2    (it_item_sigma2),
+      .it_item_exp       (it_item_exp),
+      .it_item_wslot     (it_item_wslot),
+      .it_group_valid    (it_group_valid),
+      .it_group_ready    (it_group_ready),
+      .it_group_item_first(it_group_item_first),
+      .it_group_ctx      (it_group_ctx),
+      .iter_x_ready      (iter_x_ready),
+      .iter_busy         (iter_busy),
       .grp_valid         (grp_valid),
       .grp_ready         (grp_ready),
       .grp_slot          (grp_slot),

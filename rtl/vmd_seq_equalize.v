@@ -25,6 +25,7 @@ module vmd_seq_equalize #(
     input  wire [         ITEM_W-1:0] re_item,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       re_solved,
+    input  wire                       re_iter,
     output wire                       re_advance,
     input  wire [     `VMD_EXP_W-1:0] re_exp,
     input  wire                       re_ainv_ready,
@@ -48,8 +49,20 @@ module vmd_seq_equalize #(
     output wire                      re_last_group,
     output wire                      re_item_done,
     output wire                      re_present,
+    output wire [`VMD_ITER_CTX_W-1:0] re_ctx,
+    output wire [    `VMD_PRB_W-1:0] re_prb_index,
+    output wire [    `VMD_SYM_W-1:0] re_symbol_index,
+    output wire                      re_first,
+    output wire                      re_queue,
     input  wire [`VMD_EST_PORTS-1:0] est_valid,
     input  wire                      est_last,
+
+    // Group command of an iterative item
+    input  wire                       grp_hold,
+    output reg                        it_group_valid,
+    input  wire                       it_group_ready,
+    output reg                        it_group_item_first,
+    input  wire [`VMD_ITER_CTX_W-1:0] it_group_ctx,
 
     // Estimate FIFO reservation
     output reg                    grp_valid,
@@ -79,6 +92,7 @@ module vmd_seq_equalize #(
   localparam R_GRP = 3'd3;
   localparam R_PASS = 3'd4;
   localparam R_END = 3'd5;
+  localparam R_ITEM_GROUP = 3'd6;
 
   reg  [                                 2:0] re_state_reg;
   reg  [                           SYM_W-1:0] re_symbol_reg;
@@ -93,8 +107,8 @@ module vmd_seq_equalize #(
   reg  [                       2*GROUP_W-1:0] retired_reg;
   reg  [                                 7:0] flight_queue_reg;
   reg  [                                 3:0] flight_count_reg;
+  reg  [                 `VMD_ITER_CTX_W-1:0] re_ctx_reg;
 
-  wire                                        re_queue;
   wire                                        re_failed;
   wire [                    `VMD_SYMBOLS-1:0] re_mask;
   wire                                        re_time_mode;
@@ -126,11 +140,15 @@ module vmd_seq_equalize #(
   wire [                    `VMD_SHIFT_W-1:0] est_shift;
   wire                                        est_done;
   wire                                        grp_fire;
+  wire                                        item_group_fire;
   wire                                        retire_fire;
   wire                                        re_all_retired;
 
   // Job of the item
   assign re_queue  = re_item[`VMD_SEQ_F_QUEUE];
+  assign re_prb_index = re_item[`VMD_SEQ_F_BLOCK_PRB+:PRB_W] + {7'd0, re_prb_reg};
+  assign re_symbol_index = re_data_symbol_reg;
+  assign re_first = re_first_reg;
   assign re_failed = queue_fail[re_queue];
   assign re_slot   = re_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
 
@@ -177,8 +195,11 @@ module vmd_seq_equalize #(
   assign re_present = re_need <= {{(CREDIT_W - COUNT_W + 1) {1'b0}}, sb_count};
   assign filter_offer  = (re_state_reg == R_FILTER) && re_ainv_ready &&
                          ((w_busy & re_w_need) == {`VMD_W_SLOTS{1'b0}});
-  assign group_offer = re_state_reg == R_PASS;
-  assign re_item_done  = ((re_state_reg == R_PASS) && take_re && re_last_group) ||
+  // An MF pass may be chosen in the cycle its group command is taken
+  assign item_group_fire = (re_state_reg == R_ITEM_GROUP) && it_group_ready;
+  assign group_offer = (re_state_reg == R_PASS) || item_group_fire;
+  assign re_ctx = item_group_fire ? it_group_ctx : re_ctx_reg;
+  assign re_item_done  = (group_offer && take_re && re_last_group) ||
                          ((re_state_reg == R_GROUP) && !re_requested && re_failed);
 
   // Shifts from the A^-1 exponent and the block exponent
@@ -221,6 +242,9 @@ module vmd_seq_equalize #(
       grp_item_first     <= 1'b0;
       grp_drop           <= 1'b0;
       grp_job_end        <= 1'b0;
+      it_group_valid     <= 1'b0;
+      it_group_item_first <= 1'b0;
+      re_ctx_reg         <= {`VMD_ITER_CTX_W{1'b0}};
     end else begin
       case (re_state_reg)
         R_IDLE: begin
@@ -233,7 +257,7 @@ module vmd_seq_equalize #(
             re_first_reg       <= 1'b1;
             if (re_item[`VMD_SEQ_F_END]) begin
               re_state_reg <= R_END;
-            end else if (re_solved) begin
+            end else if (re_solved && !re_iter) begin
               re_state_reg <= R_FILTER;
             end else begin
               re_state_reg <= R_GROUP;
@@ -248,7 +272,11 @@ module vmd_seq_equalize #(
           end
         end
         R_GROUP: begin
-          if (re_requested && re_present && !abort) begin
+          if (re_requested && re_present && !abort && re_solved && re_iter) begin
+            it_group_valid      <= 1'b1;
+            it_group_item_first <= re_first_reg;
+            re_state_reg        <= R_ITEM_GROUP;
+          end else if (re_requested && re_present && !abort && !grp_hold && !(re_solved && re_iter)) begin
             grp_valid        <= 1'b1;
             grp_slot         <= re_slot;
             grp_prb_index    <= re_item[`VMD_SEQ_F_BLOCK_PRB+:PRB_W] + {7'd0, re_prb_reg};
@@ -268,7 +296,12 @@ module vmd_seq_equalize #(
             re_state_reg <= R_PASS;
           end
         end
-        R_PASS: begin
+        R_PASS, R_ITEM_GROUP: begin
+          if (item_group_fire) begin
+            it_group_valid <= 1'b0;
+            re_ctx_reg     <= it_group_ctx;
+            re_state_reg   <= R_PASS;
+          end
           if (take_re) begin
             re_first_reg <= 1'b0;
             re_group_reg <= re_group_reg + 1'b1;

@@ -45,15 +45,18 @@ module vmd_seq_issue #(
     input  wire [`VMD_SIGMA2_W-1:0] hload_done_sigma2,
 
     // Array passes
-    output reg                       pass_valid,
+    output wire                      pass_valid,
     input  wire                      pass_ready,
-    output reg  [   `VMD_PASS_W-1:0] pass_type,
-    output reg  [   `VMD_SLOT_W-1:0] pass_slot,
-    output reg                       pass_hreg,
-    output reg  [  `VMD_LAYER_W-1:0] pass_layers,
-    output reg  [    `VMD_ANT_W-1:0] pass_antennas,
-    output reg                       pass_ainv_buf,
-    output reg  [  `VMD_SHIFT_W-1:0] pass_shift,
+    output wire [   `VMD_PASS_W-1:0] pass_type,
+    output wire [   `VMD_SLOT_W-1:0] pass_slot,
+    output wire                      pass_hreg,
+    output wire [  `VMD_LAYER_W-1:0] pass_layers,
+    output wire [    `VMD_ANT_W-1:0] pass_antennas,
+    output wire                      pass_ainv_buf,
+    output wire [  `VMD_SHIFT_W-1:0] pass_shift,
+    output wire                      pass_iter,
+    output wire [`VMD_ITER_CTX_W-1:0] pass_ctx,
+    output wire [               1:0] pass_wslot,
     input  wire                      pass_done_valid,
     input  wire [`VMD_EST_PORTS-1:0] est_valid,
     input  wire                      est_last,
@@ -71,6 +74,20 @@ module vmd_seq_issue #(
     input  wire [`VMD_AINV_EXP_W-1:0] solve_done_shift,
     output reg                        ainv_release_valid,
     output reg                        ainv_release_buf,
+
+    // Iteration control
+    output reg                        it_item_valid,
+    input  wire                       it_item_ready,
+    output reg  [    `VMD_SLOT_W-1:0] it_item_slot,
+    output reg  [  `VMD_SIGMA2_W-1:0] it_item_sigma2,
+    output reg  [     `VMD_EXP_W-1:0] it_item_exp,
+    output reg  [                1:0] it_item_wslot,
+    output wire                       it_group_valid,
+    input  wire                       it_group_ready,
+    output wire                       it_group_item_first,
+    input  wire [`VMD_ITER_CTX_W-1:0] it_group_ctx,
+    input  wire [  `VMD_ITER_CTX-1:0] iter_x_ready,
+    input  wire                       iter_busy,
 
     // Estimate FIFO reservation
     output wire                   grp_valid,
@@ -90,14 +107,13 @@ module vmd_seq_issue #(
 );
 
   localparam PRB_W = `VMD_PRB_W;
-  localparam RELEASE_W = 4 + `VMD_W_SLOTS;
-  localparam FLIGHT_DEPTH = 16;
-  localparam FLIGHT_PTR_W = 4;
+  localparam SLOTS = `VMD_W_SLOTS;
 
   // Gram stage states
   localparam G_IDLE = 2'd0;
   localparam G_SOLVE = 2'd1;
   localparam G_PASS = 2'd2;
+  localparam G_ITEM = 2'd3;
 
   // Item ring
   reg  [                        4*ITEM_W-1:0] ring_reg;
@@ -109,6 +125,9 @@ module vmd_seq_issue #(
   reg  [                                 3:0] item_hreg_reg;
   reg  [                                 3:0] solved_item_reg;
   reg  [                                 3:0] item_buf_reg;
+  reg  [                                 3:0] item_iter_reg;
+  reg  [                                 3:0] granted_reg;
+  reg  [                                 7:0] item_wslot_reg;
 
   // Shared resources
   reg                                         next_hreg_reg;
@@ -122,15 +141,6 @@ module vmd_seq_issue #(
   reg  [                                 1:0] ainv_ready_reg;
   reg  [               2*`VMD_AINV_EXP_W-1:0] ainv_shift_reg;
   reg  [                                 1:0] ainv_pivot_reg;
-  reg  [                    `VMD_W_SLOTS-1:0] w_busy_reg;
-
-  // Releases that wait for the end of the pass reading them
-  reg  [                       RELEASE_W-1:0] pass_release_reg;
-  reg  [          FLIGHT_DEPTH*RELEASE_W-1:0] flight_release_reg;
-  reg  [                    FLIGHT_PTR_W-1:0] flight_head_reg;
-  reg  [                      FLIGHT_PTR_W:0] flight_fill_reg;
-  reg  [                    `VMD_W_SLOTS-1:0] w_wait_reg;
-  reg  [                    `VMD_W_SLOTS-1:0] w_hold_reg;
 
   // Stage state
   reg  [                                 1:0] gram_state_reg;
@@ -158,45 +168,97 @@ module vmd_seq_issue #(
   wire                                        gram_hreg;
   wire                                        gram_gate;
   wire                                        gram_skip;
+  wire                                        gram_free_hreg;
+  wire                                        gram_ready;
   wire                                        gram_start;
+  wire                                        gram_iter;
+  wire                                        gram_iter_start;
+  wire                                        gram_done_now;
   wire                                        gram_offer;
   wire [                     `VMD_SLOT_W-1:0] gram_slot;
   wire [                    `VMD_LAYER_W-1:0] gram_layers;
   wire [                      `VMD_ANT_W-1:0] gram_antennas;
+  wire [                               2:0] earlier;
+  wire                                        earlier_granted;
+  wire [                          SLOTS-1:0] w_iter_free;
+  wire [                                 1:0] w_pick;
 
   wire                                        re_solved;
   wire                                        re_hreg;
   wire                                        re_buf;
+  wire                                        re_iter;
   wire                                        re_advance;
   wire [                     `VMD_SLOT_W-1:0] re_slot;
   wire [                    `VMD_LAYER_W-1:0] re_layers;
   wire [                      `VMD_ANT_W-1:0] re_antennas;
   wire [                    `VMD_SHIFT_W-1:0] re_pass_shift;
+  wire [                 `VMD_ITER_CTX_W-1:0] re_ctx;
+  wire [                          PRB_W-1:0] re_prb_index;
+  wire [                      `VMD_SYM_W-1:0] re_symbol_index;
+  wire                                        re_first;
+  wire                                        re_queue;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                       RELEASE_W-1:0] done_release;
   wire                                        re_present;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                        re_last_group;
   wire [                    `VMD_W_SLOTS-1:0] re_w_need;
+  wire [                    `VMD_W_SLOTS-1:0] w_filter_busy;
   wire                                        filter_offer;
   wire                                        group_offer;
+  wire                                        mf_offer;
   wire                                        re_offer;
+  wire                                        re_item_done;
+
+  wire                                        iter_offer;
+  wire [                 `VMD_ITER_CTX_W-1:0] iter_ctx;
+  wire [                     `VMD_SLOT_W-1:0] iter_slot;
+  wire [                               1:0] iter_wslot;
+  wire [                          SLOTS-1:0] iter_close;
+  wire                                        iter_live;
+  wire                                        iter_grp_pending;
+  wire [                    `VMD_LAYER_W-1:0] iter_layers;
+  wire [                      `VMD_ANT_W-1:0] iter_antennas;
 
   wire                                        pass_fire;
-  wire                                        pass_load;
+  wire                                        take_iter;
+  wire                                        take_mf;
   wire                                        take_gram;
   wire                                        take_re;
-
-  wire [                       RELEASE_W-1:0] attach_release;
-  wire [                    `VMD_W_SLOTS-1:0] loose_w;
-  wire                                        w_needs_fire;
-  wire [                    FLIGHT_PTR_W-1:0] flight_tail;
-  wire [                      FLIGHT_PTR_W:0] flight_left;
+  wire                                        take_any;
+  wire [                                 1:0] take_free_hreg;
+  wire [                                 1:0] take_free_buf;
+  wire [                          SLOTS-1:0] take_free_w;
+  wire [                          SLOTS-1:0] take_read_w;
+  wire [                          SLOTS-1:0] filter_w;
+  wire [                          SLOTS-1:0] loose_w;
+  wire [                                 1:0] idle_free_hreg;
+  wire [                          SLOTS-1:0] idle_free_w;
   wire [                                 1:0] free_hreg;
   wire [                                 1:0] free_buf;
-  wire [                    `VMD_W_SLOTS-1:0] free_w;
-  wire                                        gram_free_hreg;
-  wire                                        re_item_done;
+
+  // State kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                    `VMD_W_SLOTS-1:0] w_busy;
+  wire                                        iter_final;
+  wire [                                 4:0] flight_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Estimate FIFO commands of the two stages
+  wire                                        dir_grp_valid;
+  wire                                        dir_grp_ready;
+  wire [                     `VMD_SLOT_W-1:0] dir_grp_slot;
+  wire [                          PRB_W-1:0] dir_grp_prb_index;
+  wire [                      `VMD_SYM_W-1:0] dir_grp_symbol_index;
+  wire                                        dir_grp_item_first;
+  wire                                        dir_grp_drop;
+  wire                                        dir_grp_job_end;
+  wire                                        dir_grp_pivot;
+  wire                                        it_grp_valid;
+  wire [                     `VMD_SLOT_W-1:0] it_grp_slot;
+  wire [                          PRB_W-1:0] it_grp_prb_index;
+  wire [                      `VMD_SYM_W-1:0] it_grp_symbol_index;
+  wire                                        it_grp_item_first;
+  wire                                        it_grp_drop;
 
   // Unused job fields
   wire [                                31:0] unused_tag;
@@ -236,6 +298,7 @@ module vmd_seq_issue #(
   assign gram_failed = queue_fail[gram_queue];
   assign gram_hreg = item_hreg_reg[gram_ptr_reg[1:0]];
   assign gram_slot = gram_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
+  assign gram_iter = job_desc[gram_slot*`VMD_DESC_W+32+:2] == `VMD_MODE_ITERATIVE;
   assign gram_gate = gram_item[`VMD_SEQ_F_GROUP+:GROUP_W] < requested_groups[gram_queue*GROUP_W+:GROUP_W];
   assign gram_skip            = gram_has && (gram_state_reg == G_IDLE) &&
                                 (gram_item[`VMD_SEQ_F_END] || !loaded_item_reg[gram_ptr_reg[1:0]] ||
@@ -243,10 +306,22 @@ module vmd_seq_issue #(
   assign gram_free_hreg       = gram_has && (gram_state_reg == G_IDLE) && !gram_item[`VMD_SEQ_F_END] &&
                                 loaded_item_reg[gram_ptr_reg[1:0]] && gram_failed &&
                                 hreg_loaded_reg[gram_hreg];
-  assign gram_start           = gram_has && (gram_state_reg == G_IDLE) && !gram_skip &&
-                                !gram_failed && hreg_loaded_reg[gram_hreg] &&
-                                !buf_busy_reg[next_buf_reg] && gram_gate && !abort;
-  assign gram_offer = gram_state_reg == G_PASS;
+  assign gram_ready           = gram_has && (gram_state_reg == G_IDLE) && !gram_skip &&
+                                !gram_failed && gram_gate && !abort;
+  assign gram_start = gram_ready && hreg_loaded_reg[gram_hreg] && !gram_iter && !buf_busy_reg[next_buf_reg];
+  assign gram_offer = (gram_state_reg == G_PASS) || ((gram_state_reg == G_ITEM) && it_item_ready);
+
+  // An iterative item takes the lowest free W slot, after every earlier item has its slots
+  assign earlier = gram_ptr_reg - re_ptr_reg;
+  assign earlier_granted = ((earlier <= 3'd0) || granted_reg[re_ptr_reg[1:0]]) &&
+                           ((earlier <= 3'd1) || granted_reg[re_ptr_reg[1:0]+2'd1]) &&
+                           ((earlier <= 3'd2) || granted_reg[re_ptr_reg[1:0]+2'd2]) &&
+                           ((earlier <= 3'd3) || granted_reg[re_ptr_reg[1:0]+2'd3]);
+  assign w_pick = w_iter_free[0] ? 2'd0 : w_iter_free[1] ? 2'd1 : w_iter_free[2] ? 2'd2 : 2'd3;
+  // The item command may leave in the cycle its H register completes
+  assign gram_done_now = hload_done_valid && (hload_done_hreg == gram_hreg);
+  assign gram_iter_start = gram_ready && (hreg_loaded_reg[gram_hreg] || gram_done_now) && gram_iter &&
+                           earlier_granted && (w_iter_free != 4'b0000);
 
   vmd_seq_job_fields gram_fields (
       .job_desc     (job_desc),
@@ -270,143 +345,219 @@ module vmd_seq_issue #(
   assign re_solved = solved_item_reg[re_ptr_reg[1:0]];
   assign re_hreg   = item_hreg_reg[re_ptr_reg[1:0]];
   assign re_buf    = item_buf_reg[re_ptr_reg[1:0]];
-  assign re_offer  = filter_offer || group_offer;
+  assign re_iter   = item_iter_reg[re_ptr_reg[1:0]];
+  assign mf_offer  = group_offer && re_iter;
+  assign re_offer  = filter_offer || (group_offer && !re_iter && !iter_busy);
 
   vmd_seq_equalize #(
       .SB_DEPTH(SB_DEPTH),
       .GROUP_W (GROUP_W),
       .ITEM_W  (ITEM_W)
   ) equalize (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (flush),
+      .abort              (abort),
+      .job_desc           (job_desc),
+      .queue_fail         (queue_fail),
+      .requested_groups   (requested_groups),
+      .job_retire         (job_retire),
+      .re_has             (re_has),
+      .re_item            (re_item),
+      .re_solved          (re_solved),
+      .re_iter            (re_iter),
+      .re_advance         (re_advance),
+      .re_exp             (hreg_exp_reg[re_hreg*`VMD_EXP_W+:`VMD_EXP_W]),
+      .re_ainv_ready      (ainv_ready_reg[re_buf]),
+      .re_ainv_shift      (ainv_shift_reg[re_buf*`VMD_AINV_EXP_W+:`VMD_AINV_EXP_W]),
+      .re_ainv_pivot      (ainv_pivot_reg[re_buf]),
+      .w_busy             (w_filter_busy),
+      .sb_count           (sb_count),
+      .sb_rd_en           (sb_rd_en),
+      .filter_offer       (filter_offer),
+      .group_offer        (group_offer),
+      .take_re            (take_re || take_mf),
+      .re_slot            (re_slot),
+      .re_layers          (re_layers),
+      .re_antennas        (re_antennas),
+      .re_pass_shift      (re_pass_shift),
+      .re_w_need          (re_w_need),
+      .re_last_group      (re_last_group),
+      .re_item_done       (re_item_done),
+      .re_present         (re_present),
+      .re_ctx             (re_ctx),
+      .re_prb_index       (re_prb_index),
+      .re_symbol_index    (re_symbol_index),
+      .re_first           (re_first),
+      .re_queue           (re_queue),
+      .est_valid          (est_valid),
+      .est_last           (est_last),
+      .grp_hold           (iter_grp_pending || it_grp_valid),
+      .it_group_valid     (it_group_valid),
+      .it_group_ready     (it_group_ready),
+      .it_group_item_first(it_group_item_first),
+      .it_group_ctx       (it_group_ctx),
+      .grp_valid          (dir_grp_valid),
+      .grp_ready          (dir_grp_ready),
+      .grp_slot           (dir_grp_slot),
+      .grp_prb_index      (dir_grp_prb_index),
+      .grp_symbol_index   (dir_grp_symbol_index),
+      .grp_item_first     (dir_grp_item_first),
+      .grp_drop           (dir_grp_drop),
+      .grp_job_end        (dir_grp_job_end),
+      .grp_pivot          (dir_grp_pivot),
+      .committed_beats    (committed_beats),
+      .issued_groups      (issued_groups),
+      .retired_groups     (retired_groups)
+  );
+
+  // ITER passes of the groups in iteration
+  vmd_seq_iterate iterate (
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
       .abort           (abort),
       .job_desc        (job_desc),
       .queue_fail      (queue_fail),
-      .requested_groups(requested_groups),
-      .job_retire      (job_retire),
-      .re_has          (re_has),
-      .re_item         (re_item),
-      .re_solved       (re_solved),
-      .re_advance      (re_advance),
-      .re_exp          (hreg_exp_reg[re_hreg*`VMD_EXP_W+:`VMD_EXP_W]),
-      .re_ainv_ready   (ainv_ready_reg[re_buf]),
-      .re_ainv_shift   (ainv_shift_reg[re_buf*`VMD_AINV_EXP_W+:`VMD_AINV_EXP_W]),
-      .re_ainv_pivot   (ainv_pivot_reg[re_buf]),
-      .w_busy          (w_busy_reg),
-      .sb_count        (sb_count),
-      .sb_rd_en        (sb_rd_en),
-      .filter_offer    (filter_offer),
-      .group_offer     (group_offer),
-      .take_re         (take_re),
-      .re_slot         (re_slot),
-      .re_layers       (re_layers),
-      .re_antennas     (re_antennas),
-      .re_pass_shift   (re_pass_shift),
-      .re_w_need       (re_w_need),
-      .re_last_group   (re_last_group),
-      .re_item_done    (re_item_done),
-      .re_present      (re_present),
-      .est_valid       (est_valid),
-      .est_last        (est_last),
-      .grp_valid       (grp_valid),
+      .mf_take         (take_mf),
+      .mf_ctx          (re_ctx),
+      .mf_queue        (re_queue),
+      .mf_slot         (re_slot),
+      .mf_prb_index    (re_prb_index),
+      .mf_symbol_index (re_symbol_index),
+      .mf_item_first   (re_first),
+      .mf_item_last    (re_last_group),
+      .mf_wslot        (item_wslot_reg[re_ptr_reg[1:0]*2+:2]),
+      .iter_x_ready    (iter_x_ready),
+      .iter_offer      (iter_offer),
+      .take_iter       (take_iter),
+      .iter_ctx        (iter_ctx),
+      .iter_slot       (iter_slot),
+      .iter_wslot      (iter_wslot),
+      .iter_final      (iter_final),
+      .iter_close      (iter_close),
+      .grp_valid       (it_grp_valid),
       .grp_ready       (grp_ready),
-      .grp_slot        (grp_slot),
-      .grp_prb_index   (grp_prb_index),
-      .grp_symbol_index(grp_symbol_index),
-      .grp_item_first  (grp_item_first),
-      .grp_drop        (grp_drop),
-      .grp_job_end     (grp_job_end),
-      .grp_pivot       (grp_pivot),
-      .committed_beats (committed_beats),
-      .issued_groups   (issued_groups),
-      .retired_groups  (retired_groups)
+      .grp_slot        (it_grp_slot),
+      .grp_prb_index   (it_grp_prb_index),
+      .grp_symbol_index(it_grp_symbol_index),
+      .grp_item_first  (it_grp_item_first),
+      .grp_drop        (it_grp_drop),
+      .live            (iter_live),
+      .grp_pending     (iter_grp_pending)
   );
 
-  // Pass arbitration, Gram first
+  assign iter_layers = job_desc[iter_slot*`VMD_DESC_W+72+:`VMD_LAYER_W];
+  assign iter_antennas = job_desc[iter_slot*`VMD_DESC_W+64+:`VMD_ANT_W];
+
+  // One estimate FIFO port; direct groups wait until no iterative group is unreserved
+  assign grp_valid        = it_grp_valid || dir_grp_valid;
+  assign dir_grp_ready    = grp_ready && !it_grp_valid;
+  assign grp_slot         = it_grp_valid ? it_grp_slot : dir_grp_slot;
+  assign grp_prb_index    = it_grp_valid ? it_grp_prb_index : dir_grp_prb_index;
+  assign grp_symbol_index = it_grp_valid ? it_grp_symbol_index : dir_grp_symbol_index;
+  assign grp_item_first   = it_grp_valid ? it_grp_item_first : dir_grp_item_first;
+  assign grp_drop         = it_grp_valid ? it_grp_drop : dir_grp_drop;
+  assign grp_job_end      = !it_grp_valid && dir_grp_job_end;
+  assign grp_pivot        = !it_grp_valid && dir_grp_pivot;
+
+  // Pass choice: ITER, MF, Gram, then filter or RE
   assign pass_fire = pass_valid && pass_ready;
-  assign pass_load = (!pass_valid || pass_ready) && !abort;
-  assign take_gram = pass_load && gram_offer;
-  assign take_re   = pass_load && !gram_offer && re_offer;
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      pass_valid <= 1'b0;
-    end else if (take_gram || take_re) begin
-      pass_valid <= 1'b1;
-    end else if (pass_fire) begin
-      pass_valid <= 1'b0;
-    end
-  end
+  vmd_seq_pass pass (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .abort        (abort),
+      .iter_offer   (iter_offer),
+      .iter_slot    (iter_slot),
+      .iter_layers  (iter_layers),
+      .iter_antennas(iter_antennas),
+      .iter_ctx     (iter_ctx),
+      .iter_wslot   (iter_wslot),
+      .mf_offer     (mf_offer),
+      .gram_offer   (gram_offer),
+      .gram_slot    (gram_slot),
+      .gram_hreg    (gram_hreg),
+      .gram_layers  (gram_layers),
+      .gram_antennas(gram_antennas),
+      .gram_buf     (item_buf_reg[gram_ptr_reg[1:0]]),
+      .gram_iter    (item_iter_reg[gram_ptr_reg[1:0]]),
+      .re_offer     (re_offer),
+      .filter_offer (filter_offer),
+      .re_slot      (re_slot),
+      .re_hreg      (re_hreg),
+      .re_layers    (re_layers),
+      .re_antennas  (re_antennas),
+      .re_buf       (re_buf),
+      .re_shift     (re_pass_shift),
+      .re_ctx       (re_ctx),
+      .iter_live    (iter_live),
+      .take_iter    (take_iter),
+      .take_mf      (take_mf),
+      .take_gram    (take_gram),
+      .take_re      (take_re),
+      .take_any     (take_any),
+      .pass_valid   (pass_valid),
+      .pass_ready   (pass_ready),
+      .pass_type    (pass_type),
+      .pass_slot    (pass_slot),
+      .pass_hreg    (pass_hreg),
+      .pass_layers  (pass_layers),
+      .pass_antennas(pass_antennas),
+      .pass_ainv_buf(pass_ainv_buf),
+      .pass_shift   (pass_shift),
+      .pass_iter    (pass_iter),
+      .pass_ctx     (pass_ctx),
+      .pass_wslot   (pass_wslot)
+  );
 
-  always @(posedge clk) begin
-    if (take_gram) begin
-      pass_type     <= `VMD_PASS_GRAM;
-      pass_slot     <= gram_slot;
-      pass_hreg     <= gram_hreg;
-      pass_layers   <= gram_layers;
-      pass_antennas <= gram_antennas;
-      pass_ainv_buf <= item_buf_reg[gram_ptr_reg[1:0]];
-      pass_shift    <= {`VMD_SHIFT_W{1'b0}};
-    end else if (take_re) begin
-      pass_type     <= filter_offer ? `VMD_PASS_FILTER : `VMD_PASS_RE;
-      pass_slot     <= re_slot;
-      pass_hreg     <= re_hreg;
-      pass_layers   <= re_layers;
-      pass_antennas <= re_antennas;
-      pass_ainv_buf <= re_buf;
-      pass_shift    <= re_pass_shift;
-    end
-  end
+  // A filter frees its H register and A^-1 buffer at its pass_done, an iterative item
+  // its H register at the pass_done of its last MF pass and its Aq slot at that of its
+  // final ITER pass. The array reports passes in order.
+  assign take_free_hreg = ((take_re && filter_offer) || (take_mf && re_last_group)) ?
+                          (2'b01 << re_hreg) : 2'b00;
+  assign take_free_buf = (take_re && filter_offer) ? (2'b01 << re_buf) : 2'b00;
+  assign take_free_w = take_iter ? iter_close : {SLOTS{1'b0}};
+  assign take_read_w = take_iter ? (4'b0001 << iter_wslot) : take_re ? re_w_need : {SLOTS{1'b0}};
+  assign filter_w = (take_re && filter_offer) ? re_w_need : {SLOTS{1'b0}};
+  assign loose_w = re_iter ? {SLOTS{1'b0}} :
+                   ((take_re && group_offer && re_last_group && re_solved) ||
+                    (re_item_done && re_solved && !take_re)) ? re_w_need :
+                                                              {SLOTS{1'b0}};
 
-  // Tie the H register and A^-1 buffer of a filter to its pass and free them when
-  // the array reports that pass done; the array reports passes in order. W slots are
-  // free once the last RE pass reading them is accepted, because a later filter
-  // writes W only after its own issue cycles in the same pipeline.
-  assign attach_release = (take_re && filter_offer) ?
-                              {(2'b01 << re_hreg), (2'b01 << re_buf), {`VMD_W_SLOTS{1'b0}}} :
-                              {RELEASE_W{1'b0}};
-  assign loose_w        = ((take_re && group_offer && re_last_group && re_solved) ||
-                           (re_item_done && re_solved && !take_re)) ? re_w_need :
-                                                                      {`VMD_W_SLOTS{1'b0}};
-  assign w_needs_fire = take_gram || take_re || (pass_valid && !pass_fire);
-  assign flight_tail = flight_head_reg + flight_fill_reg[FLIGHT_PTR_W-1:0];
-  assign flight_left = flight_fill_reg - {{FLIGHT_PTR_W{1'b0}}, pass_done_valid};
-  assign done_release   = pass_done_valid ? flight_release_reg[flight_head_reg*RELEASE_W+:RELEASE_W] :
-                                            {RELEASE_W{1'b0}};
-  assign free_hreg = done_release[RELEASE_W-1-:2];
-  assign free_buf = done_release[RELEASE_W-3-:2];
-  assign free_w = w_hold_reg;
+  // An iterative item of a failed job that ends early frees its H register and Aq
+  // slot once the array and the iterations are idle
+  assign idle_free_hreg = (re_item_done && re_solved && re_iter && !take_mf) ? (2'b01 << re_hreg) : 2'b00;
+  assign idle_free_w = (re_item_done && re_solved && re_iter && !take_mf) ?
+                       (4'b0001 << item_wslot_reg[re_ptr_reg[1:0]*2+:2]) : {SLOTS{1'b0}};
 
-  always @(posedge clk) begin
-    if (take_gram || take_re) pass_release_reg <= attach_release;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      flight_release_reg <= {FLIGHT_DEPTH * RELEASE_W{1'b0}};
-      flight_head_reg    <= {FLIGHT_PTR_W{1'b0}};
-      flight_fill_reg    <= {(FLIGHT_PTR_W + 1) {1'b0}};
-      w_hold_reg         <= {`VMD_W_SLOTS{1'b0}};
-    end else begin
-      if (pass_done_valid) flight_head_reg <= flight_head_reg + 1'b1;
-      flight_fill_reg <= flight_left + {{FLIGHT_PTR_W{1'b0}}, pass_fire};
-      if (pass_fire) flight_release_reg[flight_tail*RELEASE_W+:RELEASE_W] <= pass_release_reg;
-
-      // Hold W slots of the last RE pass until it is accepted
-      w_hold_reg <= (pass_fire ? w_wait_reg : {`VMD_W_SLOTS{1'b0}}) |
-                    (w_needs_fire ? {`VMD_W_SLOTS{1'b0}} : loose_w);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      w_wait_reg <= {`VMD_W_SLOTS{1'b0}};
-    end else begin
-      w_wait_reg <= (pass_fire ? {`VMD_W_SLOTS{1'b0}} : w_wait_reg) |
-                    (w_needs_fire ? loose_w : {`VMD_W_SLOTS{1'b0}});
-    end
-  end
+  vmd_seq_slots slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .pass_valid     (pass_valid),
+      .pass_fire      (pass_fire),
+      .pass_done_valid(pass_done_valid),
+      .take           (take_any),
+      .take_free_hreg (take_free_hreg),
+      .take_free_buf  (take_free_buf),
+      .take_free_w    (take_free_w),
+      .take_read_w    (take_read_w),
+      .filter_w       (filter_w),
+      .loose_w        (loose_w),
+      .grant_w        (gram_iter_start ? (4'b0001 << w_pick) : 4'b0000),
+      .close_w        (take_free_w),
+      .idle_free_hreg (idle_free_hreg),
+      .idle_free_w    (idle_free_w),
+      .iter_live      (iter_live),
+      .free_hreg      (free_hreg),
+      .free_buf       (free_buf),
+      .w_filter_busy  (w_filter_busy),
+      .w_iter_free    (w_iter_free),
+      .w_busy         (w_busy),
+      .flight_fill    (flight_fill)
+  );
 
   // Fill the item ring
   always @(posedge clk) begin
@@ -434,7 +585,6 @@ module vmd_seq_issue #(
       ainv_ready_reg      <= 2'b00;
       ainv_shift_reg      <= {2 * `VMD_AINV_EXP_W{1'b0}};
       ainv_pivot_reg      <= 2'b00;
-      w_busy_reg          <= {`VMD_W_SLOTS{1'b0}};
       hload_valid         <= 1'b0;
       ainv_release_valid  <= 1'b0;
       ainv_release_buf    <= 1'b0;
@@ -483,7 +633,7 @@ module vmd_seq_issue #(
         ainv_pivot_reg[solve_done_buf]                                  <= solve_done_pivot;
       end
 
-      // Releases at the end of a pass, W slots taken by a filter
+      // Releases at the end of a pass
       if (free_hreg[0]) begin
         hreg_busy_reg[0]   <= 1'b0;
         hreg_loaded_reg[0] <= 1'b0;
@@ -500,7 +650,6 @@ module vmd_seq_issue #(
         buf_busy_reg[1]   <= 1'b0;
         ainv_ready_reg[1] <= 1'b0;
       end
-      w_busy_reg         <= (w_busy_reg | ((take_re && filter_offer) ? re_w_need : 4'd0)) & ~free_w;
       ainv_release_valid <= |free_buf;
       ainv_release_buf   <= free_buf[1];
     end
@@ -519,31 +668,58 @@ module vmd_seq_issue #(
     end
   end
 
-  // Solve command and Gram pass
+  // Solve or item command, then the Gram pass
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       gram_state_reg  <= G_IDLE;
       gram_ptr_reg    <= 3'd0;
       solved_item_reg <= 4'd0;
       item_buf_reg    <= 4'd0;
+      item_iter_reg   <= 4'd0;
+      granted_reg     <= 4'd0;
+      item_wslot_reg  <= 8'd0;
       solve_valid     <= 1'b0;
+      it_item_valid   <= 1'b0;
     end else begin
+      if (take_re && filter_offer) granted_reg[re_ptr_reg[1:0]] <= 1'b1;
       case (gram_state_reg)
         G_IDLE: begin
           if (gram_skip) begin
             solved_item_reg[gram_ptr_reg[1:0]] <= 1'b0;
+            item_iter_reg[gram_ptr_reg[1:0]]   <= 1'b0;
+            granted_reg[gram_ptr_reg[1:0]]     <= 1'b1;
             gram_ptr_reg                       <= gram_ptr_reg + 3'd1;
           end else if (gram_start) begin
             solved_item_reg[gram_ptr_reg[1:0]] <= 1'b1;
+            item_iter_reg[gram_ptr_reg[1:0]]   <= 1'b0;
+            granted_reg[gram_ptr_reg[1:0]]     <= 1'b0;
             item_buf_reg[gram_ptr_reg[1:0]]    <= next_buf_reg;
             solve_valid                        <= 1'b1;
             gram_state_reg                     <= G_SOLVE;
+          end else if (gram_iter_start) begin
+            solved_item_reg[gram_ptr_reg[1:0]]      <= 1'b1;
+            item_iter_reg[gram_ptr_reg[1:0]]        <= 1'b1;
+            granted_reg[gram_ptr_reg[1:0]]          <= 1'b1;
+            item_wslot_reg[gram_ptr_reg[1:0]*2+:2] <= w_pick;
+            it_item_valid                           <= 1'b1;
+            gram_state_reg                          <= G_ITEM;
           end
         end
         G_SOLVE: begin
           if (solve_ready) begin
             solve_valid    <= 1'b0;
             gram_state_reg <= G_PASS;
+          end
+        end
+        G_ITEM: begin
+          if (it_item_ready) begin
+            it_item_valid <= 1'b0;
+            if (take_gram) begin
+              gram_ptr_reg   <= gram_ptr_reg + 3'd1;
+              gram_state_reg <= G_IDLE;
+            end else begin
+              gram_state_reg <= G_PASS;
+            end
           end
         end
         G_PASS: begin
@@ -563,6 +739,16 @@ module vmd_seq_issue #(
       solve_slot   <= gram_slot;
       solve_layers <= gram_layers;
       solve_sigma2 <= hreg_sigma2_reg[gram_hreg*`VMD_SIGMA2_W+:`VMD_SIGMA2_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gram_iter_start) begin
+      it_item_slot   <= gram_slot;
+      it_item_sigma2 <= gram_done_now ? hload_done_sigma2 :
+                                        hreg_sigma2_reg[gram_hreg*`VMD_SIGMA2_W+:`VMD_SIGMA2_W];
+      it_item_exp    <= gram_done_now ? hload_done_exp : hreg_exp_reg[gram_hreg*`VMD_EXP_W+:`VMD_EXP_W];
+      it_item_wslot  <= w_pick;
     end
   end
 

@@ -26,8 +26,20 @@ module vmd_array_seq_checker #(
     input logic [                 26:0] hload_payload,
     input logic                         pass_valid,
     input logic                         pass_ready,
-    input logic [                 23:0] pass_payload,
+    input logic [                 28:0] pass_payload,
     input logic [  `VMD_PASS_W-1:0]     pass_type,
+    input logic [      `VMD_SLOT_W-1:0] pass_slot,
+    input logic                         pass_iter,
+    input logic [  `VMD_ITER_CTX_W-1:0] pass_ctx,
+    input logic [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input logic                         it_item_valid,
+    input logic                         it_item_ready,
+    input logic [                 47:0] it_item_payload,
+    input logic                         it_group_valid,
+    input logic                         it_group_ready,
+    input logic                         it_group_item_first,
+    input logic [    `VMD_ITER_CTX-1:0] iter_x_ready,
+    input logic                         iter_busy,
     input logic                         pass_done_valid,
     input logic                         solve_valid,
     input logic                         solve_ready,
@@ -159,11 +171,93 @@ module vmd_array_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       ainv_release_valid |-> ainv_owned[ainv_release_buf]);
 
-  // Passes are typed GRAM, FILTER or RE in direct mode
+  // Passes are typed GRAM, FILTER or RE, or MF and ITER in iterative mode
   a_pass_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_valid |-> pass_type == `VMD_PASS_GRAM || pass_type == `VMD_PASS_FILTER ||
-                     pass_type == `VMD_PASS_RE);
+                     pass_type == `VMD_PASS_RE || pass_type == `VMD_PASS_MF ||
+                     pass_type == `VMD_PASS_ITER);
+
+  // Commands to the iteration control hold until taken
+  a_it_item_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      it_item_valid && !it_item_ready |=> it_item_valid && $stable(it_item_payload));
+  a_it_group_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      it_group_valid && !it_group_ready |=> it_group_valid && $stable(it_group_item_first));
+
+  // No RE pass while a group iterates, so estimates leave in group order
+  logic pass_fire;
+  assign pass_fire = pass_valid && pass_ready;
+  a_re_not_iterating :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_fire && pass_type == `VMD_PASS_RE |-> !iter_busy);
+
+  // An ITER pass only on a complete operand
+  a_iter_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_fire && pass_type == `VMD_PASS_ITER |-> iter_x_ready[pass_ctx]);
+
+  // Iterative Gram passes follow their item commands, MF passes their group commands
+  int items_open;
+  int groups_open;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      items_open  <= 0;
+      groups_open <= 0;
+    end else begin
+      items_open <= items_open + ((it_item_valid && it_item_ready) ? 1 : 0) -
+                    ((pass_fire && pass_type == `VMD_PASS_GRAM && pass_iter) ? 1 : 0);
+      groups_open <= groups_open + ((it_group_valid && it_group_ready) ? 1 : 0) -
+                     ((pass_fire && pass_type == `VMD_PASS_MF) ? 1 : 0);
+    end
+  end
+  a_iter_gram_commanded :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pass_fire && pass_type == `VMD_PASS_GRAM && pass_iter |-> items_open > 0);
+  a_mf_commanded :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pass_fire && pass_type == `VMD_PASS_MF |-> groups_open > 0);
+
+  // Final ITER passes in group order, after exactly ITERS earlier ones
+  logic [`VMD_ITER_CTX_W-1:0] order_ctx[$];
+  int iter_count[`VMD_ITER_CTX];
+  int iter_total[`VMD_ITER_CTX];
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      order_ctx.delete();
+    end else if (pass_fire && pass_type == `VMD_PASS_MF) begin
+      order_ctx.push_back(pass_ctx);
+      iter_count[pass_ctx] <= 0;
+      iter_total[pass_ctx] <= 32'(job_desc[pass_slot*`VMD_DESC_W+34+:3]) + 1;
+    end else if (pass_fire && pass_type == `VMD_PASS_ITER) begin
+      iter_count[pass_ctx] <= iter_count[pass_ctx] + 1;
+      if (iter_count[pass_ctx] + 1 == iter_total[pass_ctx] && order_ctx.size() > 0) void'(order_ctx.pop_front());
+    end
+  end
+  a_iter_count :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pass_fire && pass_type == `VMD_PASS_ITER |-> iter_count[pass_ctx] < iter_total[pass_ctx]);
+  a_final_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pass_fire && pass_type == `VMD_PASS_ITER && iter_count[pass_ctx] + 1 == iter_total[pass_ctx] |->
+      order_ctx.size() > 0 && order_ctx[0] == pass_ctx);
+
+  // W slots in item order: an item command only once every solved direct item has its filter
+  int solves_taken;
+  int filters_taken;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      solves_taken  <= 0;
+      filters_taken <= 0;
+    end else begin
+      solves_taken  <= solves_taken + ((solve_valid && solve_ready) ? 1 : 0);
+      filters_taken <= filters_taken + ((pass_fire && pass_type == `VMD_PASS_FILTER) ? 1 : 0);
+    end
+  end
+  a_wslot_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      it_item_valid && it_item_ready |->
+      solves_taken == filters_taken + ((pass_valid && pass_type == `VMD_PASS_FILTER) ? 1 : 0));
 
   // One job end marker for every job taken
   int jobs_open;

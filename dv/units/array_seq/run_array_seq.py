@@ -19,6 +19,12 @@ def main():
     parser.add_argument("--stall", type=int, default=20)
     parser.add_argument("--latency", type=int, default=60)
     parser.add_argument("--solve", type=int, default=400)
+    parser.add_argument("--iter", type=int, default=0,
+                        help="iterative jobs: 0 none, 1 all, 2 alternate from direct, "
+                             "3 alternate from iterative, 4 random")
+    parser.add_argument("--iters", type=int, default=0, help="ITERS of every job, 0 for random, -1 for 4 and 1 in turn")
+    parser.add_argument("--block", type=int, default=-1, help="BLOCK code of every job")
+    parser.add_argument("--time", type=int, default=-1, help="TIME_MODE of every job")
     args = parser.parse_args()
 
     binary = simlib.build("array_seq", "tb_array_seq",
@@ -29,7 +35,9 @@ def main():
         print(f"seed {seed}: mode {args.mode}", flush=True)
         code = simlib.run(binary, [f"+mode={MODES[args.mode]}", f"+jobs={args.jobs}",
                                    f"+stall={args.stall}", f"+latency={args.latency}",
-                                   f"+solve={args.solve}"], seed=seed)
+                                   f"+solve={args.solve}", f"+iter={args.iter}",
+                                   f"+iters={args.iters}", f"+block={args.block}",
+                                   f"+time={args.time}"], seed=seed)
         failed += code != 0
     if failed:
         print(f"FAIL: {failed} runs of mode {args.mode} failed")

@@ -10,6 +10,13 @@ module tb_array_seq;
   localparam MAX_JOBS = 64;
   localparam MAX_GROUPS = 273 * 14;
 
+  // Iterative jobs: none, all, alternating from direct, alternating from iterative, random
+  localparam ITER_NONE = 0;
+  localparam ITER_ALL = 1;
+  localparam ITER_DIRECT_FIRST = 2;
+  localparam ITER_ITER_FIRST = 3;
+  localparam ITER_RANDOM = 4;
+
   // Test modes
   localparam MODE_RANDOM = 0;
   localparam MODE_RATE = 1;
@@ -63,6 +70,18 @@ module tb_array_seq;
   logic [1:0] grp_slot;
   logic [8:0] grp_prb_index;
   logic [3:0] grp_symbol_index;
+  logic pass_iter;
+  logic [1:0] pass_ctx, pass_wslot;
+  logic it_item_valid, it_item_ready;
+  logic [1:0] it_item_slot, it_item_wslot;
+  logic [39:0] it_item_sigma2;
+  logic [3:0] it_item_exp;
+  logic it_group_valid, it_group_ready, it_group_item_first;
+  logic [1:0] it_group_ctx;
+  logic [3:0] iter_x_ready;
+  logic iter_busy;
+  logic [15:0] iter_est_valid;
+  logic iter_est_last;
 
   vmd_array_seq #(
       .SB_DEPTH(SB_DEPTH)
@@ -113,12 +132,12 @@ module tb_array_seq;
       .pass_antennas     (pass_antennas),
       .pass_ainv_buf     (pass_ainv_buf),
       .pass_shift        (pass_shift),
-      .pass_iter         (),
-      .pass_ctx          (),
-      .pass_wslot        (),
+      .pass_iter         (pass_iter),
+      .pass_ctx          (pass_ctx),
+      .pass_wslot        (pass_wslot),
       .pass_done_valid   (pass_done_valid),
-      .est_valid         (est_valid),
-      .est_last          (est_last),
+      .est_valid         (est_valid | iter_est_valid),
+      .est_last          (est_last | iter_est_last),
       .solve_valid       (solve_valid),
       .solve_ready       (solve_ready),
       .solve_buf         (solve_buf),
@@ -131,18 +150,18 @@ module tb_array_seq;
       .solve_done_shift  (solve_done_shift),
       .ainv_release_valid(ainv_release_valid),
       .ainv_release_buf  (ainv_release_buf),
-      .it_item_valid     (),
-      .it_item_ready     (1'b0),
-      .it_item_slot      (),
-      .it_item_sigma2    (),
-      .it_item_exp       (),
-      .it_item_wslot     (),
-      .it_group_valid    (),
-      .it_group_ready    (1'b0),
-      .it_group_item_first(),
-      .it_group_ctx      (2'd0),
-      .iter_x_ready      (4'd0),
-      .iter_busy         (1'b0),
+      .it_item_valid     (it_item_valid),
+      .it_item_ready     (it_item_ready),
+      .it_item_slot      (it_item_slot),
+      .it_item_sigma2    (it_item_sigma2),
+      .it_item_exp       (it_item_exp),
+      .it_item_wslot     (it_item_wslot),
+      .it_group_valid    (it_group_valid),
+      .it_group_ready    (it_group_ready),
+      .it_group_item_first(it_group_item_first),
+      .it_group_ctx      (it_group_ctx),
+      .iter_x_ready      (iter_x_ready),
+      .iter_busy         (iter_busy),
       .grp_valid         (grp_valid),
       .grp_ready         (grp_ready),
       .grp_slot          (grp_slot),
@@ -160,6 +179,10 @@ module tb_array_seq;
   int stall_pct;
   int read_latency;
   int solve_latency;
+  int iter_mode;
+  int iters_fixed;
+  int block_fixed;
+  int time_fixed;
   int errors = 0;
   longint cycle = 0;
 
@@ -191,6 +214,10 @@ module tb_array_seq;
   int     j_groups      [MAX_JOBS];
   int     j_blocks      [MAX_JOBS];
   int     j_items       [MAX_JOBS];
+  bit     j_iter        [MAX_JOBS];
+  int     j_iters       [MAX_JOBS];
+  int     g_item        [MAX_JOBS] [$];
+  bit     g_item_last   [MAX_JOBS] [$];
   int     g_prb         [MAX_JOBS] [$];
   int     g_sym         [MAX_JOBS] [$];
   int     g_dsym        [MAX_JOBS] [$];
@@ -223,6 +250,8 @@ module tb_array_seq;
     g_sym[j].delete();
     g_dsym[j].delete();
     g_first[j].delete();
+    g_item[j].delete();
+    g_item_last[j].delete();
     i_est0[j].delete();
     i_est1[j].delete();
     i_weight[j].delete();
@@ -249,6 +278,7 @@ module tb_array_seq;
             g_sym[j].push_back(s);
             g_dsym[j].push_back(d);
             g_first[j].push_back(first_of_item && (p == 0));
+            g_item[j].push_back(j_items[j] - 1);
           end
           d++;
         end
@@ -256,19 +286,37 @@ module tb_array_seq;
       i_release[j][i_release[j].size()-1] = 1;
     end
     j_groups[j] = g_prb[j].size();
+    for (b = 0; b < j_groups[j]; b++) begin
+      g_item_last[j].push_back(b == j_groups[j] - 1 || g_item[j][b+1] != g_item[j][b]);
+    end
   endtask
 
   task automatic make_job(input int j);
     int s, span;
+    case (iter_mode)
+      ITER_ALL: j_iter[j] = 1;
+      ITER_DIRECT_FIRST: j_iter[j] = j % 2;
+      ITER_ITER_FIRST: j_iter[j] = !(j % 2);
+      ITER_RANDOM: j_iter[j] = $urandom % 2;
+      default: j_iter[j] = 0;
+    endcase
+    // ITERS per job: fixed, random, or 4 and 1 in turn
+    // Direct runs draw no more random numbers than before, so their seeds keep their cases
+    if (!j_iter[j]) j_iters[j] = 1;
+    else if (iters_fixed > 0) j_iters[j] = iters_fixed;
+    else if (iters_fixed < 0) j_iters[j] = (j % 2) ? 1 : 4;
+    else j_iters[j] = 1 + $urandom % 4;
     if (mode == MODE_RATE) begin
+      // 64 x 16 and 13 data symbols; an iterative job takes the per-symbol channel of the
+      // rate target over 150 PRBs
       j_ant[j] = 64;
       j_layers[j] = 16;
       j_prb_start[j] = 0;
-      j_prb_count[j] = 273;
+      j_prb_count[j] = j_iter[j] ? 150 : 273;
       j_mask[j] = 14'h3FFF & ~14'h0004;
       j_block[j] = 0;
-      j_time[j] = 0;
-      j_est_count[j] = 1;
+      j_time[j] = j_iter[j];
+      j_est_count[j] = j_iter[j] ? 2 : 1;
     end else begin
       j_ant[j] = 8 * (1 + $urandom % 8);
       j_layers[j] = 1 + $urandom % ((j_ant[j] < 16) ? j_ant[j] : 16);
@@ -279,6 +327,11 @@ module tb_array_seq;
       j_block[j] = $urandom % 3;
       j_time[j] = $urandom % 4 == 0;
       j_est_count[j] = j_time[j] ? 2 : 1 + $urandom % 4;
+      if (block_fixed >= 0) j_block[j] = block_fixed;
+      if (time_fixed >= 0) begin
+        j_time[j] = time_fixed;
+        j_est_count[j] = j_time[j] ? 2 : 1 + $urandom % 4;
+      end
     end
     for (s = 0; s < 14; s++) begin
       if (j_time[j]) j_cfg[j][s] = $urandom % 32769;
@@ -298,7 +351,8 @@ module tb_array_seq;
     int s;
     desc = '0;
     desc[`VMD_D_TAG] = 32'h1000 + j;
-    desc[`VMD_D_MODE] = `VMD_MODE_DIRECT;
+    desc[`VMD_D_MODE] = j_iter[j] ? `VMD_MODE_ITERATIVE : `VMD_MODE_DIRECT;
+    desc[`VMD_D_ITERS] = j_iters[j][2:0];
     desc[`VMD_D_BLOCK] = j_block[j][1:0];
     desc[`VMD_D_TIME_MODE] = j_time[j][0];
     desc[`VMD_D_EST_COUNT] = j_est_count[j][2:0];
@@ -477,6 +531,7 @@ module tb_array_seq;
   int     hreg_state  [2];  // 0 free, 1 loading, 2 loaded, 3 Gram done
   int     hreg_job    [2];
   int     hreg_exp    [2];
+  longint hreg_sigma2 [2];
   int     buf_t       [2];
   bit     buf_pivot   [2];
   int     expect_re_shift;
@@ -540,7 +595,8 @@ module tb_array_seq;
         hload_done_hreg <= cond_hreg;
         hreg_exp[cond_hreg] = $urandom % 16;
         hload_done_exp <= 4'(hreg_exp[cond_hreg]);
-        hload_done_sigma2 <= 40'($urandom);
+        hreg_sigma2[cond_hreg] = longint'($urandom);
+        hload_done_sigma2 <= 40'(hreg_sigma2[cond_hreg]);
         if (cond_release) begin
           cslot_job[cond_bslot] = -1;
           cslot_ready[cond_bslot] = 0;
@@ -614,6 +670,8 @@ module tb_array_seq;
     int     job;
     bit     hreg;
     bit     abuf;
+    bit     last;
+    bit [3:0] reads;
     longint done_at;
   } pass_t;
   pass_t  flight[$];
@@ -631,12 +689,18 @@ module tb_array_seq;
   function automatic int pass_cycles(input int kind, input int layers, input int ant);
     if (kind == `VMD_PASS_GRAM) return (layers * (layers + 1) / 2 + 3) / 4;
     if (kind == `VMD_PASS_FILTER) return ((layers + 3) / 4) * layers + 4;
+    if (kind == `VMD_PASS_ITER) return 12;
     return 48;
+  endfunction
+
+  function automatic bit [3:0] w_need(input int layers);
+    return (layers > 12) ? 4'b1111 : (layers > 8) ? 4'b0111 : (layers > 4) ? 4'b0011 : 4'b0001;
   endfunction
 
   // Demapper model state, used by the array checks
   typedef struct {
     int job;
+    int group;
     bit drop;
     bit has_pass;
     bit pivot;
@@ -644,6 +708,176 @@ module tb_array_seq;
   resv_t resv[$];
   int     draining = 0;
   longint drain_done[$];
+
+  // Iteration control model: four item entries and four group contexts, with the
+  // array's 24 cycles from a pass's last booked cycle to its last sum and 13 more to
+  // iter_x_ready
+  localparam SUM_LATENCY = 24;
+  localparam UPDATE_LATENCY = 13;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  bit     it_live       [4];
+  bit     it_reported   [4];
+  bit     it_gram_seen  [4];
+  int     it_job        [4];
+  int     it_index      [4];
+  int     it_exp        [4];
+  longint it_sigma2     [4];
+  longint it_early_at   [4];
+  longint it_aq_at      [4];
+  longint it_gamma_at   [4];
+  int     it_alloc = 0;
+  int     it_gram_tag = 0;
+  int     it_group_tag = 3;
+  int     it_next_group_tag = 0;
+  int     it_report_tag = 0;
+  int     it_free_tag = 0;
+  longint gram_busy_until = 0;
+  bit     ctx_busy      [4];
+  bit     ctx_mf        [4];
+  int     ctx_tag       [4];
+  int     ctx_job       [4];
+  int     ctx_group     [4];
+  int     ctx_passes    [4];
+  longint ctx_ready_at  [4];
+  longint ctx_out_at    [4];
+  int     next_ctx = 0;
+  int     seen_cmds     [MAX_JOBS];
+  int     seen_it_groups[MAX_JOBS];
+  int     iter_item_queue[$];
+  int     final_order[$];
+  int     w_owner       [4] = '{-1, -1, -1, -1};
+  int     seen_filters  [MAX_JOBS];
+  int     iter_passes = 0;
+  longint gram_at[$];
+
+  function automatic bit ctx_uses(input int t);
+    int c;
+    for (c = 0; c < 4; c++) if (ctx_busy[c] && ctx_tag[c] == t) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit x_ready(input int c);
+    int t;
+    t = ctx_tag[c];
+    return ctx_busy[c] && cycle >= ctx_ready_at[c] && cycle >= it_aq_at[t] &&
+           (ctx_passes[c] == 0 || cycle >= it_gamma_at[t]);
+  endfunction
+
+  // Responses are registered, so that the sequencer and the model see the same values
+  logic group_ready_first;
+  logic group_ready_next;
+  assign it_group_ready = it_group_item_first ? group_ready_first : group_ready_next;
+
+  always @(posedge clk) begin
+    int c, t;
+    iter_est_valid <= '0;
+    iter_est_last <= 1'b0;
+    if (!rst_n || flush) begin
+      it_live = '{0, 0, 0, 0};
+      ctx_busy = '{0, 0, 0, 0};
+      it_alloc = 0;
+      it_gram_tag = 0;
+      it_group_tag = 3;
+      it_next_group_tag = 0;
+      it_report_tag = 0;
+      it_free_tag = 0;
+      next_ctx = 0;
+      gram_busy_until = 0;
+      iter_item_queue.delete();
+      final_order.delete();
+      iter_x_ready <= '0;
+      iter_busy <= 1'b0;
+      it_item_ready <= 1'b0;
+      group_ready_first <= 1'b0;
+      group_ready_next <= 1'b0;
+      it_group_ctx <= 2'd0;
+    end else begin
+      if (it_item_valid && it_item_ready) begin
+        int j;
+        j = job_of(it_item_slot);
+        if (!j_iter[j]) fail_check($sformatf("job %0d: item command for a direct job", j));
+        t = it_alloc;
+        it_live[t] = 1;
+        it_reported[t] = 0;
+        it_gram_seen[t] = 0;
+        it_job[t] = j;
+        it_index[t] = seen_cmds[j];
+        it_exp[t] = it_item_exp;
+        it_sigma2[t] = it_item_sigma2;
+        it_early_at[t] = NEVER;
+        it_aq_at[t] = NEVER;
+        it_gamma_at[t] = NEVER;
+        it_alloc = (it_alloc + 1) % 4;
+        gram_busy_until = NEVER;
+        seen_cmds[j]++;
+        seen_solves[j]++;
+        iter_item_queue.push_back(j);
+        // Aq is written from now on, so no pass in flight may read its slot
+        foreach (flight[k]) begin
+          if (flight[k].reads[it_item_wslot]) begin
+            fail_check($sformatf("job %0d: Aq into W slot %0d while a pass reads it", j, it_item_wslot));
+          end
+        end
+        w_owner[it_item_wslot] = j * 1000 + it_index[t];
+      end
+      if (it_group_valid && it_group_ready) begin
+        int j, g;
+        t = it_group_item_first ? it_next_group_tag : it_group_tag;
+        if (it_group_item_first) begin
+          it_group_tag = it_next_group_tag;
+          it_next_group_tag = (it_next_group_tag + 1) % 4;
+        end
+        j = it_job[t];
+        g = seen_it_groups[j];
+        seen_it_groups[j]++;
+        if (g < j_groups[j] && !job_failed[j] && (it_group_item_first != g_first[j][g] ||
+                                                  g_item[j][g] != it_index[t])) begin
+          fail_check($sformatf("job %0d group %0d: group command first %0d for item %0d", j, g,
+                               it_group_item_first, it_index[t]));
+        end
+        c = next_ctx;
+        ctx_busy[c] = 1;
+        ctx_mf[c] = 0;
+        ctx_tag[c] = t;
+        ctx_job[c] = j;
+        ctx_group[c] = g;
+        ctx_passes[c] = 0;
+        ctx_ready_at[c] = NEVER;
+        ctx_out_at[c] = NEVER;
+        next_ctx = (next_ctx + 1) % 4;
+      end
+
+      // Final estimates of a group, then its context is free
+      for (c = 0; c < 4; c++) begin
+        if (ctx_busy[c] && cycle >= ctx_out_at[c]) begin
+          ctx_busy[c] = 0;
+          iter_est_valid <= 16'hFFFF;
+          iter_est_last <= 1'b1;
+          drain_done.push_back(cycle + 1 + 24);
+        end
+      end
+
+      // Item entries free in order once reported and unused
+      t = it_free_tag;
+      if (it_live[t] && it_reported[t] && !ctx_uses(t) &&
+          (t != it_group_tag || it_next_group_tag != (it_group_tag + 1) % 4)) begin
+        it_live[t] = 0;
+        it_free_tag = (it_free_tag + 1) % 4;
+      end
+
+      for (c = 0; c < 4; c++) iter_x_ready[c] <= x_ready(c);
+      iter_busy <= ctx_busy[0] || ctx_busy[1] || ctx_busy[2] || ctx_busy[3];
+      if (iter_mode != ITER_NONE) begin
+        it_item_ready <= !it_live[it_alloc] && cycle + 1 >= gram_busy_until && !stall();
+        group_ready_first <= !ctx_busy[next_ctx] && it_live[it_next_group_tag] &&
+                             cycle + 1 >= it_early_at[it_next_group_tag] && !stall();
+        group_ready_next <= !ctx_busy[next_ctx] && it_live[it_group_tag] &&
+                            cycle + 1 >= it_early_at[it_group_tag] && !stall();
+      end
+      it_group_ctx <= 2'(next_ctx);
+    end
+  end
 
   always @(posedge clk) begin
     pass_t p;
@@ -669,18 +903,107 @@ module tb_array_seq;
         p.abuf = pass_ainv_buf;
         book = pass_cycles(pass_type, pass_layers, pass_antennas) - 1;
         p.done_at = cycle + book + 8;
-        flight.push_back(p);
+        p.last = 0;
+        p.reads = 4'b0000;
         if (pass_layers != j_layers[j] || pass_antennas != j_ant[j]) fail_check("pass size");
+        if (pass_iter != (pass_type == `VMD_PASS_GRAM && j_iter[j])) fail_check("pass_iter");
+        if (pass_type != `VMD_PASS_GRAM && pass_type != `VMD_PASS_ITER && pass_type != `VMD_PASS_MF &&
+            j_iter[j] && !job_failed[j]) begin
+          fail_check($sformatf("job %0d: direct pass type %0d in an iterative job", j, pass_type));
+        end
         case (pass_type)
           `VMD_PASS_GRAM: begin
             if (hreg_state[pass_hreg] != 2) fail_check("Gram without its H loaded");
-            if (input_state != 1 || input_job != j) fail_check("Gram without a solve reservation");
+            if (!j_iter[j]) begin
+              if (input_state != 1 || input_job != j) fail_check("Gram without a solve reservation");
+              input_state = 2;
+            end else begin
+              int t;
+              t = it_gram_tag;
+              if (!it_live[t] || it_gram_seen[t] || it_job[t] != j) begin
+                fail_check($sformatf("job %0d: iterative Gram without its item command", j));
+              end else if (it_exp[t] != hreg_exp[pass_hreg] || it_sigma2[t] != hreg_sigma2[pass_hreg]) begin
+                fail_check($sformatf("job %0d: item command exponent %0d sigma2 %h, H register has %0d %h",
+                                     j, it_exp[t], it_sigma2[t], hreg_exp[pass_hreg], hreg_sigma2[pass_hreg]));
+              end
+              it_gram_seen[t] = 1;
+              // Gram entries end 24 cycles after the last booked cycle; the step sizes, Aq
+              // and gamma follow at the chapter's latencies
+              gram_busy_until = cycle + book + SUM_LATENCY + 1;
+              it_early_at[t] = cycle + book + SUM_LATENCY + 10;
+              it_aq_at[t] = cycle + book + SUM_LATENCY + 25;
+              it_gamma_at[t] = cycle + book + SUM_LATENCY + 68;
+              it_gram_tag = (it_gram_tag + 1) % 4;
+              gram_at.push_back(cycle);
+              if ($test$plusargs("trace")) $display("%0d GRAM job %0d", cycle, j);
+            end
             hreg_state[pass_hreg] = 3;
-            input_state = 2;
+          end
+          `VMD_PASS_MF: begin
+            int c;
+            c = pass_ctx;
+            if (!ctx_busy[c] || ctx_mf[c] || ctx_job[c] != j) begin
+              fail_check($sformatf("job %0d: MF pass on context %0d without its group command", j, c));
+            end else begin
+              if (hreg_state[pass_hreg] != 3 || hreg_job[pass_hreg] != j) fail_check("MF pass without its Gram");
+              ctx_mf[c] = 1;
+              if ($test$plusargs("trace")) $display("%0d MF job %0d group %0d ctx %0d", cycle, j, ctx_group[c], c);
+              ctx_ready_at[c] = cycle + book + SUM_LATENCY + UPDATE_LATENCY;
+              final_order.push_back(c);
+              if (ctx_group[c] < j_groups[j]) p.last = g_item_last[j][ctx_group[c]];
+            end
+            if (pop_left == 0) pop_from = cycle + 3;
+            pop_left += (12 * j_ant[j] * 4) / 64;
+          end
+          `VMD_PASS_ITER: begin
+            int c, k;
+            c = pass_ctx;
+            iter_passes++;
+            if ($test$plusargs("trace")) $display("%0d ITER job %0d group %0d ctx %0d pass %0d", cycle, j, ctx_group[c], c, ctx_passes[c]);
+            p.reads[pass_wslot] = 1'b1;
+            if (!ctx_busy[c] || !ctx_mf[c] || ctx_job[c] != j) begin
+              fail_check($sformatf("job %0d: ITER pass on idle context %0d", j, c));
+            end else if (!x_ready(c)) begin
+              fail_check($sformatf("job %0d: ITER pass on context %0d before its operand", j, c));
+            end else begin
+              if (!job_failed[j] && ctx_group[c] < j_groups[j] &&
+                  w_owner[pass_wslot] != j * 1000 + g_item[j][ctx_group[c]]) begin
+                fail_check($sformatf("job %0d group %0d: ITER pass reads W slot %0d of item %0d", j,
+                                     ctx_group[c], pass_wslot, w_owner[pass_wslot]));
+              end
+              ctx_passes[c]++;
+              ctx_ready_at[c] = NEVER;
+              if (ctx_passes[c] > j_iters[j] + 1) fail_check("more than ITERS + 1 ITER passes");
+              if (ctx_passes[c] == j_iters[j] + 1) begin
+                // The final pass goes in group order, after the group's reservation
+                if (final_order.size() == 0 || final_order[0] != c) fail_check("final ITER pass out of group order");
+                else void'(final_order.pop_front());
+                for (k = 0; k < resv.size(); k++) begin
+                  if (!resv[k].has_pass) break;
+                end
+                if (k == resv.size()) fail_check("final ITER pass without a reserved group");
+                else begin
+                  resv[k].has_pass = 1;
+                  if (resv[k].job != j || resv[k].group != ctx_group[c]) begin
+                    fail_check($sformatf("final ITER pass of job %0d group %0d, reserved job %0d group %0d",
+                                         j, ctx_group[c], resv[k].job, resv[k].group));
+                  end
+                end
+                ctx_out_at[c] = cycle + book + SUM_LATENCY + UPDATE_LATENCY;
+              end else begin
+                ctx_ready_at[c] = cycle + book + SUM_LATENCY + UPDATE_LATENCY;
+              end
+            end
           end
           `VMD_PASS_FILTER: begin
             if (hreg_state[pass_hreg] != 3) fail_check("filter without its Gram");
             if (buf_state[pass_ainv_buf] != 2) fail_check("filter before its solve");
+            p.reads = w_need(j_layers[j]);
+            begin
+              int s;
+              for (s = 0; s < 4; s++) if (p.reads[s]) w_owner[s] = j * 1000 + seen_filters[j];
+              seen_filters[j]++;
+            end
             filter_at.push_back(cycle);
             begin
               int t, e, f, x;
@@ -707,6 +1030,8 @@ module tb_array_seq;
           end
           `VMD_PASS_RE: begin
             int k;
+            p.reads = w_need(j_layers[j]);
+            if (iter_busy) fail_check("RE pass while a group iterates");
             for (k = 0; k < resv.size(); k++) begin
               if (!resv[k].has_pass) break;
             end
@@ -714,6 +1039,15 @@ module tb_array_seq;
             else begin
               resv[k].has_pass = 1;
               if (resv[k].job != j) fail_check("RE pass for another job's group");
+              if (!job_failed[j] && !resv[k].drop) begin
+                int s;
+                for (s = 0; s < 4; s++) begin
+                  if (p.reads[s] && w_owner[s] != j * 1000 + g_item[j][resv[k].group]) begin
+                    fail_check($sformatf("job %0d group %0d: RE pass reads W slot %0d of item %0d", j,
+                                         resv[k].group, s, w_owner[s]));
+                  end
+                end
+              end
               if (!resv[k].drop && pass_shift != expect_re_shift) begin
                 fail_check($sformatf("RE shift %0d, expected %0d", pass_shift, expect_re_shift));
               end
@@ -724,6 +1058,7 @@ module tb_array_seq;
           end
           default: fail_check("unexpected pass type");
         endcase
+        flight.push_back(p);
       end
       if (pop_left > 0 && cycle >= pop_from) begin
         sb_rd_en <= 1'b1;
@@ -733,6 +1068,7 @@ module tb_array_seq;
         p = flight.pop_front();
         pass_done_valid <= 1'b1;
         if (p.kind == `VMD_PASS_FILTER) hreg_state[p.hreg] = 0;
+        if (p.kind == `VMD_PASS_MF && p.last) hreg_state[p.hreg] = 0;
         if (p.kind == `VMD_PASS_RE) begin
           est_valid <= 16'h000F;
           est_last <= 1'b1;
@@ -791,13 +1127,21 @@ module tb_array_seq;
                                  g_prb[j][g], g_dsym[j][g], g_first[j][g]));
           end
           if (grp_drop && !job_failed[j]) fail_check($sformatf("job %0d: group dropped", j));
-          if (grp_item_first) begin
+          if (grp_item_first && j_iter[j]) begin
+            seen_firsts[j]++;
+            if (iter_item_queue.size() == 0) fail_check("iterative item parameters not yet produced");
+            else if (iter_item_queue.pop_front() != j) fail_check("iterative item parameters of another job");
+            it_reported[it_report_tag] = 1;
+            it_report_tag = (it_report_tag + 1) % 4;
+          end else if (grp_item_first) begin
             seen_firsts[j]++;
             if (item_queue.size() == 0) fail_check("item parameters not yet produced");
             else if (item_queue.pop_front() != j) fail_check("item parameters of another job");
           end
+          if (j_iter[j] && grp_pivot) fail_check("pivot flag on an iterative group");
           seen_groups[j]++;
           r.job = j;
+          r.group = g;
           r.drop = grp_drop;
           r.has_pass = 0;
           r.pivot = grp_pivot;
@@ -808,6 +1152,11 @@ module tb_array_seq;
   end
 
   always @(posedge clk) begin
+    if ($test$plusargs("trace") && it_item_valid && it_item_ready) $display("%0d item command slot %0d", cycle, it_item_wslot);
+    if ($test$plusargs("trace") && it_item_valid && !it_item_ready) $display("%0d item command waits", cycle);
+    if ($test$plusargs("trace") && it_group_valid && it_group_ready) $display("%0d group command", cycle);
+    if ($test$plusargs("trace") && hload_valid && hload_ready) $display("%0d hload hreg %0d", cycle, hload_hreg);
+    if ($test$plusargs("trace") && hload_done_valid) $display("%0d hload done", cycle);
     if ($test$plusargs("trace") && dut.item_valid && dut.item_ready)
       $display("%0d item %h", cycle, dut.item_data);
     if ($test$plusargs("trace") && grp_valid && grp_ready)
@@ -869,9 +1218,13 @@ module tb_array_seq;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 20;
     if (!$value$plusargs("latency=%d", read_latency)) read_latency = 60;
     if (!$value$plusargs("solve=%d", solve_latency)) solve_latency = 400;
+    if (!$value$plusargs("iter=%d", iter_mode)) iter_mode = ITER_NONE;
+    if (!$value$plusargs("iters=%d", iters_fixed)) iters_fixed = 0;
+    if (!$value$plusargs("block=%d", block_fixed)) block_fixed = -1;
+    if (!$value$plusargs("time=%d", time_fixed)) time_fixed = -1;
     if (mode == MODE_RATE) stall_pct = 0;
-    $display("array_seq: mode %0d, %0d jobs, %0d%% stalls, read latency %0d", mode, jobs_total,
-             stall_pct, read_latency);
+    $display("array_seq: mode %0d, %0d jobs, %0d%% stalls, read latency %0d, iterative jobs %0d, ITERS %0d",
+             mode, jobs_total, stall_pct, read_latency, iter_mode, iters_fixed);
     for (j = 0; j < jobs_total; j++) make_job(j);
     abort = 1'b0;
     flush = 1'b0;
@@ -925,7 +1278,7 @@ module tb_array_seq;
                dut.issue.re_ptr_reg, dut.issue.gram_state_reg, dut.issue.equalize.re_state_reg);
       $display("  hreg busy %b loaded %b, buf busy %b ready %b, w busy %b, flight %0d",
                dut.issue.hreg_busy_reg, dut.issue.hreg_loaded_reg, dut.issue.buf_busy_reg,
-               dut.issue.ainv_ready_reg, dut.issue.w_busy_reg, dut.issue.flight_fill_reg);
+               dut.issue.ainv_ready_reg, dut.issue.w_busy, dut.issue.flight_fill);
       $display("  re group %0d requested %h committed %0d, hload valid %b, cond slots %0d %0d ready %b%b",
                dut.issue.equalize.re_group_reg, dut.requested_groups, dut.committed_beats,
                hload_valid, cslot_job[0], cslot_job[1], cslot_ready[0], cslot_ready[1]);
@@ -948,7 +1301,8 @@ module tb_array_seq;
     longint span;
     failed = 0;
     for (j = 0; j < jobs_total; j++) failed += job_failed[j];
-    $display("array_seq: %0d jobs ended, %0d failed, %0d cycles", jobs_done, failed, cycle);
+    $display("array_seq: %0d jobs ended, %0d failed, %0d cycles, %0d ITER passes", jobs_done, failed,
+             cycle, iter_passes);
     $display("array_seq: %0d pivot-flagged filters, %0d requests dropped in the address pipeline, %0d held requests accepted after a failure",
              pivot_items, dropped_requests, late_accepts);
     if (mode == MODE_RATE) begin
@@ -959,12 +1313,24 @@ module tb_array_seq;
                  j_prb_count[j], j_groups[j], span, span / j_prb_count[j]);
         if (span > 245760) fail_check($sformatf("job %0d takes more than a slot", j));
       end
-      array_bound = 13 * pass_cycles(`VMD_PASS_RE, 16, 64) + pass_cycles(`VMD_PASS_GRAM, 16, 64) +
-                    pass_cycles(`VMD_PASS_FILTER, 16, 64);
-      period = (filter_at[filter_at.size()-10] - filter_at[10]) / (filter_at.size() - 20);
-      $display("steady PRB period %0d cycles over filters 10 to %0d; array passes alone %0d; budget 722",
-               period, filter_at.size() - 10, array_bound);
-      if (period > array_bound) fail_check("the schedule leaves the array idle in steady state");
+      if (iter_mode != ITER_NONE) begin
+        // One Gram, one MF and ITERS + 1 ITER passes per item
+        array_bound = pass_cycles(`VMD_PASS_GRAM, 16, 64) + pass_cycles(`VMD_PASS_MF, 16, 64) +
+                      (j_iters[0] + 1) * pass_cycles(`VMD_PASS_ITER, 16, 64);
+        if (gram_at.size() < 40) fail_check("too few items to measure the item period");
+        else begin
+          period = (gram_at[gram_at.size()-10] - gram_at[10]) / (gram_at.size() - 20);
+          $display("steady item period %0d cycles over items 10 to %0d; array passes alone %0d; %0d items per slot",
+                   period, gram_at.size() - 10, array_bound, 245760 / period);
+        end
+      end else begin
+        array_bound = 13 * pass_cycles(`VMD_PASS_RE, 16, 64) + pass_cycles(`VMD_PASS_GRAM, 16, 64) +
+                      pass_cycles(`VMD_PASS_FILTER, 16, 64);
+        period = (filter_at[filter_at.size()-10] - filter_at[10]) / (filter_at.size() - 20);
+        $display("steady PRB period %0d cycles over filters 10 to %0d; array passes alone %0d; budget 722",
+                 period, filter_at.size() - 10, array_bound);
+        if (period > array_bound) fail_check("the schedule leaves the array idle in steady state");
+      end
     end
   endtask
 
