@@ -710,10 +710,11 @@ module tb_array_seq;
   longint drain_done[$];
 
   // Iteration control model: four item entries and four group contexts, with the
-  // array's 24 cycles from a pass's last booked cycle to its last sum and 13 more to
-  // iter_x_ready
+  // array's 24 cycles from a pass's last booked cycle to its last sum, 4 more to
+  // iter_x_ready and 13 to the final estimates
   localparam SUM_LATENCY = 24;
-  localparam UPDATE_LATENCY = 13;
+  localparam UPDATE_LATENCY = 4;
+  localparam FINAL_LATENCY = 13;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
   bit     it_live       [4];
@@ -927,10 +928,11 @@ module tb_array_seq;
                                      j, it_exp[t], it_sigma2[t], hreg_exp[pass_hreg], hreg_sigma2[pass_hreg]));
               end
               it_gram_seen[t] = 1;
-              // Gram entries end 24 cycles after the last booked cycle; the step sizes, Aq
-              // and gamma follow at the chapter's latencies
+              // Gram entries end 24 cycles after the last booked cycle; the first group
+              // command is taken from the next cycle, Aq and gamma follow at the
+              // chapter's latencies
               gram_busy_until = cycle + book + SUM_LATENCY + 1;
-              it_early_at[t] = cycle + book + SUM_LATENCY + 10;
+              it_early_at[t] = cycle + book + SUM_LATENCY + 1;
               it_aq_at[t] = cycle + book + SUM_LATENCY + 25;
               it_gamma_at[t] = cycle + book + SUM_LATENCY + 68;
               it_gram_tag = (it_gram_tag + 1) % 4;
@@ -989,7 +991,7 @@ module tb_array_seq;
                                          j, ctx_group[c], resv[k].job, resv[k].group));
                   end
                 end
-                ctx_out_at[c] = cycle + book + SUM_LATENCY + UPDATE_LATENCY;
+                ctx_out_at[c] = cycle + book + SUM_LATENCY + FINAL_LATENCY;
               end else begin
                 ctx_ready_at[c] = cycle + book + SUM_LATENCY + UPDATE_LATENCY;
               end
