@@ -38,24 +38,24 @@ module vmd_seq_equalize #(
     input wire                          sb_rd_en,
 
     // Offered pass
-    output wire                      filter_offer,
-    output wire                      group_offer,
-    input  wire                      take_re,
-    output wire [   `VMD_SLOT_W-1:0] re_slot,
-    output wire [  `VMD_LAYER_W-1:0] re_layers,
-    output wire [    `VMD_ANT_W-1:0] re_antennas,
-    output wire [  `VMD_SHIFT_W-1:0] re_pass_shift,
-    output wire [  `VMD_W_SLOTS-1:0] re_w_need,
-    output wire                      re_last_group,
-    output wire                      re_item_done,
-    output wire                      re_present,
+    output wire                       filter_offer,
+    output wire                       group_offer,
+    input  wire                       take_re,
+    output wire [    `VMD_SLOT_W-1:0] re_slot,
+    output wire [   `VMD_LAYER_W-1:0] re_layers,
+    output wire [     `VMD_ANT_W-1:0] re_antennas,
+    output wire [   `VMD_SHIFT_W-1:0] re_pass_shift,
+    output wire [   `VMD_W_SLOTS-1:0] re_w_need,
+    output wire                       re_last_group,
+    output wire                       re_item_done,
+    output wire                       re_present,
     output wire [`VMD_ITER_CTX_W-1:0] re_ctx,
-    output wire [    `VMD_PRB_W-1:0] re_prb_index,
-    output wire [    `VMD_SYM_W-1:0] re_symbol_index,
-    output wire                      re_first,
-    output wire                      re_queue,
-    input  wire [`VMD_EST_PORTS-1:0] est_valid,
-    input  wire                      est_last,
+    output wire [     `VMD_PRB_W-1:0] re_prb_index,
+    output wire [     `VMD_SYM_W-1:0] re_symbol_index,
+    output wire                       re_first,
+    output wire                       re_queue,
+    input  wire [ `VMD_EST_PORTS-1:0] est_valid,
+    input  wire                       est_last,
 
     // Group command of an iterative item
     input  wire                       grp_hold,
@@ -145,12 +145,12 @@ module vmd_seq_equalize #(
   wire                                        re_all_retired;
 
   // Job of the item
-  assign re_queue  = re_item[`VMD_SEQ_F_QUEUE];
+  assign re_queue = re_item[`VMD_SEQ_F_QUEUE];
   assign re_prb_index = re_item[`VMD_SEQ_F_BLOCK_PRB+:PRB_W] + {7'd0, re_prb_reg};
   assign re_symbol_index = re_data_symbol_reg;
   assign re_first = re_first_reg;
   assign re_failed = queue_fail[re_queue];
-  assign re_slot   = re_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
+  assign re_slot = re_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
 
   vmd_seq_job_fields re_fields (
       .job_desc     (job_desc),
@@ -226,25 +226,25 @@ module vmd_seq_equalize #(
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      re_state_reg       <= R_IDLE;
-      re_symbol_reg      <= {SYM_W{1'b0}};
-      re_data_symbol_reg <= {SYM_W{1'b0}};
-      re_prb_reg         <= 2'd0;
-      re_group_reg       <= {GROUP_W{1'b0}};
-      re_first_reg       <= 1'b0;
-      re_shift_reg       <= {`VMD_SHIFT_W{1'b0}};
-      re_pivot_reg       <= 1'b0;
-      grp_valid          <= 1'b0;
-      grp_pivot          <= 1'b0;
-      grp_slot           <= {`VMD_SLOT_W{1'b0}};
-      grp_prb_index      <= {PRB_W{1'b0}};
-      grp_symbol_index   <= {SYM_W{1'b0}};
-      grp_item_first     <= 1'b0;
-      grp_drop           <= 1'b0;
-      grp_job_end        <= 1'b0;
-      it_group_valid     <= 1'b0;
+      re_state_reg        <= R_IDLE;
+      re_symbol_reg       <= {SYM_W{1'b0}};
+      re_data_symbol_reg  <= {SYM_W{1'b0}};
+      re_prb_reg          <= 2'd0;
+      re_group_reg        <= {GROUP_W{1'b0}};
+      re_first_reg        <= 1'b0;
+      re_shift_reg        <= {`VMD_SHIFT_W{1'b0}};
+      re_pivot_reg        <= 1'b0;
+      grp_valid           <= 1'b0;
+      grp_pivot           <= 1'b0;
+      grp_slot            <= {`VMD_SLOT_W{1'b0}};
+      grp_prb_index       <= {PRB_W{1'b0}};
+      grp_symbol_index    <= {SYM_W{1'b0}};
+      grp_item_first      <= 1'b0;
+      grp_drop            <= 1'b0;
+      grp_job_end         <= 1'b0;
+      it_group_valid      <= 1'b0;
       it_group_item_first <= 1'b0;
-      re_ctx_reg         <= {`VMD_ITER_CTX_W{1'b0}};
+      re_ctx_reg          <= {`VMD_ITER_CTX_W{1'b0}};
     end else begin
       case (re_state_reg)
         R_IDLE: begin

@@ -45,21 +45,21 @@ module vmd_seq_issue #(
     input  wire [`VMD_SIGMA2_W-1:0] hload_done_sigma2,
 
     // Array passes
-    output wire                      pass_valid,
-    input  wire                      pass_ready,
-    output wire [   `VMD_PASS_W-1:0] pass_type,
-    output wire [   `VMD_SLOT_W-1:0] pass_slot,
-    output wire                      pass_hreg,
-    output wire [  `VMD_LAYER_W-1:0] pass_layers,
-    output wire [    `VMD_ANT_W-1:0] pass_antennas,
-    output wire                      pass_ainv_buf,
-    output wire [  `VMD_SHIFT_W-1:0] pass_shift,
-    output wire                      pass_iter,
+    output wire                       pass_valid,
+    input  wire                       pass_ready,
+    output wire [    `VMD_PASS_W-1:0] pass_type,
+    output wire [    `VMD_SLOT_W-1:0] pass_slot,
+    output wire                       pass_hreg,
+    output wire [   `VMD_LAYER_W-1:0] pass_layers,
+    output wire [     `VMD_ANT_W-1:0] pass_antennas,
+    output wire                       pass_ainv_buf,
+    output wire [   `VMD_SHIFT_W-1:0] pass_shift,
+    output wire                       pass_iter,
     output wire [`VMD_ITER_CTX_W-1:0] pass_ctx,
-    output wire [               1:0] pass_wslot,
-    input  wire                      pass_done_valid,
-    input  wire [`VMD_EST_PORTS-1:0] est_valid,
-    input  wire                      est_last,
+    output wire [                1:0] pass_wslot,
+    input  wire                       pass_done_valid,
+    input  wire [ `VMD_EST_PORTS-1:0] est_valid,
+    input  wire                       est_last,
 
     // Solver
     output reg                        solve_valid,
@@ -178,9 +178,9 @@ module vmd_seq_issue #(
   wire [                     `VMD_SLOT_W-1:0] gram_slot;
   wire [                    `VMD_LAYER_W-1:0] gram_layers;
   wire [                      `VMD_ANT_W-1:0] gram_antennas;
-  wire [                               2:0] earlier;
+  wire [                                 2:0] earlier;
   wire                                        earlier_granted;
-  wire [                          SLOTS-1:0] w_iter_free;
+  wire [                           SLOTS-1:0] w_iter_free;
   wire [                                 1:0] w_pick;
 
   wire                                        re_solved;
@@ -193,7 +193,7 @@ module vmd_seq_issue #(
   wire [                      `VMD_ANT_W-1:0] re_antennas;
   wire [                    `VMD_SHIFT_W-1:0] re_pass_shift;
   wire [                 `VMD_ITER_CTX_W-1:0] re_ctx;
-  wire [                          PRB_W-1:0] re_prb_index;
+  wire [                           PRB_W-1:0] re_prb_index;
   wire [                      `VMD_SYM_W-1:0] re_symbol_index;
   wire                                        re_first;
   wire                                        re_queue;
@@ -212,8 +212,8 @@ module vmd_seq_issue #(
   wire                                        iter_offer;
   wire [                 `VMD_ITER_CTX_W-1:0] iter_ctx;
   wire [                     `VMD_SLOT_W-1:0] iter_slot;
-  wire [                               1:0] iter_wslot;
-  wire [                          SLOTS-1:0] iter_close;
+  wire [                                 1:0] iter_wslot;
+  wire [                           SLOTS-1:0] iter_close;
   wire                                        iter_live;
   wire                                        iter_grp_pending;
   wire [                    `VMD_LAYER_W-1:0] iter_layers;
@@ -227,12 +227,12 @@ module vmd_seq_issue #(
   wire                                        take_any;
   wire [                                 1:0] take_free_hreg;
   wire [                                 1:0] take_free_buf;
-  wire [                          SLOTS-1:0] take_free_w;
-  wire [                          SLOTS-1:0] take_read_w;
-  wire [                          SLOTS-1:0] filter_w;
-  wire [                          SLOTS-1:0] loose_w;
+  wire [                           SLOTS-1:0] take_free_w;
+  wire [                           SLOTS-1:0] take_read_w;
+  wire [                           SLOTS-1:0] filter_w;
+  wire [                           SLOTS-1:0] loose_w;
   wire [                                 1:0] idle_free_hreg;
-  wire [                          SLOTS-1:0] idle_free_w;
+  wire [                           SLOTS-1:0] idle_free_w;
   wire [                                 1:0] free_hreg;
   wire [                                 1:0] free_buf;
 
@@ -243,11 +243,11 @@ module vmd_seq_issue #(
   wire [                                 4:0] flight_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Estimate FIFO commands of the two stages
+  // Estimate FIFO commands of both stages
   wire                                        dir_grp_valid;
   wire                                        dir_grp_ready;
   wire [                     `VMD_SLOT_W-1:0] dir_grp_slot;
-  wire [                          PRB_W-1:0] dir_grp_prb_index;
+  wire [                           PRB_W-1:0] dir_grp_prb_index;
   wire [                      `VMD_SYM_W-1:0] dir_grp_symbol_index;
   wire                                        dir_grp_item_first;
   wire                                        dir_grp_drop;
@@ -255,7 +255,7 @@ module vmd_seq_issue #(
   wire                                        dir_grp_pivot;
   wire                                        it_grp_valid;
   wire [                     `VMD_SLOT_W-1:0] it_grp_slot;
-  wire [                          PRB_W-1:0] it_grp_prb_index;
+  wire [                           PRB_W-1:0] it_grp_prb_index;
   wire [                      `VMD_SYM_W-1:0] it_grp_symbol_index;
   wire                                        it_grp_item_first;
   wire                                        it_grp_drop;
@@ -411,7 +411,7 @@ module vmd_seq_issue #(
       .retired_groups     (retired_groups)
   );
 
-  // ITER passes of the groups in iteration
+  // Issue the ITER passes of iterating groups
   vmd_seq_iterate iterate (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -447,10 +447,10 @@ module vmd_seq_issue #(
       .grp_pending     (iter_grp_pending)
   );
 
-  assign iter_layers = job_desc[iter_slot*`VMD_DESC_W+72+:`VMD_LAYER_W];
-  assign iter_antennas = job_desc[iter_slot*`VMD_DESC_W+64+:`VMD_ANT_W];
+  assign iter_layers      = job_desc[iter_slot*`VMD_DESC_W+72+:`VMD_LAYER_W];
+  assign iter_antennas    = job_desc[iter_slot*`VMD_DESC_W+64+:`VMD_ANT_W];
 
-  // One estimate FIFO port; direct groups wait until no iterative group is unreserved
+  // Share the estimate FIFO port. Direct groups wait until every iterative group is reserved.
   assign grp_valid        = it_grp_valid || dir_grp_valid;
   assign dir_grp_ready    = grp_ready && !it_grp_valid;
   assign grp_slot         = it_grp_valid ? it_grp_slot : dir_grp_slot;
@@ -462,7 +462,7 @@ module vmd_seq_issue #(
   assign grp_pivot        = !it_grp_valid && dir_grp_pivot;
 
   // Pass choice: ITER, MF, Gram, then filter or RE
-  assign pass_fire = pass_valid && pass_ready;
+  assign pass_fire        = pass_valid && pass_ready;
 
   vmd_seq_pass pass (
       .clk          (clk),
@@ -697,12 +697,12 @@ module vmd_seq_issue #(
             solve_valid                        <= 1'b1;
             gram_state_reg                     <= G_SOLVE;
           end else if (gram_iter_start) begin
-            solved_item_reg[gram_ptr_reg[1:0]]      <= 1'b1;
-            item_iter_reg[gram_ptr_reg[1:0]]        <= 1'b1;
-            granted_reg[gram_ptr_reg[1:0]]          <= 1'b1;
+            solved_item_reg[gram_ptr_reg[1:0]]     <= 1'b1;
+            item_iter_reg[gram_ptr_reg[1:0]]       <= 1'b1;
+            granted_reg[gram_ptr_reg[1:0]]         <= 1'b1;
             item_wslot_reg[gram_ptr_reg[1:0]*2+:2] <= w_pick;
-            it_item_valid                           <= 1'b1;
-            gram_state_reg                          <= G_ITEM;
+            it_item_valid                          <= 1'b1;
+            gram_state_reg                         <= G_ITEM;
           end
         end
         G_SOLVE: begin
@@ -744,11 +744,11 @@ module vmd_seq_issue #(
 
   always @(posedge clk) begin
     if (gram_iter_start) begin
-      it_item_slot   <= gram_slot;
+      it_item_slot <= gram_slot;
       it_item_sigma2 <= gram_done_now ? hload_done_sigma2 :
                                         hreg_sigma2_reg[gram_hreg*`VMD_SIGMA2_W+:`VMD_SIGMA2_W];
       it_item_exp    <= gram_done_now ? hload_done_exp : hreg_exp_reg[gram_hreg*`VMD_EXP_W+:`VMD_EXP_W];
-      it_item_wslot  <= w_pick;
+      it_item_wslot <= w_pick;
     end
   end
 

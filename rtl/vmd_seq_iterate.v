@@ -3,14 +3,14 @@
 `include "vmd_defs.vh"
 
 module vmd_seq_iterate (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              flush,
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire                              flush,
     /* verilator lint_off SYMRSVDWORD */
-    input  wire                              abort,
+    input wire                              abort,
     /* verilator lint_on SYMRSVDWORD */
-    input  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
-    input  wire [                       1:0] queue_fail,
+    input wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input wire [                       1:0] queue_fail,
 
     // Groups entering at their MF pass
     input wire                       mf_take,
@@ -31,7 +31,7 @@ module vmd_seq_iterate (
     output wire [    `VMD_SLOT_W-1:0] iter_slot,
     output wire [                1:0] iter_wslot,
     output wire                       iter_final,
-    output wire [ `VMD_W_SLOTS-1:0] iter_close,
+    output wire [   `VMD_W_SLOTS-1:0] iter_close,
 
     // Estimate FIFO reservation of each group
     output reg                    grp_valid,
@@ -49,39 +49,39 @@ module vmd_seq_iterate (
   localparam CTX = `VMD_ITER_CTX;
   localparam CTX_W = `VMD_ITER_CTX_W;
 
-  // Groups by context; contexts are handed out in turn, so context order is group order
-  reg  [                CTX-1:0] valid_reg;
-  reg  [                CTX-1:0] blocked_reg;
-  reg  [                CTX-1:0] grp_sent_reg;
-  reg  [                CTX-1:0] queue_reg;
-  reg  [                CTX-1:0] item_first_reg;
-  reg  [                CTX-1:0] item_last_reg;
-  reg  [  CTX*`VMD_SLOT_W-1:0] slot_reg;
-  reg  [   CTX*`VMD_PRB_W-1:0] prb_reg;
-  reg  [   CTX*`VMD_SYM_W-1:0] symbol_reg;
-  reg  [              CTX*2-1:0] wslot_reg;
+  // Groups by context. Contexts are handed out in turn, so context order is group order.
+  reg  [             CTX-1:0] valid_reg;
+  reg  [             CTX-1:0] blocked_reg;
+  reg  [             CTX-1:0] grp_sent_reg;
+  reg  [             CTX-1:0] queue_reg;
+  reg  [             CTX-1:0] item_first_reg;
+  reg  [             CTX-1:0] item_last_reg;
+  reg  [ CTX*`VMD_SLOT_W-1:0] slot_reg;
+  reg  [  CTX*`VMD_PRB_W-1:0] prb_reg;
+  reg  [  CTX*`VMD_SYM_W-1:0] symbol_reg;
+  reg  [           CTX*2-1:0] wslot_reg;
   reg  [CTX*`VMD_ITERS_W-1:0] iters_reg;
   reg  [CTX*`VMD_ITERS_W-1:0] passes_reg;
-  reg  [              CTX_W-1:0] head_reg;
-  reg  [              CTX_W-1:0] grp_ptr_reg;
+  reg  [           CTX_W-1:0] head_reg;
+  reg  [           CTX_W-1:0] grp_ptr_reg;
 
-  wire [                    2:0] mf_iters;
-  wire [                CTX-1:0] final_next;
-  wire [                CTX-1:0] eligible;
+  wire [                 2:0] mf_iters;
+  wire [             CTX-1:0] final_next;
+  wire [             CTX-1:0] eligible;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [              2*CTX-1:0] doubled;
-  wire [                CTX-1:0] rotated;
+  wire [           2*CTX-1:0] doubled;
+  wire [             CTX-1:0] rotated;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                CTX-1:0] take_mask;
-  wire [                CTX-1:0] open_mask;
-  wire [              CTX_W-1:0] pick;
-  wire [              CTX_W-1:0] chosen;
-  wire                           grp_fire;
+  wire [             CTX-1:0] take_mask;
+  wire [             CTX-1:0] open_mask;
+  wire [           CTX_W-1:0] pick;
+  wire [           CTX_W-1:0] chosen;
+  wire                        grp_fire;
 
-  // ITERS of the group's job
+  // Read ITERS of the group's job
   assign mf_iters = job_desc[mf_slot*`VMD_DESC_W+34+:3];
 
-  // Eligible ITER passes; a final pass waits until it is the oldest and reserved
+  // Find eligible ITER passes, a final one only for the oldest group once reserved
   genvar c;
   generate
     for (c = 0; c < CTX; c = c + 1) begin : g_ctx
@@ -127,7 +127,7 @@ module vmd_seq_iterate (
         passes_reg[mf_ctx*`VMD_ITERS_W+:`VMD_ITERS_W] <= {`VMD_ITERS_W{1'b0}};
       end
 
-      // Count ITER passes; the context's operand flag falls after acceptance
+      // Count ITER passes and wait for the operand flag to fall after each
       blocked_reg <= ((blocked_reg & iter_x_ready) | take_mask) & ~open_mask;
       if (take_iter) begin
         passes_reg[chosen*`VMD_ITERS_W+:`VMD_ITERS_W] <=
@@ -146,21 +146,21 @@ module vmd_seq_iterate (
     end
   end
 
-  // Group fields
+  // Keep the group's fields
   always @(posedge clk) begin
     if (mf_take) begin
-      queue_reg[mf_ctx]                                 <= mf_queue;
-      item_first_reg[mf_ctx]                            <= mf_item_first;
-      item_last_reg[mf_ctx]                             <= mf_item_last;
-      slot_reg[mf_ctx*`VMD_SLOT_W+:`VMD_SLOT_W]         <= mf_slot;
-      prb_reg[mf_ctx*`VMD_PRB_W+:`VMD_PRB_W]            <= mf_prb_index;
-      symbol_reg[mf_ctx*`VMD_SYM_W+:`VMD_SYM_W]         <= mf_symbol_index;
-      wslot_reg[mf_ctx*2+:2]                            <= mf_wslot;
-      iters_reg[mf_ctx*`VMD_ITERS_W+:`VMD_ITERS_W]      <= mf_iters;
+      queue_reg[mf_ctx]                            <= mf_queue;
+      item_first_reg[mf_ctx]                       <= mf_item_first;
+      item_last_reg[mf_ctx]                        <= mf_item_last;
+      slot_reg[mf_ctx*`VMD_SLOT_W+:`VMD_SLOT_W]    <= mf_slot;
+      prb_reg[mf_ctx*`VMD_PRB_W+:`VMD_PRB_W]       <= mf_prb_index;
+      symbol_reg[mf_ctx*`VMD_SYM_W+:`VMD_SYM_W]    <= mf_symbol_index;
+      wslot_reg[mf_ctx*2+:2]                       <= mf_wslot;
+      iters_reg[mf_ctx*`VMD_ITERS_W+:`VMD_ITERS_W] <= mf_iters;
     end
   end
 
-  // Estimate FIFO command
+  // Send the estimate FIFO command
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       grp_valid        <= 1'b0;

@@ -65,7 +65,7 @@ module vmd_seq_pass (
   wire              pass_load;
   wire              book_soon;
 
-  // Issue cycles of a pass at 64 PEs, as the array books them; 0 where not needed
+  // Issue cycles of a pass at 64 PEs as the array books them, or 0 where not needed
   function [BOOK_W-1:0] book_cycles;
     input [`VMD_PASS_W-1:0] kind;
     input [`VMD_LAYER_W-1:0] layers;
@@ -108,10 +108,10 @@ module vmd_seq_pass (
   assign pass_load = !abort && (iter_live ? (!pass_valid && (pass_ready || book_soon)) :
                                             (!pass_valid || pass_ready));
   assign take_iter = pass_load && iter_offer;
-  assign take_mf   = pass_load && !iter_offer && mf_offer;
+  assign take_mf = pass_load && !iter_offer && mf_offer;
   assign take_gram = pass_load && !iter_offer && !mf_offer && gram_offer;
-  assign take_re   = pass_load && !iter_offer && !mf_offer && !gram_offer && re_offer;
-  assign take_any  = take_iter || take_mf || take_gram || take_re;
+  assign take_re = pass_load && !iter_offer && !mf_offer && !gram_offer && re_offer;
+  assign take_any = take_iter || take_mf || take_gram || take_re;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -124,7 +124,8 @@ module vmd_seq_pass (
         pass_valid <= 1'b0;
       end
       if (pass_fire) begin
-        book_left_reg <= book_cycles(pass_type, pass_layers, pass_antennas) - {{(BOOK_W - 1) {1'b0}}, 1'b1};
+        book_left_reg <= book_cycles(pass_type, pass_layers, pass_antennas) -
+            {{(BOOK_W - 1) {1'b0}}, 1'b1};
       end else if (book_left_reg != {BOOK_W{1'b0}}) begin
         book_left_reg <= book_left_reg - 1'b1;
       end

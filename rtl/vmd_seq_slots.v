@@ -44,30 +44,30 @@ module vmd_seq_slots (
   localparam FLIGHT_PTR_W = 4;
   localparam COUNT_W = 5;
 
-  reg  [            RECORD_W-1:0] pass_record_reg;
+  reg  [             RECORD_W-1:0] pass_record_reg;
   reg  [FLIGHT_DEPTH*RECORD_W-1:0] flight_record_reg;
-  reg  [        FLIGHT_PTR_W-1:0] flight_head_reg;
-  reg  [          FLIGHT_PTR_W:0] flight_fill_reg;
-  reg  [           SLOTS-1:0] w_busy_reg;
-  reg  [           SLOTS-1:0] w_wait_reg;
-  reg  [           SLOTS-1:0] w_hold_reg;
-  reg  [           SLOTS-1:0] w_iter_hold_reg;
-  reg  [           SLOTS-1:0] w_iter_open_reg;
-  reg  [   SLOTS*COUNT_W-1:0] w_readers_reg;
-  reg  [                  1:0] idle_hreg_reg;
-  reg  [           SLOTS-1:0] idle_w_reg;
+  reg  [         FLIGHT_PTR_W-1:0] flight_head_reg;
+  reg  [           FLIGHT_PTR_W:0] flight_fill_reg;
+  reg  [                SLOTS-1:0] w_busy_reg;
+  reg  [                SLOTS-1:0] w_wait_reg;
+  reg  [                SLOTS-1:0] w_hold_reg;
+  reg  [                SLOTS-1:0] w_iter_hold_reg;
+  reg  [                SLOTS-1:0] w_iter_open_reg;
+  reg  [        SLOTS*COUNT_W-1:0] w_readers_reg;
+  reg  [                      1:0] idle_hreg_reg;
+  reg  [                SLOTS-1:0] idle_w_reg;
 
-  wire [            RECORD_W-1:0] take_record;
-  wire [            RECORD_W-1:0] done_record;
-  wire [        FLIGHT_PTR_W-1:0] flight_tail;
-  wire                            needs_fire;
-  wire                            array_idle;
-  wire [           SLOTS-1:0] done_read_w;
-  wire [           SLOTS-1:0] done_free_w;
-  wire [           SLOTS-1:0] fire_read_w;
-  wire [           SLOTS-1:0] reading;
+  wire [             RECORD_W-1:0] take_record;
+  wire [             RECORD_W-1:0] done_record;
+  wire [         FLIGHT_PTR_W-1:0] flight_tail;
+  wire                             needs_fire;
+  wire                             array_idle;
+  wire [                SLOTS-1:0] done_read_w;
+  wire [                SLOTS-1:0] done_free_w;
+  wire [                SLOTS-1:0] fire_read_w;
+  wire [                SLOTS-1:0] reading;
 
-  // Pass record: H register, A^-1 buffer and W slots freed at pass_done, W slots read
+  // Record per pass the H register, A^-1 buffer and W slots it frees and the W slots it reads
   assign take_record = {take_free_hreg, take_free_buf, take_free_w, take_read_w};
   assign flight_tail = flight_head_reg + flight_fill_reg[FLIGHT_PTR_W-1:0];
   assign done_record = pass_done_valid ? flight_record_reg[flight_head_reg*RECORD_W+:RECORD_W] :
@@ -97,7 +97,7 @@ module vmd_seq_slots (
     end
   end
 
-  // Readers in flight per W slot
+  // Count readers in flight per W slot
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
@@ -144,8 +144,8 @@ module vmd_seq_slots (
     end else begin
       w_iter_hold_reg <= (w_iter_hold_reg | grant_w) & ~done_free_w & ~(array_idle ? idle_w_reg : 4'b0000);
       w_iter_open_reg <= (w_iter_open_reg | grant_w) & ~close_w & ~(array_idle ? idle_w_reg : 4'b0000);
-      idle_hreg_reg   <= (array_idle ? 2'b00 : idle_hreg_reg) | idle_free_hreg;
-      idle_w_reg      <= (array_idle ? 4'b0000 : idle_w_reg) | idle_free_w;
+      idle_hreg_reg <= (array_idle ? 2'b00 : idle_hreg_reg) | idle_free_hreg;
+      idle_w_reg <= (array_idle ? 4'b0000 : idle_w_reg) | idle_free_w;
     end
   end
 

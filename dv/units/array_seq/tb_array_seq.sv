@@ -1236,9 +1236,18 @@ module tb_array_seq;
 
     // Abort, drain, flush, then run the remaining jobs
     if (mode == MODE_ABORT) begin
-      abort_at = 2000 + $urandom % 20000;
+      abort_at = (iter_mode != ITER_NONE) ? 1000 + $urandom % 5000 : 2000 + $urandom % 20000;
       repeat (abort_at) @(posedge clk);
-      $display("abort at cycle %0d with %0d jobs started", cycle, next_job);
+      // With iterative jobs, abort while a group iterates
+      if (iter_mode != ITER_NONE) begin
+        j = 0;
+        while (!(ctx_busy[0] || ctx_busy[1] || ctx_busy[2] || ctx_busy[3]) && j < 20000) begin
+          @(posedge clk);
+          j++;
+        end
+      end
+      $display("abort at cycle %0d with %0d jobs started, %0d groups iterating", cycle, next_job,
+               int'(ctx_busy[0]) + int'(ctx_busy[1]) + int'(ctx_busy[2]) + int'(ctx_busy[3]));
       abort <= 1'b1;
       j = 0;
       while (!(seq_quiet && reads.size() == 0 && flight.size() == 0 && !solving)) begin
