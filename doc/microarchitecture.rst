@@ -318,8 +318,11 @@ of the solver. It keeps the exact lower triangle, tracks ``dmax`` as the
 diagonal passes, and derives every value of the numerics chapter's item
 rule in a feed-forward pipeline. Four step lanes and four report lanes
 take four layers a cycle, and one chain of three reciprocals and one
-reciprocal square root gives gamma, so the pipeline accepts an item
-every 4 cycles. Every multiply and every wide add has its own stage.
+reciprocal square root gives gamma, so the pipeline could accept an item
+every 4 cycles. The single Gram buffer takes the next item command only
+once the item's last Aq column has left, 25 cycles after its last entry,
+and the pipeline keeps its own copy of the diagonal. Every multiply and
+every wide add has its own stage.
 
 =================== ========================================= ===============
 Step                Work                                      Cycles after the
@@ -485,9 +488,16 @@ command), and only for a slot whose last reader has reported
 ``pass_done``, because the Aq write does not follow the op pipeline. A
 direct FILTER takes its slots as before, once the final ITER pass of
 every iterative item holding one of them has been accepted, since the
-FILTER writes W after its own issue cycles. A direct job followed by an
-iterative one therefore starts the first Gram of the iterative job only
-when its W slot is free, which costs one item's latency per hand-over.
+FILTER writes W after its own issue cycles.
+
+A direct job followed by an iterative one hands over at the group
+command. The sequencer raises ``it_group_valid`` for an iterative job
+only after the last RE pass of every earlier job has been accepted, which
+mirrors the ``iter_busy`` rule for RE passes. Without it a direct item
+with 12 or fewer layers, whose FILTER leaves W slots free, could let the
+iterative job's first group take a context between its own RE passes,
+and ``iter_busy`` would then hold back the rest of them. The item command
+and the Gram pass of the iterative job can still run early.
 
 Group contexts and storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -498,8 +508,17 @@ holds ``Y`` and two x buffers. The result of an ITER pass overwrites
 ``X_(k-1)`` in place, because the update reads ``X_(k-1)`` of an RE in
 cycle 0 and writes the same RE in cycle 12, and no pass reads
 ``X_(k-1)`` after that, so a third buffer is not needed. The array reads
-``X_k`` while the update writes the other buffer, and the two swap when
-``iter_x_ready`` rises.
+``X_k`` while the update writes the other buffer. The update chooses the
+buffer of every write in cycle 0 of its sum and carries the choice with
+the beat, so the swap, which comes with ``iter_x_ready`` in cycle 4 of
+the pass's last sum, moves only the read selects (the array's operand,
+and ``X_k`` and ``X_(k-1)`` for the update). Up to nine rows of the pass are
+written after the swap, into the buffer that the next pass reads, and ``a_read_written`` checks that no operand row of a context
+is read before the last write of its pass.
+
+``iter_x_ready`` rises after a MF pass and after every ITER pass but
+the final one, and it is cleared when a group command takes the
+context, so a new group never inherits it.
 
 ========================== ============================================ ==========
 Storage                    Size                                         Form
@@ -520,10 +539,17 @@ operand, and ``X_k`` and ``X_(k-1)`` for the update). The state holds
 110,592 bits at four contexts.
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,
-the pending item and pivot reports, the group contexts, their ITER pass
-counts and ``iter_x_ready``. Nothing in ``vmd_iter_ctrl`` outlives a
-flush, so it needs no quiet signal of its own. An item whose parameters
-are still in flight when the flush comes is dropped with the job.
+the update lanes, the pending item and pivot reports, the group
+contexts, their ITER pass counts and ``iter_x_ready``. An item whose
+parameters are still in flight when the flush comes is dropped with the
+job. The array is not flushed, and the Gram entries and sums of passes
+accepted before the flush can arrive up to a pass length plus 24 cycles
+later, and a MF pass pops samples until shortly before its last sum. ``vmd_iter_ctrl`` counts the Gram, MF and ITER passes in flight
+(accepted, last entry or sum not yet arrived) and raises ``iter_quiet``
+while there are none. The top ANDs it into the sequencer's quiet, so the
+scheduler's flush waits for the array's tail. If a flush comes anyway,
+``vmd_iter_ctrl`` drops the entries and sums of as many passes as were in
+flight.
 
 Pivot rule
 ~~~~~~~~~~

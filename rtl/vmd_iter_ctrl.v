@@ -66,7 +66,9 @@ module vmd_iter_ctrl (
     // Pivot-flagged items for the completion count
     output wire                                       iter_pivot_valid,
     input  wire                                       iter_pivot_ready,
-    output wire [                    `VMD_SLOT_W-1:0] iter_pivot_slot
+    output wire [                    `VMD_SLOT_W-1:0] iter_pivot_slot,
+    // No Gram, MF or ITER pass of the array in flight
+    output wire                                       iter_quiet
 );
 
   localparam ITEMS = `VMD_ITER_ITEMS;
@@ -109,6 +111,35 @@ module vmd_iter_ctrl (
   reg [1:0] report_tag_reg;
   reg [1:0] free_tag_reg;
 
+  // Drop the Gram entries and sums of passes accepted before a flush. The
+  // array is not flushed, so they can arrive for a pass length plus 24
+  // cycles after it.
+  wire pass_take = pass_valid && pass_ready && ((pass_type == `VMD_PASS_GRAM) ||
+      (pass_type == `VMD_PASS_MF) || (pass_type == `VMD_PASS_ITER));
+  wire pass_end = (gram_valid && gram_last) || ((|sum_valid) && sum_last);
+  reg [5:0] flight_reg;
+  reg [5:0] stale_reg;
+  wire stale = stale_reg != 6'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flight_reg <= 6'd0;
+      stale_reg  <= 6'd0;
+    end else begin
+      flight_reg <= flight_reg + {5'd0, pass_take} - {5'd0, pass_end};
+      if (flush) begin
+        stale_reg <= flight_reg + {5'd0, pass_take} - {5'd0, pass_end};
+      end else if (stale && pass_end) begin
+        stale_reg <= stale_reg - 6'd1;
+      end
+    end
+  end
+
+  assign iter_quiet = (flight_reg == 6'd0) && !pass_take;
+
+  wire gram_keep = gram_valid && gram_iter && !stale;
+  wire [`VMD_EST_PORTS-1:0] sum_keep = sum_valid & {`VMD_EST_PORTS{!stale}};
+
   wire gram_busy;
   wire item_take = it_item_valid && it_item_ready;
   assign it_item_ready = !gram_busy && !item_live_reg[alloc_tag_reg];
@@ -139,7 +170,7 @@ module vmd_iter_ctrl (
       .start_layers(desc_layers[`VMD_LAYER_W-1:0]),
       .start_wslot (it_item_wslot),
       .busy        (gram_busy),
-      .gram_valid  (gram_valid && gram_iter),
+      .gram_valid  (gram_keep),
       .gram_index  (gram_index),
       .gram_mask   (gram_mask),
       .gram_data   (gram_data),
@@ -222,7 +253,7 @@ module vmd_iter_ctrl (
   // sizes is complete 21 + q cycles later, and the first sum of quad q comes
   // VMD_MF_SUM_MIN + q cycles after a MF pass that follows the group command,
   // so the step sizes are in place four cycles before they are needed.
-  wire early_set = gram_valid && gram_iter && gram_last;
+  wire early_set = gram_keep && gram_last;
 
   // Fill the item table
   integer t;
@@ -358,7 +389,7 @@ module vmd_iter_ctrl (
   assign iter_busy = |ctx_busy_reg;
 
   wire pass_iter_fire = pass_valid && pass_ready && (pass_type == `VMD_PASS_ITER);
-  wire sum_iter_last = sum_valid[0] && sum_iter && sum_last;
+  wire sum_iter_last = sum_keep[0] && sum_iter && sum_last;
   wire next_valid;
   wire [`VMD_ITER_CTX_W-1:0] next_ctx;
   wire next_iter;
@@ -444,7 +475,7 @@ module vmd_iter_ctrl (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
-      .sum_valid  (sum_valid),
+      .sum_valid  (sum_keep),
       .sum_iter   (sum_iter),
       .sum_ctx    (sum_ctx),
       .sum_re     (sum_re),

@@ -84,9 +84,9 @@ module vmd_top #(
 
   localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
 
-  // Descriptor features of this build: everything but iterative mode, which
-  // the descriptor check rejects as UNSUPPORTED until the sequencer issues it
-  localparam [4:0] FEATURES = 5'b11110;
+  // Descriptor features of this build: iterative mode needs all 64 PEs, and
+  // the descriptor check rejects it as UNSUPPORTED in smaller builds
+  localparam [4:0] FEATURES = (PE_COUNT >= 64) ? 5'b11111 : 5'b11110;
 
   // Reset
   wire                                       rst_sync_n;
@@ -248,6 +248,7 @@ module vmd_top #(
   wire [                `VMD_ITER_CTX_W-1:0] it_group_ctx;
   wire [                  `VMD_ITER_CTX-1:0] iter_x_ready;
   wire                                       iter_busy;
+  wire                                       iter_quiet;
   wire [                 `VMD_EST_PORTS-1:0] sum_valid;
   wire                                       sum_iter;
   wire [                `VMD_ITER_CTX_W-1:0] sum_ctx;
@@ -497,7 +498,7 @@ module vmd_top #(
       .cpl_done_err          (cpl_done_err),
       .abort                 (abort_req),
       .rd_quiet              (rd_quiet),
-      .seq_quiet             (seq_quiet),
+      .seq_quiet             (seq_quiet && iter_quiet),
       .dem_quiet             (dem_quiet),
       .wr_quiet              (wr_quiet),
       .flush                 (flush)
@@ -835,7 +836,8 @@ module vmd_top #(
           // Pivot-flagged items are counted from the demapper's item ports
           .iter_pivot_valid   (iter_pivot_valid),
           .iter_pivot_ready   (1'b1),
-          .iter_pivot_slot    (iter_pivot_slot)
+          .iter_pivot_slot    (iter_pivot_slot),
+          .iter_quiet         (iter_quiet)
       );
     end else begin : g_no_iter
       wire unused_iter = ^{
@@ -864,6 +866,7 @@ module vmd_top #(
       assign it_group_ctx        = {`VMD_ITER_CTX_W{1'b0}};
       assign iter_x_ready        = {`VMD_ITER_CTX{1'b0}};
       assign iter_busy           = 1'b0;
+      assign iter_quiet          = 1'b1;
       assign x_rd_data           = 512'd0;
       assign aq_valid            = 1'b0;
       assign aq_wslot            = 2'd0;

@@ -39,7 +39,9 @@ module vmd_iter_ctrl_checker (
     input logic [`VMD_EST_PORTS*4-1:0] sum_layer,
     input logic [                11:0] ctx_steps,
     input logic                        done_valid,
-    input logic [                 1:0] done_ctx
+    input logic [                 1:0] done_ctx,
+    input logic                        pass_end,
+    input logic                        flight_zero
 );
 
   // A MF sum of layer quad q needs the first q + 1 step quads of its item
@@ -190,6 +192,11 @@ module vmd_iter_ctrl_checker (
       x_rd_valid |-> !(sum_any && (sum_ctx == x_rd_ctx)) &&
       !(writing[x_rd_ctx] && !(done_valid && (done_ctx == x_rd_ctx))))
   else $error("operand read before the last write of the previous pass");
+
+  // Every pass that ends on the Gram or sum port was counted at its acceptance
+  a_flight_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> !flight_zero)
+  else $error("Gram entries or sums of a pass that was not counted");
 
   // Estimates: the last beat carries layer 0
   a_est_last :

@@ -144,7 +144,8 @@ module tb_iter_ctrl;
       .iter_item_pivot    (item_pivot),
       .iter_pivot_valid   (pivot_valid),
       .iter_pivot_ready   (pivot_ready),
-      .iter_pivot_slot    (pivot_slot)
+      .iter_pivot_slot    (pivot_slot),
+      .iter_quiet         ()
   );
 
   // Read the stimulus
@@ -248,13 +249,18 @@ module tb_iter_ctrl;
   integer items_seen;
   integer pivots_seen;
 
-  task automatic clear_model();
+  // The array's passes in flight, dropped only by a reset
+  task automatic clear_ring();
     integer s;
     for (s = 0; s < RING; s = s + 1) begin
       sched_gram_valid[s] = 1'b0;
       sched_sum_valid[s]  = 16'd0;
       sched_read_valid[s] = 1'b0;
     end
+    array_free = 0;
+  endtask
+
+  task automatic clear_model();
     next_item_cmd   = first_item;
     next_gram       = first_item;
     next_group_cmd  = first_group;
@@ -262,7 +268,6 @@ module tb_iter_ctrl;
     items_accepted  = first_item;
     groups_accepted = first_group;
     oldest_group    = first_group;
-    array_free      = 0;
     aq_item         = first_item;
     est_group       = first_group;
     items_seen      = first_item;
@@ -400,6 +405,14 @@ module tb_iter_ctrl;
     integer at;
     integer chosen;
     now = cycle + 1;
+
+    // Operands returned for the read three cycles back
+    at = (now + RING - 3) % RING;
+    if (sched_read_valid[at]) begin
+      product(sched_read_group[at], sched_read_re[at], now - 3);
+      sched_read_valid[at] = 1'b0;
+    end
+
     if (running) begin
       // Handshakes of the cycle that ends
       if (it_item_valid && it_item_ready) begin
@@ -411,13 +424,6 @@ module tb_iter_ctrl;
         group_passes[next_group_cmd] = 0;
         groups_accepted = groups_accepted + 1;
         next_group_cmd = next_group_cmd + 1;
-      end
-
-      // Operands returned for the read three cycles back
-      at = (now + RING - 3) % RING;
-      if (sched_read_valid[at]) begin
-        product(sched_read_group[at], sched_read_re[at], now - 3);
-        sched_read_valid[at] = 1'b0;
       end
 
       // Item command
@@ -480,36 +486,31 @@ module tb_iter_ctrl;
              group_passes[oldest_group] > item_iters[group_item[oldest_group]]) begin
         oldest_group = oldest_group + 1;
       end
-
-      // Port beats of this cycle
-      at = now % RING;
-      gram_valid <= sched_gram_valid[at];
-      gram_index <= sched_gram_index[at];
-      gram_mask  <= sched_gram_mask[at];
-      gram_data  <= sched_gram_data[at];
-      gram_last  <= sched_gram_valid[at] && sched_gram_last[at];
-      sched_gram_valid[at] = 1'b0;
-      sum_valid <= sched_sum_valid[at];
-      sum_iter  <= sched_sum_iter[at];
-      sum_ctx   <= sched_sum_ctx[at];
-      sum_re    <= sched_sum_re[at];
-      sum_layer <= sched_sum_layer[at];
-      sum_data  <= sched_sum_data[at];
-      sum_last  <= (sched_sum_valid[at] != 16'd0) && sched_sum_last[at];
-      sched_sum_valid[at] = 16'd0;
-      x_rd_valid <= sched_read_valid[at];
-      x_rd_ctx   <= sched_read_ctx[at];
-      x_rd_re    <= sched_read_re[at];
     end else begin
       it_item_valid  <= 1'b0;
       it_group_valid <= 1'b0;
       pass_valid     <= 1'b0;
-      gram_valid     <= 1'b0;
-      gram_last      <= 1'b0;
-      sum_valid      <= 16'd0;
-      sum_last       <= 1'b0;
-      x_rd_valid     <= 1'b0;
     end
+
+    // Port beats of this cycle, also those of passes accepted before a flush
+    at = now % RING;
+    gram_valid <= sched_gram_valid[at];
+    gram_index <= sched_gram_index[at];
+    gram_mask  <= sched_gram_mask[at];
+    gram_data  <= sched_gram_data[at];
+    gram_last  <= sched_gram_valid[at] && sched_gram_last[at];
+    sched_gram_valid[at] = 1'b0;
+    sum_valid <= sched_sum_valid[at];
+    sum_iter  <= sched_sum_iter[at];
+    sum_ctx   <= sched_sum_ctx[at];
+    sum_re    <= sched_sum_re[at];
+    sum_layer <= sched_sum_layer[at];
+    sum_data  <= sched_sum_data[at];
+    sum_last  <= (sched_sum_valid[at] != 16'd0) && sched_sum_last[at];
+    sched_sum_valid[at] = 16'd0;
+    x_rd_valid <= sched_read_valid[at];
+    x_rd_ctx   <= sched_read_ctx[at];
+    x_rd_re    <= sched_read_re[at];
     x_ready_seen = iter_x_ready;
   end
 
@@ -591,6 +592,7 @@ module tb_iter_ctrl;
     void'($value$plusargs("disrupt=%d", disrupt));
     void'($value$plusargs("packed=%d", packing));
     void'($urandom(seed));
+    clear_ring();
     load(stim);
     out_file = $fopen(out, "w");
     $display("tb_iter_ctrl: %0d items, %0d groups, item stall %0d%%, disrupt %0d, packed %0d",
@@ -609,6 +611,7 @@ module tb_iter_ctrl;
       end else begin
         $display("tb_iter_ctrl: reset at cycle %0d", cycle);
         rst_n <= 1'b0;
+        clear_ring();
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;
       end
