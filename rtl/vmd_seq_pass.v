@@ -64,6 +64,7 @@ module vmd_seq_pass (
   wire              pass_fire;
   wire              pass_load;
   wire              book_soon;
+  wire [BOOK_W-1:0] pass_book;
 
   // Issue cycles of a pass at 64 PEs as the array books them, or 0 where not needed
   function [BOOK_W-1:0] book_cycles;
@@ -104,6 +105,7 @@ module vmd_seq_pass (
   // an ITER pass whose operand completes meanwhile is not queued behind another pass.
   // The count only times the choice; pass_ready still gates acceptance.
   assign pass_fire = pass_valid && pass_ready;
+  assign pass_book = book_cycles(pass_type, pass_layers, pass_antennas);
   assign book_soon = book_left_reg == 7'd1;
   assign pass_load = !abort && (iter_live ? (!pass_valid && (pass_ready || book_soon)) :
                                             (!pass_valid || pass_ready));
@@ -124,8 +126,8 @@ module vmd_seq_pass (
         pass_valid <= 1'b0;
       end
       if (pass_fire) begin
-        book_left_reg <= book_cycles(pass_type, pass_layers, pass_antennas) -
-            {{(BOOK_W - 1) {1'b0}}, 1'b1};
+        book_left_reg <= (pass_book == {BOOK_W{1'b0}}) ? {BOOK_W{1'b0}} :
+            pass_book - {{(BOOK_W - 1) {1'b0}}, 1'b1};
       end else if (book_left_reg != {BOOK_W{1'b0}}) begin
         book_left_reg <= book_left_reg - 1'b1;
       end

@@ -429,8 +429,10 @@ module tb_array_seq;
   int     late_accepts = 0;
   int     dropped_requests = 0;
 
+  int     early_iter_ends = 0;
   always @(posedge clk) begin
     if (rst_n) dropped_requests += dut.data_req.mul_kill + dut.data_req.sum_kill;
+    if (rst_n && dut.issue.idle_free_hreg != 2'b00) early_iter_ends++;
   end
 
   always @(posedge clk) begin
@@ -906,6 +908,10 @@ module tb_array_seq;
         p.done_at = cycle + book + 8;
         p.last = 0;
         p.reads = 4'b0000;
+        if ($test$plusargs("trace")) begin
+          $display("%0d pass type %0d job %0d hreg %0d ctx %0d wslot %0d", cycle, pass_type, j,
+                   pass_hreg, pass_ctx, pass_wslot);
+        end
         if (pass_layers != j_layers[j] || pass_antennas != j_ant[j]) fail_check("pass size");
         if (pass_iter != (pass_type == `VMD_PASS_GRAM && j_iter[j])) fail_check("pass_iter");
         if (pass_type != `VMD_PASS_GRAM && pass_type != `VMD_PASS_ITER && pass_type != `VMD_PASS_MF &&
@@ -1032,7 +1038,6 @@ module tb_array_seq;
           end
           `VMD_PASS_RE: begin
             int k;
-            p.reads = w_need(j_layers[j]);
             if (iter_busy) fail_check("RE pass while a group iterates");
             for (k = 0; k < resv.size(); k++) begin
               if (!resv[k].has_pass) break;
@@ -1041,6 +1046,8 @@ module tb_array_seq;
             else begin
               resv[k].has_pass = 1;
               if (resv[k].job != j) fail_check("RE pass for another job's group");
+              // A dropped group's estimates are never used, so its reads of W do not count
+              if (!resv[k].drop) p.reads = w_need(j_layers[j]);
               if (!job_failed[j] && !resv[k].drop) begin
                 int s;
                 for (s = 0; s < 4; s++) begin
@@ -1155,6 +1162,7 @@ module tb_array_seq;
 
   always @(posedge clk) begin
     if ($test$plusargs("trace") && it_item_valid && it_item_ready) $display("%0d item command slot %0d", cycle, it_item_wslot);
+    if ($test$plusargs("trace") && dut.issue.gram_iter_start) $display("%0d item start readers %h busy %b hold %b free %b", cycle, dut.issue.slots.w_readers_reg, dut.issue.slots.w_busy_reg, dut.issue.slots.w_iter_hold_reg, dut.issue.w_iter_free);
     if ($test$plusargs("trace") && it_item_valid && !it_item_ready) $display("%0d item command waits", cycle);
     if ($test$plusargs("trace") && it_group_valid && it_group_ready) $display("%0d group command", cycle);
     if ($test$plusargs("trace") && hload_valid && hload_ready) $display("%0d hload hreg %0d", cycle, hload_hreg);
@@ -1316,6 +1324,9 @@ module tb_array_seq;
              cycle, iter_passes);
     $display("array_seq: %0d pivot-flagged filters, %0d requests dropped in the address pipeline, %0d held requests accepted after a failure",
              pivot_items, dropped_requests, late_accepts);
+    if (iter_mode != ITER_NONE) begin
+      $display("array_seq: %0d iterative items cut short by a failure", early_iter_ends);
+    end
     if (mode == MODE_RATE) begin
       longint period, array_bound;
       for (j = 0; j < jobs_total; j++) begin
