@@ -84,9 +84,9 @@ module vmd_top #(
 
   localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
 
-  // Descriptor features of this build: everything but iterative mode, which
-  // the descriptor check rejects as UNSUPPORTED until the sequencer issues it
-  localparam [4:0] FEATURES = 5'b11110;
+  // Descriptor features of this build. Iterative mode needs all 64 PEs, so the
+  // descriptor check rejects it as UNSUPPORTED in the smaller layout builds.
+  localparam [4:0] FEATURES = {4'b1111, PE_COUNT >= 64};
 
   // Reset
   wire                                       rst_sync_n;

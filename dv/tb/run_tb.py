@@ -24,7 +24,7 @@ def top_sources():
 # Features that vmd_top reports as UNSUPPORTED (its FEATURES constant).
 # Cases run with --as-built expect the same field code for them,
 # and every other case expects the feature to work.
-BUILD_UNSUPPORTED = "iterative"
+BUILD_UNSUPPORTED = ""
 
 
 def generate_case(name, out, unsupported):
