@@ -237,7 +237,9 @@ module vmd_mac_array #(
     end
   endgenerate
 
-  // Broadcast to the PE groups through two register stages
+  // Broadcast to the PE groups. Ops and operands cross a root and a group
+  // stage. H rows and samples come from registers at the conditioner's and
+  // the lane's outputs, which serve as their root stage.
   localparam BUS_ROW_INDEX = 512;
   localparam BUS_ROW_HREG = BUS_ROW_INDEX + 6;
   localparam BUS_LANE_DATA = BUS_ROW_HREG + 1;
@@ -246,57 +248,102 @@ module vmd_mac_array #(
   localparam BUS_W = BUS_OP + OP_W;
   localparam VALID_W = 3 + 2 * OCTETS;
 
-  reg [BUS_W-1:0] bus_root_reg;
+  reg [BUS_W-BUS_OPERAND-1:0] bus_root_reg;
   reg [GROUPS*BUS_W-1:0] bus_group_reg;
 
   always @(posedge clk) begin
-    bus_root_reg  <= {op_aligned, operand, lane_data, h_row_hreg, h_row_index, h_row_data};
-    bus_group_reg <= {GROUPS{bus_root_reg}};
+    bus_root_reg  <= {op_aligned, operand};
+    bus_group_reg <= {GROUPS{bus_root_reg, lane_data, h_row_hreg, h_row_index, h_row_data}};
   end
 
   // Valid bits of the bus are reset
-  reg [VALID_W-1:0] root_valid_reg;
+  reg root_valid_reg;
   reg [GROUPS*VALID_W-1:0] group_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      root_valid_reg  <= {VALID_W{1'b0}};
+      root_valid_reg  <= 1'b0;
       group_valid_reg <= {GROUPS * VALID_W{1'b0}};
     end else begin
-      root_valid_reg  <= {op_aligned[OP_VALID], lane_commit, load_hi, load_lo, h_row_valid};
-      group_valid_reg <= {GROUPS{root_valid_reg}};
+      root_valid_reg  <= op_aligned[OP_VALID];
+      group_valid_reg <= {GROUPS{root_valid_reg, lane_commit, load_hi, load_lo, h_row_valid}};
     end
   end
 
-  // Aq columns; each group takes the four rows of its lanes
+  // Aq columns; each group takes the four rows of its lanes. The iterative
+  // control's output register serves as the root stage.
   localparam AQ_W = 2 + 4 + 128;
-  localparam AQ_ROWS_W = 128 * GROUPS;
 
-  reg aq_root_valid_reg;
-  reg [2+4+AQ_ROWS_W-1:0] aq_root_reg;
   reg [GROUPS-1:0] aq_group_valid_reg;
   reg [GROUPS*AQ_W-1:0] aq_group_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aq_root_valid_reg  <= 1'b0;
       aq_group_valid_reg <= {GROUPS{1'b0}};
     end else begin
-      aq_root_valid_reg  <= aq_valid;
-      aq_group_valid_reg <= {GROUPS{aq_root_valid_reg}};
+      aq_group_valid_reg <= {GROUPS{aq_valid}};
     end
-  end
-
-  always @(posedge clk) begin
-    aq_root_reg <= {aq_wslot, aq_col, aq_data[AQ_ROWS_W-1:0]};
   end
 
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_aq_group
       always @(posedge clk) begin
-        aq_group_reg[group*AQ_W+:AQ_W] <= {aq_root_reg[AQ_ROWS_W+:6], aq_root_reg[128*group+:128]};
+        aq_group_reg[group*AQ_W+:AQ_W] <= {aq_wslot, aq_col, aq_data[128*group+:128]};
       end
+    end
+  endgenerate
+
+  // PE group control: sample commit, combine control in the multiply cycle
+  // and the W write in the cycle after the sum
+  wire [GROUPS-1:0] group_commit;
+  wire [GROUPS-1:0] group_mul_conj;
+  wire [GROUPS-1:0] group_mul_filter;
+  wire [GROUPS-1:0] group_mul_first;
+  wire [GROUPS*`VMD_SHIFT_W-1:0] group_mul_shift;
+  wire [GROUPS-1:0] group_w_write;
+  wire [GROUPS*2-1:0] group_w_slot;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [VALID_W-1:0] valid = group_valid_reg[group*VALID_W+:VALID_W];
+      wire [OP_W-1:0] op = bus_group_reg[group*BUS_W+BUS_OP+:OP_W];
+      wire [`VMD_PASS_W-1:0] op_kind = op[OP_TYPE+:`VMD_PASS_W];
+      wire filter = valid[VALID_W-1] && (op_kind == `VMD_PASS_FILTER);
+      reg commit_reg;
+      reg mul_filter_reg;
+      reg [2:0] write_reg;
+      reg mul_conj_reg;
+      reg mul_first_reg;
+      reg [`VMD_SHIFT_W-1:0] mul_shift_reg;
+      reg [5:0] slot_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          commit_reg <= 1'b0;
+          mul_filter_reg <= 1'b0;
+          write_reg <= 3'd0;
+        end else begin
+          commit_reg <= valid[VALID_W-2];
+          mul_filter_reg <= filter;
+          write_reg <= {write_reg[1:0], filter && op[OP_WRITE]};
+        end
+      end
+
+      always @(posedge clk) begin
+        mul_conj_reg <= (op_kind != `VMD_PASS_RE) && (op_kind != `VMD_PASS_ITER);
+        mul_first_reg <= op[OP_FIRST];
+        mul_shift_reg <= op[OP_SHIFT+:`VMD_SHIFT_W];
+        slot_reg <= {slot_reg[3:0], op[OP_WSLOT+:2]};
+      end
+
+      assign group_commit[group] = commit_reg;
+      assign group_mul_conj[group] = mul_conj_reg;
+      assign group_mul_filter[group] = mul_filter_reg;
+      assign group_mul_first[group] = mul_first_reg;
+      assign group_mul_shift[group*`VMD_SHIFT_W+:`VMD_SHIFT_W] = mul_shift_reg;
+      assign group_w_write[group] = write_reg[2];
+      assign group_w_slot[group*2+:2] = slot_reg[5:4];
     end
   endgenerate
 
@@ -319,26 +366,28 @@ module vmd_mac_array #(
       ) u_pe (
           .clk(clk),
           .rst_n(rst_n),
-          .op_valid(valid[VALID_W-1]),
           .op_type(op[OP_TYPE+:`VMD_PASS_W]),
           .op_hreg(op[OP_HREG]),
           .op_row(op[OP_ROW+:16]),
           .op_col(op[OP_COL+:16]),
           .op_wslot(op[OP_WSLOT+:2]),
-          .op_first(op[OP_FIRST]),
-          .op_write(op[OP_WRITE]),
-          .op_shift(op[OP_SHIFT+:`VMD_SHIFT_W]),
           .op_antennas(op[OP_ANTENNAS+:`VMD_ANT_W]),
           .op_span_log(op[OP_SPAN+:3]),
           .op_ainv(bus[BUS_OPERAND+:128]),
           .op_x(bus[BUS_OPERAND+32*K+:32]),
+          .mul_conj(group_mul_conj[G]),
+          .mul_filter(group_mul_filter[G]),
+          .mul_first(group_mul_first[G]),
+          .mul_shift(group_mul_shift[G*`VMD_SHIFT_W+:`VMD_SHIFT_W]),
+          .w_write(group_w_write[G]),
+          .w_write_slot(group_w_slot[G*2+:2]),
           .aq_valid(aq_group_valid_reg[G]),
           .aq_wslot(aq[132+:2]),
           .aq_col(aq[128+:4]),
           .aq_data(aq[127:0]),
           .y_load_lo(valid[1+pe/8]),
           .y_load_hi(valid[1+OCTETS+pe/8]),
-          .y_commit(valid[VALID_W-2]),
+          .y_commit(group_commit[G]),
           .y_lo(bus[BUS_LANE_DATA+32*W+:32]),
           .y_hi(bus[BUS_LANE_DATA+256+32*W+:32]),
           .row_valid(valid[0]),
