@@ -54,7 +54,6 @@ vmd_ldl_lane_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_diag_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_report_LISTS   := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_solver_ARGS  := SYNTH_HIERARCHICAL=1
-vmd_demapper_ARGS    := SYNTH_HIERARCHICAL=1
 vmd_mac_pe_LISTS     := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_adder_tree_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_array_ctrl_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
