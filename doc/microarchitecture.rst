@@ -539,7 +539,9 @@ above would leave 25. Fewer layers shorten the Gram pass, and fewer
 antennas the MF pass, and the same rule applies. The rate target's case
 (64 x 16, 256QAM, ITERS 2, per-symbol channel, 150 PRBs by 13 symbols)
 needs 1,950 items at 119 cycles (``iter_ctrl_rate``), 232,050 cycles of
-the 245,760.
+the 245,760. At the top level ``top_fast_fading`` (``make long``) runs
+that case at 300-cycle read latency in 233,293 cycles from the doorbell
+to the last write response, 119.6 cycles per item.
 
 W slots
 ~~~~~~~
@@ -603,8 +605,8 @@ operand, and ``X_k`` and ``X_(k-1)`` for the update). The state holds
 110,592 bits at four contexts.
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,
-the update lanes, the pending item and pivot reports, the group
-contexts, their ITER pass counts and ``iter_x_ready``. An item whose
+the update lanes, the pending item reports, the group contexts, their
+ITER pass counts and ``iter_x_ready``. An item whose
 parameters are still in flight when the flush comes is dropped with the
 job. The array is not flushed, and the Gram entries and sums of passes
 accepted before the flush can arrive up to a pass length plus 24 cycles
@@ -995,11 +997,8 @@ the same cycle (``a_est_exclusive`` in ``vmd_top_checker``), and takes
 their fields from the valid one. The demapper takes the item of a group with
 ``grp_item_first`` from the solver or from ``vmd_iter_ctrl`` by the
 MODE of the group's job, so each source stays in its own item order.
-``vmd_iter_ctrl`` also reports a pivot-flagged item on
-``iter_pivot_valid``/``iter_pivot_ready`` with ``iter_pivot_slot``. The
-top ties ``iter_pivot_ready`` high and leaves the report unused, because
-the demapper counts the pivot-flagged items of both sources when it takes
-their parameters.
+A pivot-flagged iterative item carries ``iter_item_pivot``, and the
+demapper counts it for the completion record like a solver item.
 
 Solver
 ~~~~~~

@@ -28,11 +28,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'axi_attr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_chan_cond.v" -match "*'chan_beat_err'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_data_lane.v" -match "*'sb_rd_err'*"
 
-// Pivot-flagged iterative items are counted from the demapper's item port,
-// so the iterative control's pivot report is not consumed.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'iter_pivot_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'iter_pivot_slot'*"
-
 // Builds below 64 PEs keep only the Aq rows of their PE groups, because
 // they never run iterative mode.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_mac_array.v" -match "*'aq_data'*"

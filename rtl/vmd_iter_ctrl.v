@@ -63,10 +63,6 @@ module vmd_iter_ctrl (
     output wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] iter_item_llr_scale,
     output wire [             `VMD_MAX_LAYERS*32-1:0] iter_item_sinr,
     output wire                                       iter_item_pivot,
-    // Pivot-flagged items for the completion count
-    output wire                                       iter_pivot_valid,
-    input  wire                                       iter_pivot_ready,
-    output wire [                    `VMD_SLOT_W-1:0] iter_pivot_slot,
     // No Gram, MF or ITER pass of the array in flight
     output wire                                       iter_quiet
 );
@@ -82,7 +78,6 @@ module vmd_iter_ctrl (
 
   // Item table
   reg [ITEMS-1:0] item_live_reg;
-  reg [`VMD_SLOT_W-1:0] item_slot_reg[0:ITEMS-1];
   reg [`VMD_LAYER_W-1:0] item_layers_reg[0:ITEMS-1];
   reg [`VMD_ITERS_W-1:0] item_iters_reg[0:ITEMS-1];
   reg [`VMD_EXP_W-1:0] item_exp_reg[0:ITEMS-1];
@@ -111,9 +106,10 @@ module vmd_iter_ctrl (
   reg [1:0] report_tag_reg;
   reg [1:0] free_tag_reg;
 
-  // Drop the Gram entries and sums of passes accepted before a flush. The
-  // array is not flushed, so they can arrive for a pass length plus 24
-  // cycles after it.
+  // Count the array's passes in flight, whose Gram entries or sums are still
+  // to come. iter_quiet holds the flush off until there are none, and the
+  // entries and sums of passes accepted before a flush are dropped anyway,
+  // because the array is not flushed.
   wire pass_take = pass_valid && pass_ready && ((pass_type == `VMD_PASS_GRAM) ||
       (pass_type == `VMD_PASS_MF) || (pass_type == `VMD_PASS_ITER));
   wire pass_end = (gram_valid && gram_last) || ((|sum_valid) && sum_last);
@@ -251,8 +247,9 @@ module vmd_iter_ctrl (
 
   // Raise the early flag with the item's last Gram entry. Quad q of the step
   // sizes is complete 21 + q cycles later, and the first sum of quad q comes
-  // VMD_MF_SUM_MIN + q cycles after a MF pass that follows the group command,
-  // so the step sizes are in place four cycles before they are needed.
+  // VMD_MF_SUM_MIN + q cycles after the MF pass, which is accepted in the
+  // cycle of the group command at the earliest, so the step sizes are in
+  // place three cycles before they are needed.
   wire early_set = gram_keep && gram_last;
 
   // Fill the item table
@@ -260,7 +257,6 @@ module vmd_iter_ctrl (
 
   always @(posedge clk) begin
     if (item_take) begin
-      item_slot_reg[alloc_tag_reg] <= it_item_slot;
       item_layers_reg[alloc_tag_reg] <= desc_layers[`VMD_LAYER_W-1:0];
       item_iters_reg[alloc_tag_reg] <= desc_iters;
       item_exp_reg[alloc_tag_reg] <= it_item_exp;
@@ -538,33 +534,6 @@ module vmd_iter_ctrl (
   assign iter_item_llr_scale = report_llr;
   assign iter_item_unbias = report_unbias;
   assign iter_item_pivot = report_pivot;
-
-  // Queue the slots of pivot-flagged items for the completion count
-  reg [`VMD_SLOT_W-1:0] pivot_slot_reg[0:ITEMS-1];
-  reg [1:0] pivot_head_reg;
-  reg [1:0] pivot_tail_reg;
-  reg [2:0] pivot_count_reg;
-  wire pivot_push = report_take && report_pivot;
-  wire pivot_pop = iter_pivot_valid && iter_pivot_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      pivot_head_reg  <= 2'd0;
-      pivot_tail_reg  <= 2'd0;
-      pivot_count_reg <= 3'd0;
-    end else begin
-      if (pivot_push) pivot_tail_reg <= pivot_tail_reg + 2'd1;
-      if (pivot_pop) pivot_head_reg <= pivot_head_reg + 2'd1;
-      pivot_count_reg <= pivot_count_reg + {2'd0, pivot_push} - {2'd0, pivot_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pivot_push) pivot_slot_reg[pivot_tail_reg] <= item_slot_reg[rt];
-  end
-
-  assign iter_pivot_valid = pivot_count_reg != 3'd0;
-  assign iter_pivot_slot  = pivot_slot_reg[pivot_head_reg];
 
   // True when a busy context still belongs to the item
   function ctx_uses;

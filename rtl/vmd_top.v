@@ -270,8 +270,6 @@ module vmd_top #(
   wire [               `VMD_EST_PORTS*4-1:0] iter_est_layer;
   wire [     `VMD_EST_PORTS*`VMD_CPLX_W-1:0] iter_est_data;
   wire                                       iter_est_last;
-  wire                                       iter_pivot_valid;
-  wire [                    `VMD_SLOT_W-1:0] iter_pivot_slot;
 
   // Estimates of both sources
   wire [                 `VMD_EST_PORTS-1:0] est_valid;
@@ -839,10 +837,6 @@ module vmd_top #(
           .iter_item_llr_scale(iter_item_llr_scale),
           .iter_item_sinr     (iter_item_sinr),
           .iter_item_pivot    (iter_item_pivot),
-          // Pivot-flagged items are counted from the demapper's item ports
-          .iter_pivot_valid   (iter_pivot_valid),
-          .iter_pivot_ready   (1'b1),
-          .iter_pivot_slot    (iter_pivot_slot),
           .iter_quiet         (iter_quiet)
       );
     end else begin : g_no_iter
@@ -888,8 +882,6 @@ module vmd_top #(
       assign iter_item_llr_scale = {`VMD_MAX_LAYERS * `VMD_LLRSCALE_W{1'b0}};
       assign iter_item_sinr      = {`VMD_MAX_LAYERS * 32{1'b0}};
       assign iter_item_pivot     = 1'b0;
-      assign iter_pivot_valid    = 1'b0;
-      assign iter_pivot_slot     = {`VMD_SLOT_W{1'b0}};
     end
   endgenerate
 

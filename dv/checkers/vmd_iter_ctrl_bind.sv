@@ -22,9 +22,6 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
     .iter_item_valid(iter_item_valid),
     .iter_item_ready(iter_item_ready),
     .iter_item_payload({iter_item_unbias, iter_item_llr_scale, iter_item_sinr, iter_item_pivot}),
-    .iter_pivot_valid(iter_pivot_valid),
-    .iter_pivot_ready(iter_pivot_ready),
-    .iter_pivot_slot(iter_pivot_slot),
     .iter_est_valid(iter_est_valid),
     .iter_est_last(iter_est_last),
     .sum_any(|sum_keep),
@@ -39,5 +36,11 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
     .done_valid(done_valid),
     .done_ctx(done_ctx),
     .pass_end(pass_end),
-    .flight_zero(flight_reg == 6'd0)
+    .flight_zero(flight_reg == 6'd0),
+    .ctx_final_taken({
+      ctx_accepted_reg[3] > item_iters_reg[ctx_tag_reg[3]],
+      ctx_accepted_reg[2] > item_iters_reg[ctx_tag_reg[2]],
+      ctx_accepted_reg[1] > item_iters_reg[ctx_tag_reg[1]],
+      ctx_accepted_reg[0] > item_iters_reg[ctx_tag_reg[0]]
+    })
 );

@@ -24,9 +24,6 @@ module vmd_iter_ctrl_checker (
     input logic                        iter_item_valid,
     input logic                        iter_item_ready,
     input logic [              1152:0] iter_item_payload,
-    input logic                        iter_pivot_valid,
-    input logic                        iter_pivot_ready,
-    input logic [     `VMD_SLOT_W-1:0] iter_pivot_slot,
     input logic [  `VMD_EST_PORTS-1:0] iter_est_valid,
     input logic                        iter_est_last,
     input logic                        sum_any,
@@ -41,7 +38,8 @@ module vmd_iter_ctrl_checker (
     input logic                        done_valid,
     input logic [                 1:0] done_ctx,
     input logic                        pass_end,
-    input logic                        flight_zero
+    input logic                        flight_zero,
+    input logic [                 3:0] ctx_final_taken
 );
 
   // A MF sum of layer quad q needs the first q + 1 step quads of its item
@@ -103,6 +101,11 @@ module vmd_iter_ctrl_checker (
       pass_iter_fire |-> iter_x_ready[pass_ctx])
   else $error("ITER pass accepted without its operand");
 
+  a_ready_final :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (iter_x_ready & ctx_final_taken) == 4'd0)
+  else $error("operand ready after the final pass of a context");
+
   a_ready_busy :
   assert property (@(posedge clk) disable iff (!rst_n || flush) (iter_x_ready & ~ctx_busy) == 4'd0)
   else $error("operand ready on a free context");
@@ -120,20 +123,13 @@ module vmd_iter_ctrl_checker (
   ) + 4'd1))
   else $error("Aq columns out of order");
 
-  // Item and pivot ports hold until taken
+  // Item port holds until taken
   a_report_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       iter_item_valid && !iter_item_ready |=> iter_item_valid && $stable(
       iter_item_payload
   ))
   else $error("item parameters changed before they were taken");
-
-  a_pivot_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      iter_pivot_valid && !iter_pivot_ready |=> iter_pivot_valid && $stable(
-      iter_pivot_slot
-  ))
-  else $error("pivot report changed before it was taken");
 
   // Operand reads and sums only for busy contexts
   a_read_busy :

@@ -128,7 +128,7 @@ def fields(word, width, count):
 
 
 def compare(path, items, prefix_items, prefix_groups):
-    aq, est, reports, pivots, done = {}, {}, {}, [], {}
+    aq, est, reports, done = {}, {}, {}, {}
     start = finish = None
     with open(path) as handle:
         for line in handle:
@@ -146,8 +146,6 @@ def compare(path, items, prefix_items, prefix_groups):
                 reports[int(parts[1])] = (int(parts[2]), fields(int(parts[3], 16), 18, 16),
                                           fields(int(parts[4], 16), 18, 16),
                                           fields(int(parts[5], 16), 32, 16))
-            elif parts[0] == "P":
-                pivots.append(int(parts[1]))
             elif parts[0] == "T":
                 done[int(parts[1])] = int(parts[2])
             elif parts[0] == "S":
@@ -156,7 +154,6 @@ def compare(path, items, prefix_items, prefix_groups):
                 finish = int(parts[1])
     failures = 0
     group = 0
-    expected_pivots = []
     for number, item in enumerate(items):
         first_group = group
         group += len(item["groups"])
@@ -168,9 +165,7 @@ def compare(path, items, prefix_items, prefix_groups):
         label = (f"item {number} ({item['antennas']} x {n}, {item['kind']}, ITERS {item['iters']}, "
                  f"sigma2 {item['sigma2']}, e {item['exponent']})")
         errors = []
-        if params.pivot:
-            expected_pivots.append(number % 3)
-        else:
+        if not params.pivot:
             wrong = 0
             for col in range(16):
                 got = aq.get((number, col))
@@ -210,9 +205,6 @@ def compare(path, items, prefix_items, prefix_groups):
             print(f"FAIL: {label}: " + "; ".join(errors))
         else:
             print(f"{label}: pivot {int(params.pivot)}, {len(item['groups'])} groups match the model")
-    if pivots != expected_pivots:
-        failures += 1
-        print(f"FAIL: pivot reports {pivots}, expected {expected_pivots}")
     groups = group - prefix_groups
     if start is not None and finish is not None and groups:
         last = max(done.values()) if done else finish

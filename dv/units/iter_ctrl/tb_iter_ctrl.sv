@@ -85,9 +85,6 @@ module tb_iter_ctrl;
   wire [16*`VMD_LLRSCALE_W-1:0] item_llr_scale;
   wire [16*32-1:0] item_sinr;
   wire item_pivot;
-  wire pivot_valid;
-  reg pivot_ready = 1'b0;
-  wire [`VMD_SLOT_W-1:0] pivot_slot;
 
   vmd_iter_ctrl dut (
       .clk                (clk),
@@ -142,9 +139,6 @@ module tb_iter_ctrl;
       .iter_item_llr_scale(item_llr_scale),
       .iter_item_sinr     (item_sinr),
       .iter_item_pivot    (item_pivot),
-      .iter_pivot_valid   (pivot_valid),
-      .iter_pivot_ready   (pivot_ready),
-      .iter_pivot_slot    (pivot_slot),
       .iter_quiet         ()
   );
 
@@ -197,7 +191,6 @@ module tb_iter_ctrl;
   integer cycle = 0;
   integer seed = 1;
   integer item_stall = 20;
-  integer pivot_stall = 50;
   integer disrupt = 0;
   integer packing = 0;
   reg main_phase = 1'b0;
@@ -247,7 +240,6 @@ module tb_iter_ctrl;
   integer aq_item;
   integer est_group;
   integer items_seen;
-  integer pivots_seen;
 
   // The array's passes in flight, dropped only by a reset
   task automatic clear_ring();
@@ -271,7 +263,6 @@ module tb_iter_ctrl;
     aq_item         = first_item;
     est_group       = first_group;
     items_seen      = first_item;
-    pivots_seen     = 0;
   endtask
 
   // Schedule one Gram pass
@@ -547,13 +538,8 @@ module tb_iter_ctrl;
         end
         items_seen = items_seen + 1;
       end
-      if (pivot_valid && pivot_ready) begin
-        if (main_phase) $fdisplay(out_file, "P %0d", pivot_slot);
-        pivots_seen = pivots_seen + 1;
-      end
     end
     item_ready  <= ($urandom_range(0, 99) >= item_stall);
-    pivot_ready <= ($urandom_range(0, 99) >= pivot_stall);
   end
 
   // Run one phase until every group has its estimates
