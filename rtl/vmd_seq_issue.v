@@ -225,6 +225,7 @@ module vmd_seq_issue #(
   wire                                        take_gram;
   wire                                        take_re;
   wire                                        take_any;
+  wire                                        drained;
   wire [                                 1:0] take_free_hreg;
   wire [                                 1:0] take_free_buf;
   wire [                           SLOTS-1:0] take_free_w;
@@ -556,7 +557,8 @@ module vmd_seq_issue #(
       .w_filter_busy  (w_filter_busy),
       .w_iter_free    (w_iter_free),
       .w_busy         (w_busy),
-      .flight_fill    (flight_fill)
+      .flight_fill    (flight_fill),
+      .drained        (drained)
   );
 
   // Fill the item ring
@@ -752,6 +754,7 @@ module vmd_seq_issue #(
     end
   end
 
-  assign quiet = abort && !pass_valid;
+  // Quiet once every accepted pass has finished with the samples and its results
+  assign quiet = abort && !pass_valid && drained;
 
 endmodule

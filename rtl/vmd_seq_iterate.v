@@ -127,8 +127,9 @@ module vmd_seq_iterate (
         passes_reg[mf_ctx*`VMD_ITERS_W+:`VMD_ITERS_W] <= {`VMD_ITERS_W{1'b0}};
       end
 
-      // Count ITER passes and wait for the operand flag to fall after each
-      blocked_reg <= ((blocked_reg & iter_x_ready) | take_mask) & ~open_mask;
+      // Wait for the operand flag to fall after each ITER pass and after the MF pass, so
+      // that a flag left high by the context's previous group never starts a pass early
+      blocked_reg <= (blocked_reg & iter_x_ready) | take_mask | open_mask;
       if (take_iter) begin
         passes_reg[chosen*`VMD_ITERS_W+:`VMD_ITERS_W] <=
             passes_reg[chosen*`VMD_ITERS_W+:`VMD_ITERS_W] + 1'b1;

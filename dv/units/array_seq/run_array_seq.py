@@ -25,6 +25,10 @@ def main():
     parser.add_argument("--iters", type=int, default=0, help="ITERS of every job, 0 for random, -1 for 4 and 1 in turn")
     parser.add_argument("--block", type=int, default=-1, help="BLOCK code of every job")
     parser.add_argument("--time", type=int, default=-1, help="TIME_MODE of every job")
+    parser.add_argument("--stale-x", action="store_true",
+                        help="hold iter_x_ready high from a group command to its MF pass")
+    parser.add_argument("--handover", action="store_true",
+                        help="direct 64 x 8 jobs of 13 held groups per item, iterative 64 x 16")
     args = parser.parse_args()
 
     binary = simlib.build("array_seq", "tb_array_seq",
@@ -37,7 +41,8 @@ def main():
                                    f"+stall={args.stall}", f"+latency={args.latency}",
                                    f"+solve={args.solve}", f"+iter={args.iter}",
                                    f"+iters={args.iters}", f"+block={args.block}",
-                                   f"+time={args.time}"], seed=seed)
+                                   f"+time={args.time}", f"+stale_x={int(args.stale_x)}",
+                                   f"+handover={int(args.handover)}"], seed=seed)
         failed += code != 0
     if failed:
         print(f"FAIL: {failed} runs of mode {args.mode} failed")

@@ -183,6 +183,8 @@ module tb_array_seq;
   int iters_fixed;
   int block_fixed;
   int time_fixed;
+  int stale_x;
+  int handover;
   int errors = 0;
   longint cycle = 0;
 
@@ -327,6 +329,15 @@ module tb_array_seq;
       j_block[j] = $urandom % 3;
       j_time[j] = $urandom % 4 == 0;
       j_est_count[j] = j_time[j] ? 2 : 1 + $urandom % 4;
+      if (handover) begin
+        // Direct 64 x 8 items of 13 held groups, iterative 64 x 16
+        j_ant[j] = 64;
+        j_layers[j] = j_iter[j] ? 16 : 8;
+        j_mask[j] = 14'h3FFF & ~14'h0004;
+        j_time[j] = 0;
+        j_est_count[j] = 1;
+        j_block[j] = 0;
+      end
       if (block_fixed >= 0) j_block[j] = block_fixed;
       if (time_fixed >= 0) begin
         j_time[j] = time_fixed;
@@ -743,6 +754,8 @@ module tb_array_seq;
   int     ctx_group     [4];
   int     ctx_passes    [4];
   longint ctx_ready_at  [4];
+  bit     ctx_stale     [4];
+  longint ctx_stale_end [4];
   longint ctx_out_at    [4];
   int     next_ctx = 0;
   int     seen_cmds     [MAX_JOBS];
@@ -848,6 +861,9 @@ module tb_array_seq;
         ctx_passes[c] = 0;
         ctx_ready_at[c] = NEVER;
         ctx_out_at[c] = NEVER;
+        // A stale flag stays high from the group command to 40 cycles after the MF pass
+        ctx_stale[c] = stale_x;
+        ctx_stale_end[c] = NEVER;
         next_ctx = (next_ctx + 1) % 4;
       end
 
@@ -869,7 +885,9 @@ module tb_array_seq;
         it_free_tag = (it_free_tag + 1) % 4;
       end
 
-      for (c = 0; c < 4; c++) iter_x_ready[c] <= x_ready(c);
+      for (c = 0; c < 4; c++) begin
+        iter_x_ready[c] <= x_ready(c) || (ctx_busy[c] && ctx_stale[c] && cycle < ctx_stale_end[c]);
+      end
       iter_busy <= ctx_busy[0] || ctx_busy[1] || ctx_busy[2] || ctx_busy[3];
       if (iter_mode != ITER_NONE) begin
         it_item_ready <= !it_live[it_alloc] && cycle + 1 >= gram_busy_until && !stall();
@@ -955,6 +973,7 @@ module tb_array_seq;
             end else begin
               if (hreg_state[pass_hreg] != 3 || hreg_job[pass_hreg] != j) fail_check("MF pass without its Gram");
               ctx_mf[c] = 1;
+              ctx_stale_end[c] = cycle + 40;
               if ($test$plusargs("trace")) $display("%0d MF job %0d group %0d ctx %0d", cycle, j, ctx_group[c], c);
               ctx_ready_at[c] = cycle + book + SUM_LATENCY + UPDATE_LATENCY;
               final_order.push_back(c);
@@ -1232,6 +1251,8 @@ module tb_array_seq;
     if (!$value$plusargs("iters=%d", iters_fixed)) iters_fixed = 0;
     if (!$value$plusargs("block=%d", block_fixed)) block_fixed = -1;
     if (!$value$plusargs("time=%d", time_fixed)) time_fixed = -1;
+    if (!$value$plusargs("stale_x=%d", stale_x)) stale_x = 0;
+    if (!$value$plusargs("handover=%d", handover)) handover = 0;
     if (mode == MODE_RATE) stall_pct = 0;
     $display("array_seq: mode %0d, %0d jobs, %0d%% stalls, read latency %0d, iterative jobs %0d, ITERS %0d",
              mode, jobs_total, stall_pct, read_latency, iter_mode, iters_fixed);
