@@ -84,9 +84,9 @@ module vmd_top #(
 
   localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
 
-  // Descriptor features of this build. Iterative mode needs all 64 PEs, so the
-  // descriptor check rejects it as UNSUPPORTED in the smaller layout builds.
-  localparam [4:0] FEATURES = {4'b1111, PE_COUNT >= 64};
+  // Descriptor features of this build: iterative mode needs all 64 PEs, and
+  // the descriptor check rejects it as UNSUPPORTED in smaller builds
+  localparam [4:0] FEATURES = (PE_COUNT >= 64) ? 5'b11111 : 5'b11110;
 
   // Reset
   wire                                       rst_sync_n;
@@ -124,6 +124,7 @@ module vmd_top #(
   wire [                     `VMD_SLOTS-1:0] job_fail;
   wire                                       fetch_hint;
   wire                                       abort_req;
+  wire                                       abort_flush_next;
   wire                                       flush;
   wire                                       rd_quiet;
   wire                                       seq_quiet;
@@ -248,6 +249,7 @@ module vmd_top #(
   wire [                `VMD_ITER_CTX_W-1:0] it_group_ctx;
   wire [                  `VMD_ITER_CTX-1:0] iter_x_ready;
   wire                                       iter_busy;
+  wire                                       iter_quiet;
   wire [                 `VMD_EST_PORTS-1:0] sum_valid;
   wire                                       sum_iter;
   wire [                `VMD_ITER_CTX_W-1:0] sum_ctx;
@@ -288,7 +290,10 @@ module vmd_top #(
   wire                                       solve_done_valid;
   wire                                       solve_done_buf;
   wire                                       solve_done_pivot;
+  // The demapper reports pivots to the scheduler, so the slot of a solve is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                    `VMD_SLOT_W-1:0] solve_done_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                `VMD_AINV_EXP_W-1:0] solve_done_shift;
   wire                                       ainv_release_valid;
   wire                                       ainv_release_buf;
@@ -496,8 +501,9 @@ module vmd_top #(
       .cpl_done_valid        (cpl_done_valid),
       .cpl_done_err          (cpl_done_err),
       .abort                 (abort_req),
+      .abort_flush_next      (abort_flush_next),
       .rd_quiet              (rd_quiet),
-      .seq_quiet             (seq_quiet),
+      .seq_quiet             (seq_quiet && iter_quiet),
       .dem_quiet             (dem_quiet),
       .wr_quiet              (wr_quiet),
       .flush                 (flush)
@@ -511,6 +517,7 @@ module vmd_top #(
       .rst_n          (rst_sync_n),
       .flush          (flush),
       .abort          (abort_req),
+      .abort_flush_next(abort_flush_next),
       .arcache        (axi_attr[`VMD_ATTR_ARCACHE]),
       .arprot         (axi_attr[`VMD_ATTR_ARPROT]),
       .desc_req_valid (desc_req_valid),
@@ -835,7 +842,8 @@ module vmd_top #(
           // Pivot-flagged items are counted from the demapper's item ports
           .iter_pivot_valid   (iter_pivot_valid),
           .iter_pivot_ready   (1'b1),
-          .iter_pivot_slot    (iter_pivot_slot)
+          .iter_pivot_slot    (iter_pivot_slot),
+          .iter_quiet         (iter_quiet)
       );
     end else begin : g_no_iter
       wire unused_iter = ^{
@@ -864,6 +872,7 @@ module vmd_top #(
       assign it_group_ctx        = {`VMD_ITER_CTX_W{1'b0}};
       assign iter_x_ready        = {`VMD_ITER_CTX{1'b0}};
       assign iter_busy           = 1'b0;
+      assign iter_quiet          = 1'b1;
       assign x_rd_data           = 512'd0;
       assign aq_valid            = 1'b0;
       assign aq_wslot            = 2'd0;
@@ -930,17 +939,14 @@ module vmd_top #(
       .solver_quiet      (solver_quiet)
   );
 
-  // Pivot-flagged items are counted per job by the scheduler
-  assign pivot_valid = solve_done_valid & solve_done_pivot;
-  assign pivot_slot  = solve_done_slot;
-
   vmd_demapper u_demapper (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .flush              (flush),
-      .abort              (abort_req),
       .dem_quiet          (dem_quiet),
       .job_desc           (job_desc),
+      .pivot_valid        (pivot_valid),
+      .pivot_slot         (pivot_slot),
       .grp_valid          (grp_valid),
       .grp_ready          (grp_ready),
       .grp_slot           (grp_slot),
