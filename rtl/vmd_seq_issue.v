@@ -172,6 +172,12 @@ module vmd_seq_issue #(
   wire                                        gram_ready;
   wire                                        gram_start;
   wire                                        gram_iter;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                     `VMD_DESC_W-1:0] gram_desc;
+  wire [                     `VMD_DESC_W-1:0] iter_desc;
+  wire [                                 7:0] iter_layers_field;
+  wire [                                 7:0] iter_antennas_field;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                        gram_iter_start;
   wire                                        gram_done_now;
   wire                                        gram_offer;
@@ -299,7 +305,8 @@ module vmd_seq_issue #(
   assign gram_failed = queue_fail[gram_queue];
   assign gram_hreg = item_hreg_reg[gram_ptr_reg[1:0]];
   assign gram_slot = gram_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
-  assign gram_iter = job_desc[gram_slot*`VMD_DESC_W+32+:2] == `VMD_MODE_ITERATIVE;
+  assign gram_desc = job_desc[gram_slot*`VMD_DESC_W+:`VMD_DESC_W];
+  assign gram_iter = gram_desc[`VMD_D_MODE] == `VMD_MODE_ITERATIVE;
   assign gram_gate = gram_item[`VMD_SEQ_F_GROUP+:GROUP_W] < requested_groups[gram_queue*GROUP_W+:GROUP_W];
   assign gram_skip            = gram_has && (gram_state_reg == G_IDLE) &&
                                 (gram_item[`VMD_SEQ_F_END] || !loaded_item_reg[gram_ptr_reg[1:0]] ||
@@ -448,22 +455,25 @@ module vmd_seq_issue #(
       .grp_pending     (iter_grp_pending)
   );
 
-  assign iter_layers      = job_desc[iter_slot*`VMD_DESC_W+72+:`VMD_LAYER_W];
-  assign iter_antennas    = job_desc[iter_slot*`VMD_DESC_W+64+:`VMD_ANT_W];
+  assign iter_desc           = job_desc[iter_slot*`VMD_DESC_W+:`VMD_DESC_W];
+  assign iter_layers_field   = iter_desc[`VMD_D_LAYERS];
+  assign iter_antennas_field = iter_desc[`VMD_D_ANTENNAS];
+  assign iter_layers         = iter_layers_field[`VMD_LAYER_W-1:0];
+  assign iter_antennas       = iter_antennas_field[`VMD_ANT_W-1:0];
 
   // Share the estimate FIFO port. Direct groups wait until every iterative group is reserved.
-  assign grp_valid        = it_grp_valid || dir_grp_valid;
-  assign dir_grp_ready    = grp_ready && !it_grp_valid;
-  assign grp_slot         = it_grp_valid ? it_grp_slot : dir_grp_slot;
-  assign grp_prb_index    = it_grp_valid ? it_grp_prb_index : dir_grp_prb_index;
-  assign grp_symbol_index = it_grp_valid ? it_grp_symbol_index : dir_grp_symbol_index;
-  assign grp_item_first   = it_grp_valid ? it_grp_item_first : dir_grp_item_first;
-  assign grp_drop         = it_grp_valid ? it_grp_drop : dir_grp_drop;
-  assign grp_job_end      = !it_grp_valid && dir_grp_job_end;
-  assign grp_pivot        = !it_grp_valid && dir_grp_pivot;
+  assign grp_valid           = it_grp_valid || dir_grp_valid;
+  assign dir_grp_ready       = grp_ready && !it_grp_valid;
+  assign grp_slot            = it_grp_valid ? it_grp_slot : dir_grp_slot;
+  assign grp_prb_index       = it_grp_valid ? it_grp_prb_index : dir_grp_prb_index;
+  assign grp_symbol_index    = it_grp_valid ? it_grp_symbol_index : dir_grp_symbol_index;
+  assign grp_item_first      = it_grp_valid ? it_grp_item_first : dir_grp_item_first;
+  assign grp_drop            = it_grp_valid ? it_grp_drop : dir_grp_drop;
+  assign grp_job_end         = !it_grp_valid && dir_grp_job_end;
+  assign grp_pivot           = !it_grp_valid && dir_grp_pivot;
 
   // Pass choice: ITER, MF, Gram, then filter or RE
-  assign pass_fire        = pass_valid && pass_ready;
+  assign pass_fire           = pass_valid && pass_ready;
 
   vmd_seq_pass pass (
       .clk          (clk),

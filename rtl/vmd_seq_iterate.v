@@ -65,6 +65,9 @@ module vmd_seq_iterate (
   reg  [           CTX_W-1:0] head_reg;
   reg  [           CTX_W-1:0] grp_ptr_reg;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     `VMD_DESC_W-1:0] mf_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 2:0] mf_iters;
   wire [             CTX-1:0] final_next;
   wire [             CTX-1:0] eligible;
@@ -79,7 +82,8 @@ module vmd_seq_iterate (
   wire                        grp_fire;
 
   // Read ITERS of the group's job
-  assign mf_iters = job_desc[mf_slot*`VMD_DESC_W+34+:3];
+  assign mf_desc  = job_desc[mf_slot*`VMD_DESC_W+:`VMD_DESC_W];
+  assign mf_iters = mf_desc[`VMD_D_ITERS];
 
   // Find eligible ITER passes, a final one only for the oldest group once reserved
   genvar c;

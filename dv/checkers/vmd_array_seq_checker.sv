@@ -228,7 +228,7 @@ module vmd_array_seq_checker #(
     end else if (pass_fire && pass_type == `VMD_PASS_MF) begin
       order_ctx.push_back(pass_ctx);
       iter_count[pass_ctx] <= 0;
-      iter_total[pass_ctx] <= 32'(job_desc[pass_slot*`VMD_DESC_W+34+:3]) + 1;
+      iter_total[pass_ctx] <= 32'(job_desc[pass_slot*`VMD_DESC_W+:`VMD_DESC_W][`VMD_D_ITERS]) + 1;
     end else if (pass_fire && pass_type == `VMD_PASS_ITER) begin
       iter_count[pass_ctx] <= iter_count[pass_ctx] + 1;
       if (iter_count[pass_ctx] + 1 == iter_total[pass_ctx] && order_ctx.size() > 0) void'(order_ctx.pop_front());
