@@ -597,9 +597,12 @@ ready signal are delivered into space that the receiver reserved
 beforehand, so they are always accepted.
 
 The ready and quiet outputs of the register file, the read and write
-engines and the demapper come straight from registers. Each ready register
-is loaded from the queue fill of the next cycle, so it costs no
-throughput. The read engine's request readies also take
+engines and the demapper come straight from registers. The engines and
+the demapper load each ready register from the queue fill of the next
+cycle, so it costs them no throughput. The register file takes a new
+address only once the previous response has left, so it answers at most
+one access per direction every two cycles. The read engine's request
+readies also take
 ``abort_flush_next``, which the scheduler raises in the cycle before
 ``abort`` or ``flush`` is high, so they are low in exactly the cycles of
 ``abort`` and ``flush``. The write engine's LLR and SINR readies follow
