@@ -14,7 +14,7 @@ BUILD_VARIANTS := rtl/vmd_top.f rtl/vmd_top_pe16.f rtl/vmd_top_pe4.f
 export VMD_BUILD := $(abspath $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang elab test long formal mutants \
-        accuracy convergence throughput rate-table synth pnr model clean
+        accuracy convergence throughput rate-table coverage synth pnr model clean
 
 all: ci
 
@@ -72,6 +72,10 @@ throughput:
 # Rows of the rate table measured at the top level, outside CI
 rate-table:
 	$(PYTHON) dv/tb/rate_table.py -j $(JOBS)
+
+# Line and toggle coverage of the top-level tests, outside CI
+coverage:
+	$(PYTHON) dv/tb/coverage.py -j $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth

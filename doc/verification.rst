@@ -370,7 +370,10 @@ Status
 ~~~~~~
 
 Every test of the first top-level table passes against the shipped
-build. Of the feature table, every test that needs only RE packing,
+build except top_shift_range. Its LLR and SINR bytes equal the model, so
+the items whose pass shifts fall out of range are zeroed, but both
+records carry FLAGS 0 and PIVOT_BLOCKS 0 where the model counts 8 and 2
+flagged items. Of the feature table, every test that needs only RE packing,
 whitening, 2- and 4-PRB blocks or interpolation passes (top_antennas,
 top_exponent_packed, top_blocks, top_interp, top_blocks_interp,
 top_whiten and every top_packed_* error test). The tests that need
@@ -429,6 +432,54 @@ fewer antennas do not lower the figure. The interpolated rows at 8 and 16
 layers miss their figures by about one percent, with every byte equal to
 the model, and are listed in ``dv/known_failures.txt``. The interpolated
 1-PRB column and the hold column of 4-PRB blocks were not measured.
+
+Code coverage
+~~~~~~~~~~~~~
+
+``make coverage`` builds the top-level testbench with Verilator line,
+branch and toggle coverage in ``build/coverage``, runs 64 top-level
+tests with it (the direct directed tests, the error, abort and reset
+tests in direct mode and with packed antennas, and the as-built random
+slots and sweeps) and merges their data with ``verilator_coverage``. It
+then prints the points hit per RTL file, least covered lines first. A
+Verilator line point is one block of statements, so the counts are far
+below the line counts of the files. The run took an hour and a half on
+two jobs on a loaded machine: 19 minutes for the build, 45 for the tests
+and 30 for the merge of the 64 data files (150 MB each, nearly all toggle
+points).
+
+It was run on 20 December 2026 on the direct-mode build, before the
+iterative control was wired into the top level, so the ``vmd_iter_*``
+files and the iterative passes of the sequencer are not in it. All 64
+tests passed except top_shift_range, which then failed on its records'
+pivot count. In total 3,954 of 4,100 line points (96.4 percent), 3,545
+of 3,594 branch points (98.6 percent) and 915,649 of 940,486 toggle
+points (97.4 percent) were hit. The files below 95 percent of their
+line points were:
+
+============================ =========== =========== ============
+RTL file                     Lines       Branches    Toggles
+============================ =========== =========== ============
+vmd_ram_sp.v                 2/28        6/12        8,312/8,312
+vmd_ram_1r1w.v               3/36        12/22       4,744/4,836
+vmd_rsqrt_seed.vh            207/258     none        none
+vmd_job_fetch.v              14/17       31/34       731/780
+vmd_rd_realign.v             7/8         8/8         307/312
+vmd_seq_equalize.v           16/18       50/50       1,835/1,844
+vmd_job_sched.v              13/14       20/20       3,332/3,440
+vmd_demapper.v               15/16       38/38       2,600/2,620
+vmd_job_cpl.v                15/16       21/22       1,845/1,864
+vmd_seq_issue.v              17/18       66/66       2,915/2,924
+============================ =========== =========== ============
+
+The RAM wrappers hold one branch per macro shape, and a build uses only
+some of them. In direct mode the seed table of the reciprocal square root
+is indexed only by the whitening variances of the cases. The lowest toggle figures
+were those of vmd_wr_stage.v (63.5 percent), vmd_regs.v (85.0 percent)
+and vmd_ldl_lane.v (88.6 percent). The uncovered points were not read
+against the RTL, because the tests are written without reading it. The
+requirement's 90 percent of lines and branches is not yet a check, and
+no exclusion is made.
 
 Not covered yet
 ~~~~~~~~~~~~~~~

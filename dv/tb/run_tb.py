@@ -116,7 +116,13 @@ def main():
     else:
         plusargs.append("+test=reset")
 
-    binary = simlib.build("tb_top", "vmd_tb_top", top_sources())
+    # Build with line and toggle coverage when the coverage run asks for it
+    if os.environ.get("VMD_COVERAGE"):
+        binary = simlib.build("tb_top_cov", "vmd_tb_top", top_sources(), coverage=True,
+                              flags=["--coverage-toggle"])
+        plusargs.append(f"+verilator+coverage+file+{os.path.join(out, 'coverage.dat')}")
+    else:
+        binary = simlib.build("tb_top", "vmd_tb_top", top_sources())
     return simlib.run(binary, plusargs, seed=args.seed)
 
 
