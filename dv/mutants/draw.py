@@ -3,11 +3,14 @@
 
 Lines are drawn with shuf from the RTL files of the named units, half of
 them from control logic, and each line's fault is the first operator of the
-fixed list below that applies to it. New draws only append rows; a row is
-removed by hand when its line is gone from the RTL or it does not build.
+fixed list below that applies to it. A later draw can be limited to some
+files of the units and to the lines changed since the commit of the previous
+draw. New draws only append rows; a row is removed by hand when its line is
+gone from the RTL or it does not build.
 """
 
 import argparse
+import fnmatch
 import os
 import re
 import subprocess
@@ -47,10 +50,26 @@ SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|localparam|parameter|module|
                   r"always|initial|genvar|integer|function|endfunction|for\b|\))")
 
 
-def unit_files(unit):
-    return [os.path.relpath(path, ROOT)
-            for path in simlib.read_filelist(os.path.join("rtl", unit + ".f"))
-            if path.endswith(".v") and "fakeram" not in path]
+def unit_files(unit, patterns):
+    files = [os.path.relpath(path, ROOT)
+             for path in simlib.read_filelist(os.path.join("rtl", unit + ".f"))
+             if path.endswith(".v") and "fakeram" not in path]
+    if patterns:
+        files = [f for f in files if any(fnmatch.fnmatch(os.path.basename(f), p) for p in patterns)]
+    return files
+
+
+def changed_lines(path, since):
+    """Line numbers of the file that differ from the given commit, or None for every line."""
+    if not since:
+        return None
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", since, "--", path], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
 
 
 # A nonblocking assignment's "<=" is not a comparison; it is masked before the
@@ -63,12 +82,15 @@ def mask_assignment(text):
     return ASSIGN.sub(lambda m: m.group(1) + " " + MASK + " ", text, count=1)
 
 
-def candidates(units):
+def candidates(units, patterns, since):
     rows = []
     for unit in units:
-        for path in unit_files(unit):
+        for path in unit_files(unit, patterns):
+            fresh = changed_lines(path, since)
             with open(os.path.join(ROOT, path)) as handle:
                 for number, text in enumerate(handle, 1):
+                    if fresh is not None and number not in fresh:
+                        continue
                     body = text.split("//")[0]
                     if not body.strip() or SKIP.match(body):
                         continue
@@ -100,6 +122,10 @@ def main():
                         help="comma-separated unit=test or file.v=test pairs; a file entry wins")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="velletri")
+    parser.add_argument("--files", default="",
+                        help="comma-separated file name patterns that limit the units' files")
+    parser.add_argument("--since", default="",
+                        help="draw only lines changed since this commit, the previous draw's")
     args = parser.parse_args()
     tests = dict(pair.split("=", 1) for pair in args.tests.split(","))
 
@@ -107,9 +133,13 @@ def main():
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = [l for l in handle.read().splitlines() if l and not l.startswith("#")]
-    taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing[1:]} if existing else set()
+    # Skip lines already in the table, by place or by text, since lines move
+    taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing[1:]}
+    taken |= {(r.split("\t")[2], r.split("\t")[6]) for r in existing[1:]}
 
-    pool = [r for r in candidates(args.units.split(",")) if (r[1], str(r[2])) not in taken]
+    patterns = [p for p in args.files.split(",") if p]
+    pool = [r for r in candidates(args.units.split(","), patterns, args.since)
+            if (r[1], str(r[2])) not in taken and (r[1], r[7].strip()) not in taken]
     keys = [f"{i}" for i in range(len(pool))]
     control = [k for k in keys if pool[int(k)][3] == "control"]
     data = [k for k in keys if pool[int(k)][3] == "data"]
