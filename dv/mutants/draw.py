@@ -73,8 +73,9 @@ def changed_lines(path, since):
 
 
 # A nonblocking assignment's "<=" is not a comparison; it is masked before the
-# operators are matched and restored afterwards.
-ASSIGN = re.compile(r"^(\s*[A-Za-z_][\w.\[\]:+\-*`' ]*?)\s<=\s")
+# operators are matched and restored afterwards, also behind an "if (...)" on
+# the same line.
+ASSIGN = re.compile(r"^(\s*(?:(?:else\s+)?if\s*\(.*\)\s*)?[A-Za-z_][\w.\[\]:+\-*`' ]*?)\s<=\s")
 MASK = "\x00"
 
 

@@ -1,6 +1,13 @@
 #!/usr/bin/env python3
-"""Prove with eqy that one mutant of the table is equivalent to the original RTL."""
+"""Prove that one mutant of the table is equivalent to the original RTL.
 
+A proof is either an eqy run over the mutated module, or a k-induction miter
+in sby in which the gold and gate copies of a module share every register
+except those the mutant changes, which must agree where a condition says
+they are read.
+"""
+
+import json
 import os
 import re
 import shutil
@@ -10,11 +17,13 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 import run  # noqa: E402
+import simlib  # noqa: E402
 
-# Each proof names the module, its other RTL sources and a harness in proofs/ that
-# holds the module as an instance. Every other net of the same name in gold and
-# gate is a cut point, so a proof covers the cone of the mutated line; nomatch
-# lists the nets of that cone and groups joins wide nets into one partition each.
+# Each eqy proof names the module, its other RTL sources and, where its ports
+# need conditioning, a harness in proofs/ that holds the module as an instance.
+# Every other net of the same name in gold and gate is a cut point, so a proof
+# covers the cone of the mutated line; nomatch lists the nets of that cone and
+# groups joins wide nets into one partition each.
 PROOFS = {
     "M29": dict(module="vmd_ldl_diag", harness="equiv_diag_mse.sv", instance="u_diag",
                 sources=["rtl/vmd_ldl_mul.v", "rtl/vmd_ldl_partial.v"],
@@ -24,6 +33,47 @@ PROOFS = {
                 groups=["u_diag.g_product", "diag_wr_value", "diag_wr_valid", "peak",
                         "u_diag.tree_lane", "u_diag.tree_leaf", "mse_layer", "u_diag.diag_wr_layer"],
                 engine="smtbmc bitwuzla", depth=4),
+}
+
+# Induction proofs: the module and its file lists, the active-low reset if any,
+# the registers whose copies may differ with the condition under which they must
+# agree, outputs compared only under a condition (their valid bit), and any
+# input assumptions and further invariants (asserted, so proved). Every other
+# register is shared by both copies, which must compute the same next state.
+INDUCTION = {
+    # The issue ring takes item_data only with item_valid
+    "M23": dict(module="vmd_seq_items", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
+                holds={"block_reg": "!{gold:started_reg} || {gold:block_reg} == {gate:block_reg}"},
+                outputs={"item_data": "{gold:item_valid}"}, engine="smtbmc bitwuzla", depth=2),
+    # The demapper and the SINR report take grp_job_end only with grp_valid. The
+    # demapper's grp_ready follows it at all times, and grp_ready is a free input here.
+    "M18": dict(module="vmd_seq_equalize", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
+                holds={"grp_job_end": "!{gold:grp_valid} || {gold:grp_job_end} == {gate:grp_job_end}"},
+                outputs={"grp_job_end": "{gold:grp_valid}"}, engine="smtbmc bitwuzla", depth=2),
+    # The scheduler starts jobs in slots 0 to 2, and a queue entry read while
+    # invalid (slot 3 in the gate) would select an undefined bit of job_fail
+    "M06": dict(module="vmd_array_seq", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
+                holds={"queue_slot_reg":
+                       "(!{gold:queue_valid_reg}[0] || {gold:queue_slot_reg}[1:0] == {gate:queue_slot_reg}[1:0])"
+                       " && (!{gold:queue_valid_reg}[1] || {gold:queue_slot_reg}[3:2] == {gate:queue_slot_reg}[3:2])"},
+                assumes=["{gold:job_start_slot} != 2'd3"],
+                invariants=["{gold:queue_slot_reg}[1:0] != 2'd3 && {gold:queue_slot_reg}[3:2] != 2'd3"],
+                engine="smtbmc bitwuzla", depth=2),
+    # Both last flags are read only together with their valid flags
+    "M33": dict(module="vmd_iter_gram", filelists=["rtl/vmd_iter_ctrl.f"], reset="rst_n",
+                holds={"beat_last_reg": "!{gold:beat_valid_reg} || {gold:beat_last_reg} == {gate:beat_last_reg}",
+                       "lanes_last_reg": "!{gold:lanes_valid_reg} || {gold:lanes_last_reg} == {gate:lanes_last_reg}"},
+                engine="smtbmc bitwuzla", depth=2),
+    # The mutated bit only feeds the lint sink "unused", which has no load
+    "M34": dict(module="vmd_rd_engine", filelists=["rtl/vmd_common.f", "rtl/vmd_rd_engine.f"],
+                reset="rst_n", holds={}, engine="smtbmc bitwuzla", depth=2),
+    # The segment end is the smaller of two values, which both compares give
+    "M35": dict(module="vmd_wr_stage", filelists=["rtl/vmd_common.f", "rtl/vmd_wr_engine.f"],
+                reset="rst_n", holds={}, engine="smtbmc bitwuzla", depth=2),
+    # The longer sign extension is cut back to the width of "anchor"
+    "M42": dict(module="vmd_iter_lane",
+                filelists=["rtl/vmd_ldl_solver.f", "rtl/vmd_iter_ctrl.f"],
+                reset="", holds={}, engine="smtbmc bitwuzla", depth=2),
 }
 
 PORT = re.compile(r"^\s*(?:input|output)\s+(?:wire|reg)?\s*(?:signed\s+)?(?:\[[^\]]*\])?\s*(\w+)\s*,?\s*$")
@@ -39,34 +89,222 @@ def module_ports(module, source):
 
 
 def write_config(path, proof, gold, gate, tree):
-    harness = os.path.join(HERE, "proofs", proof["harness"])
-    top = os.path.splitext(proof["harness"])[0]
-    ports = module_ports(proof["module"], gold)
+    harness = os.path.join(HERE, "proofs", proof["harness"]) if proof.get("harness") else ""
+    top = os.path.splitext(proof["harness"])[0] if harness else proof["module"]
     others = " ".join(os.path.join(tree, s) for s in proof["sources"])
     include = "-I" + os.path.join(tree, "rtl")
     lines = []
     for side, mutated in (("gold", gold), ("gate", gate)):
-        lines += [f"[{side}]",
-                  f"read_verilog -sv {include} {mutated} {others} {harness}",
-                  f"prep -flatten -top {top}", "memory", ""]
+        if proof.get("slang"):
+            read = f"read_slang {include} --top {top} {mutated} {others} {harness}".rstrip()
+        else:
+            read = f"read_verilog -sv {include} {mutated} {others} {harness}".rstrip()
+        lines += [f"[{side}]", read, f"prep -flatten -top {top}", "memory", ""]
 
     # Port names inside the instance alias harness nets and are not cut
     lines += [f"[match {top}]"]
-    lines += [f"gold-nomatch {proof['instance']}.{name}" for name in ports]
-    lines += [f"gold-nomatch {name}" for name in proof["nomatch"]]
-    lines += ["", f"[collect {top}]"] + [f"group {name}" for name in proof["groups"]]
+    if harness:
+        lines += [f"gold-nomatch {proof['instance']}.{name}"
+                  for name in module_ports(proof["module"], gold)]
+    lines += [f"gold-nomatch {name}" for name in proof.get("nomatch", [])]
+    lines += ["", f"[collect {top}]"] + [f"group {name}" for name in proof.get("groups", [])]
     lines += ["", "[strategy sby]", "use sby", f"depth {proof['depth']}",
               "engine " + proof["engine"], ""]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
 
 
+def run_prover(command, work):
+    """Run eqy or sby and return its exit code and output, or None as the
+    output where it could not run or did not finish."""
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=1200)
+    except FileNotFoundError:
+        print(f"FAIL: {command[0]} is not on PATH")
+        return None, None
+    except subprocess.TimeoutExpired:
+        print("FAIL: the proof timed out, which is no proof")
+        return None, None
+    return result.returncode, result.stdout + result.stderr
+
+
+def prove_eqy(mutant, proof, gold, gate, tree, work):
+    where = f"in {proof['harness']}" if proof.get("harness") else "as the top"
+    print(f"eqy: {proof['module']} {where}, k-induction to depth {proof['depth']}", flush=True)
+    config = os.path.join(work, mutant + ".eqy")
+    write_config(config, proof, gold, gate, tree)
+    code, output = run_prover(["eqy", "-f", "-j", "2", "-d", os.path.join(work, "eqy"), config], work)
+    if output is None:
+        return 1
+    for line in output.splitlines():
+        if "Failed to prove" in line or "ERROR" in line or "Successfully proved designs" in line:
+            print(line)
+    proved = code == 0 and "Successfully proved designs equivalent" in output \
+        and "Failed to prove" not in output
+    if not proved:
+        print(output[-1500:])
+        print(f"FAIL: {mutant} not proved equivalent (eqy returned {code})")
+        return 1
+    print(f"PASS: {mutant} proved equivalent, k-induction to depth {proof['depth']}")
+    return 0
+
+
+def flatten_side(side, proof, mutated, tree, work):
+    """Flatten one copy of the module and turn each register into a state
+    input (name.q) and a next-state output (name.d). Return the original
+    ports and the registers, each as {name: (direction or None, width)}."""
+    sources = [f for filelist in proof["filelists"] for f in simlib.read_filelist(filelist)
+               if os.path.basename(f) != os.path.basename(mutated)] + [mutated]
+    script = [f"read_slang -I{os.path.join(tree, 'rtl')} --top {proof['module']} " + " ".join(sources),
+              f"hierarchy -check -top {proof['module']}", "proc", "flatten",
+              f"hierarchy -top {proof['module']}", "memory", "opt_clean",
+              f"write_json {side}_ports.json", "expose -dff -evert-dff", "opt_clean",
+              f"rename {proof['module']} {proof['module']}_{side}",
+              f"write_rtlil {side}.il", f"write_json {side}.json"]
+    result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", "-p", "; ".join(script)],
+                            cwd=work, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout[-1500:] + result.stderr[-1500:])
+        raise SystemExit(f"FAIL: yosys could not flatten the {side} copy of {proof['module']}")
+    ports = {}
+    for name, suffix in (("original", "_ports.json"), ("everted", ".json")):
+        with open(os.path.join(work, side + suffix)) as handle:
+            modules = json.load(handle)["modules"]
+        module = modules.get(proof["module"]) or modules[proof["module"] + "_" + side]
+        ports[name] = {port: (info["direction"], len(info["bits"]))
+                       for port, info in module["ports"].items()}
+        if name == "original":
+            nets = {}
+            for net, info in module["netnames"].items():
+                nets.setdefault(tuple(info["bits"]), []).append(net)
+    everted = ports.pop("everted")
+    ports["registers"] = {name[:-2]: (None, width) for name, (_, width) in everted.items()
+                          if name.endswith(".q") and name[:-2] + ".d" in everted}
+
+    # Flattening leaves a register under several names, each everted alone
+    ports["aliases"] = {name: [other for other in group if other != name and other in ports["registers"]]
+                        for group in nets.values() for name in group if name in ports["registers"]}
+    return ports
+
+
+def escaped(name):
+    return "\\" + name + " "
+
+
+def write_miter(path, proof, ports):
+    """The miter: both copies on the same inputs and the same registers,
+    except the held ones, which each copy keeps for itself. The copies must
+    compute the same next state for every shared register, the held ones
+    must agree under their conditions, and the outputs under theirs. The
+    first cycle is a reset from one state."""
+    original, registers = ports["original"], ports["registers"]
+    held = dict(proof["holds"])
+    missing = [n for n in held if n not in registers]
+    for name, condition in proof["holds"].items():
+        for alias in ports["aliases"].get(name, []):
+            held[alias] = condition.replace(f":{name}}}", f":{alias}}}")
+    missing += [n for n in proof.get("outputs", {}) if n not in original]
+    if missing:
+        raise SystemExit("FAIL: not found in the flattened module: " + ", ".join(missing))
+    wire = {name: f"r{index}_" + re.sub(r"\W", "_", name)[:40]
+            for index, name in enumerate(sorted(registers))}
+
+    inputs = [n for n, (d, _) in original.items() if d == "input"]
+    outputs = [n for n, (d, _) in original.items() if d == "output"]
+
+    def state(side, name):
+        return f"{side if name in held else 'gold'}_{wire[name]}"
+
+    def signal(side, name):
+        if name in registers:
+            return state(side, name)
+        if name in inputs:
+            return escaped(name)
+        if name in outputs:
+            return f"{side}_out_{outputs.index(name)}"
+        raise SystemExit(f"FAIL: {name} is neither a register nor an output")
+
+    def expand(text):
+        return re.sub(r"\{(gold|gate):([^}]+)\}", lambda m: signal(m.group(1), m.group(2)), text)
+
+    lines = ["module vmd_mutant_miter ("]
+    lines += [",\n".join(f"    input wire [{original[n][1] - 1}:0] {escaped(n)}" for n in inputs), ");", ""]
+    lines += ["  reg checking = 1'b0;", "", "  always @(posedge clk) checking <= 1'b1;", ""]
+    for side in ("gold", "gate"):
+        kept = [n for n in sorted(registers) if side == "gold" or n in held]
+        lines += [f"  reg [{registers[n][1] - 1}:0] {side}_{wire[n]};" for n in kept]
+        lines += [f"  wire [{registers[n][1] - 1}:0] {side}_{wire[n]}_next;" for n in sorted(registers)]
+        lines += [f"  wire [{original[n][1] - 1}:0] {side}_out_{index};" for index, n in enumerate(outputs)]
+        lines += [f"  always @(posedge clk) {side}_{wire[n]} <= {side}_{wire[n]}_next;" for n in kept]
+        connections = [f"      .{escaped(n)}({escaped(n)})" for n in inputs]
+        connections += [f"      .{escaped(n)}({side}_out_{index})" for index, n in enumerate(outputs)]
+        connections += [f"      .{escaped(n + '.q')}({state(side, n)})" for n in sorted(registers)]
+        connections += [f"      .{escaped(n + '.d')}({side}_{wire[n]}_next)" for n in sorted(registers)]
+        lines += [f"  {proof['module']}_{side} {side} (", ",\n".join(connections), "  );", ""]
+
+    # The reset cycle starts both copies from one state, so their next states
+    # can differ there only in the held registers or through bits the model
+    # leaves undefined (an out-of-range select), which the hardware computes
+    # alike in both; the shared registers are compared from the next cycle on.
+    lines += ["  always @* begin"]
+    lines += [f"    assume ({expand(condition)});" for condition in proof.get("assumes", [])]
+    lines += ["    if (!checking) begin"]
+    if proof["reset"]:
+        lines += [f"      assume (!{escaped(proof['reset'])});"]
+    lines += [f"      assume (gold_{wire[n]} == gate_{wire[n]});" for n in held]
+    lines += ["    end else begin"]
+    lines += [f"      assert (gold_{wire[n]}_next == gate_{wire[n]}_next);" for n in sorted(registers)
+              if n not in held]
+    lines += [f"      assert ({expand(condition)});" for condition in held.values()]
+    lines += [f"      assert ({expand(condition)});" for condition in proof.get("invariants", [])]
+    for index, name in enumerate(outputs):
+        condition = expand(proof.get("outputs", {}).get(name, "1'b1"))
+        lines += [f"      assert (!({condition}) || gold_out_{index} == gate_out_{index});"]
+    lines += ["    end", "  end", "", "endmodule", ""]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return len(registers)
+
+
+def prove_induction(mutant, proof, gold, gate, tree, work):
+    print(f"sby: {proof['module']} flattened, gold and gate in one miter, "
+          f"k-induction to depth {proof['depth']}", flush=True)
+    ports = flatten_side("gold", proof, gold, tree, work)
+    if ports != flatten_side("gate", proof, gate, tree, work):
+        print(f"FAIL: the gold and gate copies of {proof['module']} do not flatten to the same registers")
+        return 1
+    count = write_miter(os.path.join(work, "miter.sv"), proof, ports)
+    print(f"{count} registers compared", flush=True)
+    for name, condition in proof["holds"].items():
+        print(f"  {name} where {condition}", flush=True)
+    config = ["[options]", "mode prove", f"depth {proof['depth']}", "",
+              "[engines]", proof["engine"], "",
+              "[script]", "read_rtlil gold.il", "read_rtlil gate.il",
+              "read_verilog -formal miter.sv", "prep -flatten -top vmd_mutant_miter", "",
+              "[files]", "gold.il", "gate.il", "miter.sv", ""]
+    with open(os.path.join(work, mutant + ".sby"), "w") as handle:
+        handle.write("\n".join(config))
+    code, output = run_prover(["sby", "-f", mutant + ".sby"], work)
+    if output is None:
+        return 1
+    status = re.findall(r"DONE \((\w+), rc=", output)
+    for line in output.splitlines():
+        if "summary:" in line or "Assert failed" in line or "DONE" in line:
+            print(line)
+    if code != 0 or status != ["PASS"]:
+        print(output[-1500:])
+        print(f"FAIL: {mutant} not proved equivalent (sby {status or 'gave no status'})")
+        return 1
+    print(f"PASS: {mutant} proved equivalent, k-induction to depth {proof['depth']}")
+    return 0
+
+
 def main():
     mutant = sys.argv[1]
-    if mutant not in PROOFS:
+    proof = PROOFS.get(mutant) or INDUCTION.get(mutant)
+    if proof is None:
         print(f"FAIL: no proof set up for {mutant}")
         return 1
-    proof = PROOFS[mutant]
     row = run.load_row(mutant)
     tree = os.getcwd()
     work = os.path.join(os.environ.get("VMD_BUILD", os.path.join(tree, "build")), "equiv", mutant)
@@ -109,31 +347,9 @@ def main():
         print(f"FAIL: gold and gate of {mutant} do not differ by exactly the mutated line")
         return 1
     print(f"proving {mutant}: {row['file']}:{changed[0]}: {row['old']}  ->  {row['new']}", flush=True)
-    print(f"{proof['module']} in {proof['harness']}, k-induction to depth {proof['depth']}", flush=True)
-
-    config = os.path.join(work, mutant + ".eqy")
-    write_config(config, proof, gold, gate, tree)
-    command = ["eqy", "-f", "-j", "2", "-d", os.path.join(work, "eqy"), config]
-    try:
-        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=1200)
-    except FileNotFoundError:
-        print("FAIL: eqy is not on PATH")
-        return 1
-    except subprocess.TimeoutExpired:
-        print("FAIL: the proof timed out, which is no proof")
-        return 1
-    output = result.stdout + result.stderr
-    for line in output.splitlines():
-        if "Failed to prove" in line or "ERROR" in line or "Successfully proved designs" in line:
-            print(line)
-    proved = result.returncode == 0 and "Successfully proved designs equivalent" in output \
-        and "Failed to prove" not in output
-    if not proved:
-        print(output[-1500:])
-        print(f"FAIL: {mutant} not proved equivalent (eqy returned {result.returncode})")
-        return 1
-    print(f"PASS: {mutant} proved equivalent, k-induction to depth {proof['depth']}")
-    return 0
+    if mutant in PROOFS:
+        return prove_eqy(mutant, proof, gold, gate, tree, work)
+    return prove_induction(mutant, proof, gold, gate, tree, work)
 
 
 if __name__ == "__main__":

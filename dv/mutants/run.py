@@ -4,8 +4,10 @@
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
@@ -66,6 +68,34 @@ def apply(path, number, new):
         handle.writelines(lines)
 
 
+def run_test(command, work, env, timeout):
+    """Run the test and return its output, exit code and whether it timed out.
+
+    The test is stopped at its first FAIL line other than a build failure,
+    because it has failed by then and its remaining seeds would only add time."""
+    process = subprocess.Popen(command, shell=True, cwd=work, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    lines = []
+    for line in process.stdout:
+        lines.append(line)
+        if line.startswith("FAIL") and not line.startswith("FAIL: build of"):
+            lines.append("stopped at the first failure\n")
+            os.killpg(process.pid, signal.SIGKILL)
+            break
+    process.stdout.close()
+    code = process.wait()
+    timer.cancel()
+    return "".join(lines), code, expired.is_set()
+
+
 def main():
     row = load_row(sys.argv[1])
     work = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "mutants", row["id"])
@@ -89,14 +119,11 @@ def main():
                VMD_MUTANT_FILE=where)
     command = test_command(row["test"])
     proof = row["test"].startswith("equiv_")
-    try:
-        result = subprocess.run(command, shell=True, cwd=work, env=env, capture_output=True,
-                                text=True, timeout=1500)
-    except subprocess.TimeoutExpired:
+    output, code, expired = run_test(command, work, env, 1500)
+    if expired:
         print(f"FAIL: {row['test']} hit the wall-clock limit, which is no kill")
         return 1
-    output = result.stdout + result.stderr
-    passed = run_tests.verdict(result.returncode, output)
+    passed = run_tests.verdict(code, output)
     if proof:
         if not passed:
             print(output[-2000:])

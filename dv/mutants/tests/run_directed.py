@@ -15,6 +15,7 @@ BENCHES = {
     "tb_realign_flush": ["rtl/vmd_rd_realign.v"],
     "tb_stage_reset": ["rtl/vmd_common.f", "rtl/vmd_wr_stage.v"],
     "tb_axi_idle": ["rtl/vmd_common.f", "rtl/vmd_wr_axi.v"],
+    "tb_gram_flush": ["rtl/vmd_iter_gram.v"],
 }
 
 
