@@ -73,6 +73,54 @@ def run_one(name, command, logdir, timeout):
     return name, passed, time.time() - start, log
 
 
+def build_key(command):
+    """Name of the shared Verilator build that a test command starts with, if any."""
+    if re.search(r"dv/tb/run_tb\.py selftest", command):
+        return "tb_selftest"
+    if re.search(r"dv/tb/(run_tb|accuracy_rtl|iterative_rtl)\.py", command):
+        return "tb_top"
+    script = re.search(r"dv/units/\S+\.py", command)
+    if script:
+        return " ".join([script.group(0)] + re.findall(r"--pe \d+|--small|--ram", command))
+    return None
+
+
+def schedule(tests, jobs, logdir, timeout):
+    """Run the tests on jobs workers and yield each result as it ends.
+
+    The first test of each shared build runs alone, and the others that need
+    that build wait for it without holding a worker, because they would only
+    sit on the build lock. Long work starts first: the top-level build, then
+    the mutants and the other builds, then everything else."""
+    leaders = {}
+    waiting = {}
+    ready = []
+    for order, (name, command) in enumerate(tests):
+        key = build_key(command)
+        if key is None or key not in leaders:
+            if key is not None:
+                leaders[key] = name
+            rank = 0 if key == "tb_top" else (1 if key or "dv/mutants/" in command else 2)
+            ready.append((rank, order, name, command))
+        else:
+            waiting.setdefault(leaders[key], []).append((order, name, command))
+    ready.sort()
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        running = {}
+        while ready or running:
+            while ready and len(running) < jobs:
+                _, _, name, command = ready.pop(0)
+                running[pool.submit(run_one, name, command, logdir, timeout)] = name
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name = running.pop(future)
+                # Release the tests of a finished build ahead of the queue
+                ready = [(-1, order, n, c) for order, n, c in waiting.pop(name, [])] + ready
+                ready.sort()
+                yield future.result()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suite")
@@ -90,17 +138,14 @@ def main():
     print(f"running {len(tests)} tests of {args.suite} on {args.jobs} jobs", flush=True)
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, name, cmd, logdir, args.timeout) for name, cmd in tests]
-        for future in concurrent.futures.as_completed(futures):
-            name, passed, seconds, log = future.result()
-            results.append((name, passed))
-            state = "pass" if passed else ("known failure" if name in known else "FAIL")
-            print(f"  {state:13s} {name} ({seconds:.0f} s)", flush=True)
-            if not passed and name not in known:
-                with open(log) as handle:
-                    tail = handle.readlines()[-15:]
-                sys.stdout.write("".join("      | " + line for line in tail))
+    for name, passed, seconds, log in schedule(tests, args.jobs, logdir, args.timeout):
+        results.append((name, passed))
+        state = "pass" if passed else ("known failure" if name in known else "FAIL")
+        print(f"  {state:13s} {name} ({seconds:.0f} s)", flush=True)
+        if not passed and name not in known:
+            with open(log) as handle:
+                tail = handle.readlines()[-15:]
+            sys.stdout.write("".join("      | " + line for line in tail))
 
     passed = sum(1 for _, ok in results if ok)
     expected_fail = sorted(n for n, ok in results if not ok and n in known)

@@ -2,6 +2,7 @@
 """Accuracy of the RTL's estimates against double-precision MMSE."""
 
 import argparse
+import concurrent.futures
 import math
 import os
 import re
@@ -191,53 +192,59 @@ def main():
     simlib.build("tb_top", "vmd_tb_top", run_tb.top_sources())
     print(f"testbench ready in {time.time() - start:.0f} s", flush=True)
 
-    # Run every point and compare its estimates
+    # Run the points three at a time, then compare their estimates in order
+    points = [(channel, snr) for channel in CHANNELS for snr in SNRS]
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=3)
+    runs = [pool.submit(run_rtl, case_name(channel, snr), args.seed + number,
+                        os.path.join(out, case_name(channel, snr) + "_est.txt"),
+                        os.path.join(out, case_name(channel, snr) + ".log"))
+            for number, (channel, snr) in enumerate(points)]
     rows = []
     failures = 0
     run_seconds = 0.0
-    for channel in CHANNELS:
-        for snr in SNRS:
-            name = case_name(channel, snr)
-            seed = args.seed + len(rows)
-            dump = os.path.join(out, name + "_est.txt")
-            log = os.path.join(out, name + ".log")
-            problems, folder, seconds, cycles = run_rtl(name, seed, dump, log)
-            run_seconds += seconds
-            row = {"channel": channel, "snr": snr, "ok": False}
-            count = 0
+    for channel, snr in points:
+        name = case_name(channel, snr)
+        seed = args.seed + len(rows)
+        dump = os.path.join(out, name + "_est.txt")
+        log = os.path.join(out, name + ".log")
+        problems, folder, seconds, cycles = runs[len(rows)].result()
+        run_seconds += seconds
+        row = {"channel": channel, "snr": snr, "ok": False}
+        count = 0
+        if not problems:
+            try:
+                rtl = read_estimates(dump)
+                model = read_estimates(os.path.join(folder, "estimates.txt"))
+            except (OSError, ValueError) as error:
+                rtl, model = [], []
+                problems.append(str(error))
             if not problems:
-                try:
-                    rtl = read_estimates(dump)
-                    model = read_estimates(os.path.join(folder, "estimates.txt"))
-                except (OSError, ValueError) as error:
-                    rtl, model = [], []
-                    problems.append(str(error))
-                if not problems:
-                    count = len(rtl)
-                    problems += compare_estimates(rtl, model)
-                if not problems:
-                    memory, raw, truth = rebuild_case(name, folder)
-                    mmse_db, rtl_db, pivots, res = point_errors(memory, raw, truth, rtl)
-                    margin = mmse_db - rtl_db
-                    if res < MIN_RES:
-                        problems.append(f"{res} REs, fewer than {MIN_RES}")
-                    if pivots:
-                        problems.append(f"{pivots} pivot-flagged items")
-                    if not margin >= TARGET_DB:
-                        problems.append(f"margin {margin:.2f} dB below {TARGET_DB} dB")
-                    row.update({"mmse": mmse_db, "rtl": rtl_db, "margin": margin, "res": res,
-                                "ok": not problems})
-            if problems:
-                status = "; ".join(problems)
-            else:
-                order = "same order" if rtl == model else "other order"
-                status = f"run passed, estimates identical ({order})"
-            print(f"{name}: seed {seed}, {seconds:.0f} s, {cycles} cycles, {count} estimates, {status}",
-                  flush=True)
-            if problems:
-                failures += 1
-                print(f"  log {os.path.relpath(log, simlib.ROOT)}", flush=True)
-            rows.append(row)
+                count = len(rtl)
+                problems += compare_estimates(rtl, model)
+            if not problems:
+                memory, raw, truth = rebuild_case(name, folder)
+                mmse_db, rtl_db, pivots, res = point_errors(memory, raw, truth, rtl)
+                margin = mmse_db - rtl_db
+                if res < MIN_RES:
+                    problems.append(f"{res} REs, fewer than {MIN_RES}")
+                if pivots:
+                    problems.append(f"{pivots} pivot-flagged items")
+                if not margin >= TARGET_DB:
+                    problems.append(f"margin {margin:.2f} dB below {TARGET_DB} dB")
+                row.update({"mmse": mmse_db, "rtl": rtl_db, "margin": margin, "res": res,
+                            "ok": not problems})
+        if problems:
+            status = "; ".join(problems)
+        else:
+            order = "same order" if rtl == model else "other order"
+            status = f"run passed, estimates identical ({order})"
+        print(f"{name}: seed {seed}, {seconds:.0f} s, {cycles} cycles, {count} estimates, {status}",
+              flush=True)
+        if problems:
+            failures += 1
+            print(f"  log {os.path.relpath(log, simlib.ROOT)}", flush=True)
+        rows.append(row)
+    pool.shutdown()
 
     # Print the table
     print(f"\naccuracy of the RTL: 64 x 16, 256QAM, direct mode, 1-PRB blocks, "

@@ -96,7 +96,7 @@ Other targets:
 | Read R-channel use, 300-cycle latency, groups of 8, 16 and 32 antennas | 98.5, 98.3, 98.3 percent | 95 percent planned | `make test` (rd_engine_stream_8ant, _16ant, _32ant) |
 | Write engine, 16 layers 256QAM, cycles per group with 1, 4 and 16 UEs | 25.0, 35.8, 71.5 | 48 (the array's) | `make test` (wr_rate) |
 | Iterative control, 64 x 16, ITERS 2, one group per item, modelled array and sequencer | 120 cycles per item, 234,000 for 150 PRBs of 13 symbols | 150 PRBs of 13 symbols in 245,760 cycles | `make test` (iter_ctrl_rate) |
-| Mutants killed or proved equivalent | 24 killed by their tests and 1 proved equivalent (M29) of 30 | every one, at most 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | 30 killed by their tests and 8 proved equivalent of 41, 3 survive (M04, M16, M40) | every one, at most 2 waived | `make mutants` |
 
 The RTL's accuracy against double-precision MMSE (64 x 16, 256QAM, 2,004
 REs per point, `make accuracy`). The estimates that the demapper reads
@@ -173,15 +173,22 @@ positive setup slack at 491.52 MHz.
   16-PE elaboration), against the plan's 140,000. Nearly all of it is
   storage or a multiply or wide-add stage. The iterative control holds
   about 173,000 flop bits plus 93,000 bits in small register arrays.
-- Five of the 30 deliberate faults survive their tests (M04, M06, M16,
-  M18 and M23, listed with reasons in `dv/known_failures.txt`). M04 needs
-  a direct job followed by an iterative one. The other four change reset
-  values or flags that are read only behind a valid bit, and their eqy
-  proofs did not finish.
+- Three of the 41 deliberate faults survive their tests (M04, M16 and
+  M40, listed with reasons in `dv/known_failures.txt`), one more than the
+  two that may be waived. M04 needs a direct job followed by an iterative
+  one. M16 and M40 change flags that appear to be read only behind a busy
+  bit, but an induction proof of either needs the neighbouring units as
+  its environment.
 - Formal proofs are partly bounded (depths are in `doc/verification.rst`),
   the sequencer proof covers neither `job_fail` nor interpolation, and
   on a loaded machine the scheduler's unbounded proof can exceed the
   30-minute limit. The formal suite is not part of CI.
 - Coverage has not been measured.
 - CI (`make ci`) took about 16 minutes on 8 cores against the ten minutes it
-  aims at, mostly in the 64-PE Verilator builds and the mutant builds.
+  aims at. The longest chain was the top-level testbench build (about 7
+  minutes, nearly all C++ compilation), which every top-level test waits
+  for, followed by the nine accuracy runs, and one mutant run took 20
+  minutes. The runner now starts that build first and keeps the tests that
+  wait for it off the workers, the accuracy runs go three at a time and a
+  mutant run stops at its first failure. CI has not been timed on 8 cores
+  since.
