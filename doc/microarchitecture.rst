@@ -156,8 +156,9 @@ operand ``X[k]`` in PE ``16g + k``, run with every PE active and split
 the trees at 16 PEs, so port ``4g + l`` gives row ``4g + l`` of
 ``Aq X``. The operand read has the latency of the A^-1 read and shares
 its field of the broadcast bus, because a cycle's op is either a FILTER
-or an ITER op. Aq columns cross two register stages of their own, and a
-PE writes its entry into the W slot three cycles after ``aq_valid``.
+or an ITER op. Aq columns cross one register stage of their own, a
+register per PE group, and a PE writes its entry into the W slot two
+cycles after ``aq_valid``.
 
 MF and ITER sums leave from the rounding stage with a zero shift, so
 they are exact and need no extra register. Every pass has the same
@@ -183,6 +184,69 @@ levels. A recurrence budget that counts from the last booked cycle of an
 ITER pass must therefore allow 24 cycles for the array.
 ``mac_array_pe64_iter`` checks the Gram, MF and ITER results against the
 model at every antenna count.
+
+Array registers
+---------------
+
+The array is built of flops with no global enable. Each PE holds two H
+registers, four W slots per lane and a double-buffered sample, and its
+pipeline has three stages per lane: the operand registers, the four real
+products, and one sum register per component. The sum stage adds the
+two products of a component. A FILTER op also adds the running sum, or
+the rounding bias for its first term, in the same stage, through one
+carry-save level ahead of a single adder. The sum registers are
+therefore 38 bits wide, the width of a 16-term FILTER sum with its bias
+(numerics chapter), and the trees take their low 33 bits. A filter's W
+slot is written in the cycle after its last sum, and an op can read it
+4 cycles after the read cycle of the filter's last op. The FILTER
+booking of ``5 - J`` idle cycles therefore leaves one cycle to spare.
+
+The filter's valid, first, write and slot bits travel once per group of
+16 PEs, beside the group's copy of the op bus. Each PE registers only
+its combine control and the filter shift next to its adders. It keeps
+the shift until the next FILTER op and uses it for the filter's W
+writes, which is safe because a FILTER pass always books at least one
+idle cycle behind it.
+
+Ops and their operands (A^-1 entries or the ITER operand) reach the PEs
+through a root register and one register per PE group. Samples, H rows
+and Aq columns pass only the group register, because the output
+registers of the data lane, the conditioner and ``vmd_iter_ctrl``
+already drive the four groups. To keep the samples' timing against the
+ops, an RE or MF pass pops its first beat three cycles after acceptance.
+
+The table counts flop bits after Yosys elaboration (``read_slang``,
+``proc``, ``flatten``), as printed by ``mac_array_flops``
+(``dv/units/mac_array/count_flops.py``, suite ``elab``). The data lane
+is not included.
+
+====================== ============================================ ======= ======= =======
+Registers              Content                                      4 PEs   16 PEs  64 PEs
+====================== ============================================ ======= ======= =======
+H registers            Two registers of 16 entries per PE           4,096   16,384  65,536
+W slots                Four slots of four lanes per PE              2,048   8,192   32,768
+Samples                Loaded and committed sample per PE           256     1,024   4,096
+Operand registers      Two 32-bit operands per lane                 1,024   4,096   16,384
+Products               Four 32-bit products per lane                2,048   8,192   32,768
+Combine and accumulate Two 38-bit sums per lane                     1,216   4,864   19,456
+PE control             Combine control and filter shift per PE      36      144     576
+Group control          Commit, filter and W write per PE group      19      19      76
+Broadcast copies       Root and group registers of the op, operand, 2,310   2,312   7,586
+                       sample, H row and Aq buses
+Adder trees            Eight trees and their copy-split control     848     4,536   19,280
+Op and tag alignment   Op delay to the A^-1 read, result tags       502     582     662
+Pass control           Booking, op generator, pops, ``pass_done``   524     524     524
+Result staging         Rounding, estimate, Gram and sum outputs     748     1,196   2,124
+Total                                                               15,675  52,065  201,836
+====================== ============================================ ======= ======= =======
+
+Storage (H, W and samples) is half of the total at 64 PEs, and storage
+with the operand, product, sum and tree stages holds 190,288 bits, so
+the array cannot come near the plan's estimate of 140,000 without
+giving up storage or a pipeline stage. The widths of the stages are the
+bounds of their sums. A product of two 16-bit complex entries has
+components of up to ``2^31`` in magnitude (33 bits), and tree level
+``k`` sums ``2^k`` of them in ``33 + k`` bits.
 
 Direct schedule
 ---------------
@@ -318,8 +382,11 @@ of the solver. It keeps the exact lower triangle, tracks ``dmax`` as the
 diagonal passes, and derives every value of the numerics chapter's item
 rule in a feed-forward pipeline. Four step lanes and four report lanes
 take four layers a cycle, and one chain of three reciprocals and one
-reciprocal square root gives gamma, so the pipeline accepts an item
-every 4 cycles. Every multiply and every wide add has its own stage.
+reciprocal square root gives gamma, so the pipeline could accept an item
+every 4 cycles. The single Gram buffer takes the next item command only
+once the item's last Aq column has left, 25 cycles after its last entry,
+and the pipeline keeps its own copy of the diagonal. Every multiply and
+every wide add has its own stage.
 
 =================== ========================================= ===============
 Step                Work                                      Cycles after the
@@ -337,15 +404,20 @@ gamma               kappa, rho, rsqrt, gamma                  68
 An item entry holds these values together with the item's job slot,
 layer count, ITERS, the Y shift ``sA - 12 - e`` and the pivot flag, and
 every group reads them through its context. The latencies are fixed, so
-``vmd_iter_ctrl`` accepts the command of the item's first group 14
-cycles before its step sizes are complete. This is safe because the
-array delivers the first sum of a MF pass at least ``VMD_MF_SUM_MIN``
-(12) cycles after accepting it, and the sums of layer quad ``q`` at
-least ``q`` cycles after the first. A MF pass can then start 26 cycles
-after its Gram pass ended, with 16 cycles from the Gram pass's last
-issue cycle to its last entry. gamma is needed only by the results of
-the second ITER pass and the demapper values only when the item's first
-group is drained, and ``iter_x_ready`` and the item port wait for them.
+``vmd_iter_ctrl`` accepts the command of the item's first group from the
+cycle after the item's last Gram entry, 21 cycles before the first quad
+of its step sizes is complete. This is safe because the array delivers
+the first sum of a MF pass at least ``VMD_MF_SUM_MIN`` (24) cycles after
+accepting it, and the sums of layer quad ``q`` at least ``q`` cycles
+after the first. Every quad is then in place three cycles before its
+first sum, even when the sequencer accepts the MF pass in the cycle of
+its group command. A MF pass can then be accepted 25 cycles after its
+Gram pass's last issue cycle, 24 of which the array takes to deliver the
+last entry, or 26 when the sequencer takes a cycle from the group
+command to the pass, as the unit testbench does.
+gamma is needed only by the results of the second ITER pass and the
+demapper values only when the item's first group is drained, and
+``iter_x_ready`` and the item port wait for them.
 
 Group update
 ~~~~~~~~~~~~
@@ -377,27 +449,34 @@ Cycle Work
 MF sums and the first-order step bypass the gamma stages with the same
 latency, so the lanes never carry two beats into one stage. The
 saturations of ``Y`` and of the step never change a result of the model
-(numerics chapter). ``iter_x_ready`` of the context rises in cycle 13
-of the pass's last sum.
+(numerics chapter).
+
+``iter_x_ready`` of the context rises in cycle 4 of the pass's last sum,
+before the last row of ``X`` is written in cycle 12. The array reads an
+operand row ``VMD_X_RD_MIN`` (10) cycles after accepting its pass at the
+earliest, so a pass accepted in cycle 4 reads its first row in cycle 14,
+and every row at least two cycles after its write. The x buffers swap in
+cycle 4 too, once the update has read both for the pass's last sum.
 
 Recurrence latency
 ~~~~~~~~~~~~~~~~~~
 
 The recurrence of a group runs from an ITER pass's last issue cycle
 through the array and ``vmd_iter_ctrl`` to the first cycle in which the
-next ITER pass of the group can be accepted. Its budget is 32 cycles:
+next ITER pass of the group can be accepted. It takes 29 cycles:
 
 ========================================================= ==========
 Segment                                                   Cycles
 ========================================================= ==========
-Array, last issue cycle to last sum on the sum port       at most 16
-``vmd_iter_ctrl``, last sum to ``iter_x_ready``            13
+Array, last issue cycle to last sum on the sum port       24
+``vmd_iter_ctrl``, last sum to ``iter_x_ready``            4
 Sequencer, ``iter_x_ready`` to pass acceptance            1
-Margin                                                    2
 ========================================================= ==========
 
-The same path from a MF pass's last issue cycle takes at most 30
-cycles, against a 58-cycle gap in the schedule below.
+The path from a MF pass's last issue cycle to the group's first ITER
+pass is as long. Two passes of one group therefore need 28 cycles
+between the end of one and the start of the next, and the schedule below
+leaves at least 34.
 
 Schedule
 ~~~~~~~~
@@ -417,47 +496,50 @@ different ITERS, and without this a later group could finish first and
 its estimates would enter the estimate FIFO out of order. Passes of one
 kind otherwise go in item and group order. With one group per item
 (per-symbol channel, 1-PRB blocks) at ITERS 2 the steady state repeats
-every 118 cycles with no idle cycle:
+every 119 cycles with one idle cycle:
 
 ======== ================= ======= ================================================
 Start    Pass              Cycles  Note
 ======== ================= ======= ================================================
 0        ITER0(n)          12      58 cycles after MF(n) ended
-12       MF(n+1)           48      24 cycles after Gram(n+1) ended
-60       ITER1(n)          12      48 cycles after ITER0(n) ended
-72       Gram(n+2)         34      H(n+2) is in the register that MF(n) freed
-106      ITER2(n)          12      34 cycles after ITER1(n) ended, the final pass
+12       idle              1       the step sizes of item n+1 are not yet in place
+13       MF(n+1)           48      26 cycles after the last issue cycle of Gram(n+1)
+61       ITER1(n)          12      49 cycles after ITER0(n) ended
+73       Gram(n+2)         34      H(n+2) is in the register that MF(n) freed
+107      ITER2(n)          12      34 cycles after ITER1(n) ended, the final pass
 ======== ================= ======= ================================================
 
-The gaps between the ITER passes of one group (48 and 34 cycles) cover
-the 32-cycle recurrence. Aq(n+2) is written during MF(n+2), about 90
+The gaps between the passes of one group (58, 49 and 34 cycles) cover the
+28 cycles of the recurrence. Aq(n+2) is written during MF(n+2), about 80
 cycles before ITER0(n+2) reads it. At most three W slots (Aq of n, n+1
 and n+2) and three group contexts are in use.
 
 The unit testbench of ``vmd_iter_ctrl`` runs this rule against an array
-model with the latencies of this chapter (16 cycles from an issue cycle
-to its sums). At 64 x 16 it measures these cycles per item in steady
-state (``G`` groups per item, ``run_iter_ctrl.py --layers 16 --antennas
-64 --item-stall 0`` with ``--groups G --iters ITERS``):
+model with the latencies of this chapter (sums 24 cycles after their
+issue cycle, operand reads 10 cycles after it). At 64 x 16 it measures
+these cycles per item in steady state, between the first and the third
+quarter of the items (``run_iter_ctrl.py --seeds 7 --layers 16 --antennas
+64 --item-stall 0`` with ``--groups G --iters ITERS`` and ``--rate``; the
+row of one group at ITERS 2 is ``iter_ctrl_rate``):
 
 =========== ========= ========= ========= =========
 Groups      ITERS 1   ITERS 2   ITERS 3   ITERS 4
 =========== ========= ========= ========= =========
-1           120       120       132       142
-4 (hold)    328       382       433       484
-13 (hold)   972       1,128     1,282     1,444
+1           119       119       131       142
+4 (hold)    323       370       418       466
+13 (hold)   971       1,136     1,293     1,457
 =========== ========= ========= ========= =========
 
 The array's work per item is ``34 + G (48 + 12 (ITERS + 1))`` cycles.
-The rule loses at most 4 percent against it, except at ITERS 1 and 2
-with one group per item (120 against 106 and 118 cycles). There the
+The rule loses at most 1.5 percent against it, except at ITERS 1 and 2
+with one group per item (119 against 106 and 118 cycles). There the
 item period is bound by the path from one Gram pass through the step
 sizes to the next MF pass, which needs 26 cycles where the schedule
-above leaves 24. Fewer layers shorten the Gram pass, and fewer antennas
-the MF pass, and the same rule applies. The rate target's case (64 x
-16, 256QAM, ITERS 2, per-symbol channel, 150 PRBs by 13 symbols) needs
-1,950 items at 120 cycles (``iter_ctrl_rate``), 234,000 cycles of the
-245,760.
+above would leave 25. Fewer layers shorten the Gram pass, and fewer
+antennas the MF pass, and the same rule applies. The rate target's case
+(64 x 16, 256QAM, ITERS 2, per-symbol channel, 150 PRBs by 13 symbols)
+needs 1,950 items at 119 cycles (``iter_ctrl_rate``), 232,050 cycles of
+the 245,760.
 
 W slots
 ~~~~~~~
@@ -470,9 +552,16 @@ command), and only for a slot whose last reader has reported
 ``pass_done``, because the Aq write does not follow the op pipeline. A
 direct FILTER takes its slots as before, once the final ITER pass of
 every iterative item holding one of them has been accepted, since the
-FILTER writes W after its own issue cycles. A direct job followed by an
-iterative one therefore starts the first Gram of the iterative job only
-when its W slot is free, which costs one item's latency per hand-over.
+FILTER writes W after its own issue cycles.
+
+A direct job followed by an iterative one hands over at the group
+command. The sequencer raises ``it_group_valid`` for an iterative job
+only after the last RE pass of every earlier job has been accepted, which
+mirrors the ``iter_busy`` rule for RE passes. Without it a direct item
+with 12 or fewer layers, whose FILTER leaves W slots free, could let the
+iterative job's first group take a context between its own RE passes,
+and ``iter_busy`` would then hold back the rest of them. The item command
+and the Gram pass of the iterative job can still run early.
 
 Group contexts and storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -483,8 +572,17 @@ holds ``Y`` and two x buffers. The result of an ITER pass overwrites
 ``X_(k-1)`` in place, because the update reads ``X_(k-1)`` of an RE in
 cycle 0 and writes the same RE in cycle 12, and no pass reads
 ``X_(k-1)`` after that, so a third buffer is not needed. The array reads
-``X_k`` while the update writes the other buffer, and the two swap when
-the pass's last result is written.
+``X_k`` while the update writes the other buffer. The update chooses the
+buffer of every write in cycle 0 of its sum and carries the choice with
+the beat, so the swap, which comes with ``iter_x_ready`` in cycle 4 of
+the pass's last sum, moves only the read selects (the array's operand,
+and ``X_k`` and ``X_(k-1)`` for the update). Up to nine rows of the pass are
+written after the swap, into the buffer that the next pass reads, and ``a_read_written`` checks that no operand row of a context
+is read before the last write of its pass.
+
+``iter_x_ready`` rises after a MF pass and after every ITER pass but
+the final one, and it is cleared when a group command takes the
+context, so a new group never inherits it.
 
 ========================== ============================================ ==========
 Storage                    Size                                         Form
@@ -505,10 +603,17 @@ operand, and ``X_k`` and ``X_(k-1)`` for the update). The state holds
 110,592 bits at four contexts.
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,
-the pending item and pivot reports, the group contexts, their ITER pass
-counts and ``iter_x_ready``. Nothing in ``vmd_iter_ctrl`` outlives a
-flush, so it needs no quiet signal of its own. An item whose parameters
-are still in flight when the flush comes is dropped with the job.
+the update lanes, the pending item and pivot reports, the group
+contexts, their ITER pass counts and ``iter_x_ready``. An item whose
+parameters are still in flight when the flush comes is dropped with the
+job. The array is not flushed, and the Gram entries and sums of passes
+accepted before the flush can arrive up to a pass length plus 24 cycles
+later, and a MF pass pops samples until shortly before its last sum. ``vmd_iter_ctrl`` counts the Gram, MF and ITER passes in flight
+(accepted, last entry or sum not yet arrived) and raises ``iter_quiet``
+while there are none. The top ANDs it into the sequencer's quiet, so the
+scheduler's flush waits for the array's tail. If a flush comes anyway,
+``vmd_iter_ctrl`` drops the entries and sums of as many passes as were in
+flight.
 
 Pivot rule
 ~~~~~~~~~~
@@ -531,6 +636,26 @@ withdraw a request at ``flush`` instead (the read engine and the
 sequencer refuse new requests while ``abort`` is high). Streams without a
 ready signal are delivered into space that the receiver reserved
 beforehand, so they are always accepted.
+
+The ready and quiet outputs of the register file, the read and write
+engines and the demapper come straight from registers. Each ready register
+is loaded from the queue fill of the next cycle, so it costs no
+throughput. The read engine's request readies also take
+``abort_flush_next``, which the scheduler raises in the cycle before
+``abort`` or ``flush`` is high, so they are low in exactly the cycles of
+``abort`` and ``flush``. The write engine's LLR and SINR readies follow
+``abort`` one cycle late, which only delays its drain by a cycle. No
+top-level input reaches a top-level output through logic except
+``rst_n``, which gates the handshake outputs at once through the reset
+synchronizer (``top_comb_paths``, run on the 4-PE build, and the
+``*_comb_paths`` elab tests of the units).
+
+Two unit-crossing paths remain combinational. ``item_valid`` and
+``iter_item_valid`` reach ``item_ready`` and ``iter_item_ready`` through
+the demapper's item take, and ``cpl_done_valid`` and ``cpl_done_err`` of
+the write engine pass through the scheduler's ``abort_flush_next`` into
+the read engine's ready registers. Both start and end at registers, and
+their logic depth and slack have not been measured in synthesis yet.
 
 Registers and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -569,9 +694,10 @@ job_start_slot    sched>seq  Slot of the job
 job_fail[2:0]     sched>all  Level per slot, set on the job's first read error
 fetch_hint        seq>sched  Pulse when the job's read requests are nearly all
                              issued; the next descriptor may be fetched after it
-pivot_valid       top>sched  A pivot-flagged item, with ``pivot_slot``, from
-                             the solver's ``solve_done_*``
+pivot_valid       dem>sched  A pivot-flagged item, with ``pivot_slot``, one cycle
+                             after the demapper takes its parameters
 abort             sched>all  Level from the abort request until flush
+abort_flush_next  sched>rd   ``abort`` or ``flush`` will be high in the next cycle
 rd_quiet          rd>sched   The read engine has drained every outstanding burst
 seq_quiet         seq>sched  The sequencer has nothing in flight
 dem_quiet         dem>sched  The demapper has nothing in flight
@@ -817,11 +943,15 @@ mod 4``, and ports from ``4C`` up are idle. Every sum leaves a fixed
 number of cycles after its issue cycle, the same for MF and ITER passes
 (the ITER pass's shorter adder tree is delayed to match), so sums of two
 passes never share a cycle or interleave (assertion ``a_sum_contiguous``
-in ``vmd_iter_ctrl_checker``). That latency is at most 16 cycles. The
-first sum of a pass arrives at least ``VMD_MF_SUM_MIN`` (12) cycles
-after its acceptance, and in a MF pass the sums of layer quad ``q``
-(layers ``4q`` to ``4q+3``) at least ``q`` cycles after its first sum.
-The array reads the operand of every RE of an ITER pass exactly once.
+in ``vmd_iter_ctrl_checker``). That latency is 24 cycles. The first sum
+of a pass arrives at least ``VMD_MF_SUM_MIN`` (24) cycles after its
+acceptance, and in a MF pass the sums of layer quad ``q`` (layers ``4q``
+to ``4q+3``) at least ``q`` cycles after its first sum. The array reads
+the operand of every RE of an ITER pass exactly once, at least
+``VMD_X_RD_MIN`` (10) cycles after accepting the pass. The early group
+command and ``iter_x_ready`` rely on both bounds, and the checker holds
+the array to them (``a_sum_min``, ``a_read_min``, and ``a_read_written``
+for the row writes).
 Entries for layers at or above the layer count are zero on
 ``x_rd_data`` and ``aq_data``.
 
@@ -843,9 +973,9 @@ it_group_valid/ready    seq>iter   One group, before its MF pass; ready when a g
 it_group_item_first     seq>iter   The group opens the next item
 it_group_ctx[1:0]       iter>seq   Context of the next group; the sequencer copies it
                                    into ``pass_ctx`` of the group's passes
-iter_x_ready[3:0]       iter>seq   Level per context: the operand of the context's
-                                   next ITER pass is complete, with Aq and gamma;
-                                   low from that pass's acceptance
+iter_x_ready[3:0]       iter>seq   Level per context: a pass accepted now finds the
+                                   operand of the context's next ITER pass complete,
+                                   with Aq and gamma; low from that pass's acceptance
 iter_busy               iter>seq   Some group context is in use
 ======================= ========== ==================================================
 
@@ -861,13 +991,15 @@ Towards the demapper ``vmd_iter_ctrl`` drives a second estimate port
 (``iter_est_*``, in the format of the array's) and a second item port
 (``iter_item_*``, in the format of the solver's ``item_*``, in item
 order). The top ORs the two estimate ports, which are never valid in
-the same cycle. The demapper takes the item of a group with
+the same cycle (``a_est_exclusive`` in ``vmd_top_checker``), and takes
+their fields from the valid one. The demapper takes the item of a group with
 ``grp_item_first`` from the solver or from ``vmd_iter_ctrl`` by the
 MODE of the group's job, so each source stays in its own item order.
-A pivot-flagged iterative item is reported on
+``vmd_iter_ctrl`` also reports a pivot-flagged item on
 ``iter_pivot_valid``/``iter_pivot_ready`` with ``iter_pivot_slot``. The
-top counts it for the scheduler like a solver pivot and holds it off in
-a cycle with ``solve_done_valid`` and ``solve_done_pivot``.
+top ties ``iter_pivot_ready`` high and leaves the report unused, because
+the demapper counts the pivot-flagged items of both sources when it takes
+their parameters.
 
 Solver
 ~~~~~~
@@ -907,7 +1039,16 @@ an item even when ``grp_drop`` is set. ``grp_prb_index`` counts PRBs from
 the start of the job, so the SINR report finds the block as
 ``grp_prb_index`` divided by the block size. The FIFO holds two groups of
 12 REs by 16 layers, so a group can be reserved while the previous one is
-still in the array or draining.
+still in the array or draining. An end marker is accepted only while a
+group could be, because ``grp_ready`` comes from a register.
+
+The estimate FIFO decodes each of its entries from the four ports of its
+layer lane only, so an estimate on port ``4c + l`` must belong to a layer
+equal to ``l`` mod 4, as the array's and ``vmd_iter_ctrl``'s ports do.
+
+The demapper reads eight layers of one RE a cycle and takes the next group
+in the cycle of the previous group's last read, so a 16-layer group takes
+24 cycles (``demapper_rate``).
 
 An item is pivot-flagged when the solver reports ``solve_done_pivot`` for
 it, or when its pass shifts fall out of range (the FILTER shift would have
@@ -915,10 +1056,13 @@ to go below 0). Its FILTER pass carries ``pass_shift`` 63, which rounds
 every W entry to zero, and ``grp_pivot`` is set on every one of its
 groups, including the one with ``grp_item_first``. The demapper writes
 zero LLRs for such a group, and the SINR report counts the item's SINR as
-zero for every data symbol of the item.
-
-The demapper's ``iter_item_*`` port is tied off at the top until
-``vmd_iter_ctrl`` is wired.
+zero for every data symbol of the item. The demapper counts every
+pivot-flagged item once for PIVOT_BLOCKS, when it takes the item's
+parameters: the item is flagged when ``item_pivot`` of its source (the
+solver or ``vmd_iter_ctrl``, by the job's MODE) or ``grp_pivot`` of its
+first group is set. The solver never sees the block exponent, so only
+``grp_pivot`` carries the out-of-range shifts. A dropped first group
+counts too, because it takes its item like any other.
 
 The demapper sends LLRs to the write engine on ``llr_valid``/``llr_ready``
 with ``llr_slot``, ``llr_prb_index``, ``llr_symbol_index``, ``llr_re``,
@@ -928,7 +1072,10 @@ with ``llr_slot``, ``llr_prb_index``, ``llr_symbol_index``, ``llr_re``,
 ``sinr_ready`` with ``sinr_slot``, ``sinr_block_index`` and
 ``sinr_data[255:0]``. The SINR report inside the demapper follows the
 group and item handshakes, and every SINR record of a job is accepted
-before the job's ``llr_job_end``.
+before the job's ``llr_job_end``. Its item queue holds four items. While
+it is full the demapper takes no item, which stalls the drain and, behind
+it, the group reservations, so records that wait on the write port never
+cost an item (``sinr_report_item_backlog``).
 
 The write engine reports ``wr_job_done_valid`` with ``wr_job_done_slot``,
 ``wr_job_done_err``, ``wr_job_err_resp``, ``wr_job_err_addr`` and
