@@ -356,16 +356,16 @@ module vmd_mac_array #(
       localparam G = pe / 16;
       localparam W = pe % 8;
       localparam K = pe % 16;
+      localparam [5:0] PE_INDEX = pe;
       wire [BUS_W-1:0] bus = bus_group_reg[G*BUS_W+:BUS_W];
       wire [VALID_W-1:0] valid = group_valid_reg[G*VALID_W+:VALID_W];
       wire [OP_W-1:0] op = bus[BUS_OP+:OP_W];
       wire [AQ_W-1:0] aq = aq_group_reg[G*AQ_W+:AQ_W];
 
-      vmd_mac_pe #(
-          .PE_INDEX(pe)
-      ) u_pe (
+      vmd_mac_pe u_pe (
           .clk(clk),
           .rst_n(rst_n),
+          .pe_index(PE_INDEX),
           .op_type(op[OP_TYPE+:`VMD_PASS_W]),
           .op_hreg(op[OP_HREG]),
           .op_row(op[OP_ROW+:16]),

@@ -2,11 +2,11 @@
 
 `include "vmd_defs.vh"
 
-module vmd_mac_pe #(
-    parameter PE_INDEX = 0
-) (
+module vmd_mac_pe (
     input  wire                                    clk,
     input  wire                                    rst_n,
+    // Antenna index, tied to a constant per instance
+    input  wire [                             5:0] pe_index,
     // Op bus
     input  wire [                 `VMD_PASS_W-1:0] op_type,
     input  wire                                    op_hreg,
@@ -48,7 +48,6 @@ module vmd_mac_pe #(
   localparam PROD_W = 2 * `VMD_IQ_W + 1;
   localparam ACC_W = PROD_W + 5;
   localparam IQ = `VMD_IQ_W;
-  localparam [5:0] INDEX = PE_INDEX;
 
   // H registers, loaded one row per cycle. Row r also fills every PE whose
   // index matches r in the bits up to r's leading one, so each copy of S
@@ -60,7 +59,7 @@ module vmd_mac_pe #(
       (row_index >> 4) | (row_index >> 5);
 
   always @(posedge clk) begin
-    if (row_valid && ((INDEX & row_span) == row_index)) begin
+    if (row_valid && ((pe_index & row_span) == row_index)) begin
       if (row_hreg) begin
         h1_reg <= row_data;
       end else begin
@@ -87,13 +86,13 @@ module vmd_mac_pe #(
   // Op decode at the read cycle; Gram passes use the first copy only
   wire [511:0] h_sel = op_hreg ? h1_reg : h0_reg;
   wire [5:0] copy_mask = ~(6'h3F << op_span_log);
-  wire [6:0] copy_antenna = {1'b0, INDEX & copy_mask};
+  wire [6:0] copy_antenna = {1'b0, pe_index & copy_mask};
   wire is_re = (op_type == `VMD_PASS_RE);
   wire is_filter = (op_type == `VMD_PASS_FILTER);
   wire is_mf = (op_type == `VMD_PASS_MF);
   wire is_iter = (op_type == `VMD_PASS_ITER);
   wire w_operand = is_re || is_iter;
-  wire aq_write = aq_valid && (aq_col == INDEX[3:0]);
+  wire aq_write = aq_valid && (aq_col == pe_index[3:0]);
   wire active = (copy_antenna < op_antennas);
 
   // Register the combine control next to its adders. The filter shift is
