@@ -370,27 +370,25 @@ Status
 ~~~~~~
 
 Iterative mode is built, so ``BUILD_UNSUPPORTED`` is empty and the
-``--as-built`` tests expect every feature to work. On a merge of the
-sequencer's and the iterative control's work with iterative mode enabled,
-every iterative test passed (top_iterative, top_iterative_time,
+``--as-built`` tests expect every feature to work. With iterative mode
+enabled, every iterative test passed (top_iterative, top_iterative_time,
 top_iterative_blocks, top_iterative_square, top_iterative_mixed,
 top_iterative_unequal_power, top_convergence, top_direct_then_iterative,
-top_iterative_then_direct and every top_iter_* test but one), as did
-top_sweep_1 to _3 and top_sweep_built_1 to _3. Those that ran after the
-build took 3 to 23 seconds each (top_convergence 23, with 26,037 cycles
-and a loss of 0.103 dB of mean SINR against exact MMSE), so no case was
-trimmed. top_iter_pivot, top_sweep_4, top_sweep_built_4, top_slot40 and
-top_slot40_built failed on one fault. Their iterative jobs with zero noise
-flag every item, and their LLR and SINR bytes equal the model, but the
-records carry FLAGS 0 and PIVOT_BLOCKS 0 (6 items in job 2 of sweep 4, 25
-and 10 in jobs 24 and 27 of the 40-job slot). The five tests are listed in
-``dv/known_failures.txt``. top_sweep_long has not been run with iterative
-mode.
+top_iterative_then_direct and every top_iter_* test), as did top_sweep_1
+to _4, top_sweep_built_1 to _4, top_slot40 and top_slot40_built. Each
+took 5 to 63 seconds once the testbench was built (top_convergence 27,
+with 26,037 cycles and a loss of 0.103 dB of mean SINR against exact
+MMSE, top_slot40 63), so no case was trimmed. A merge of the sequencer's
+and the iterative control's work without the scheduler's pivot count from
+the demapper failed top_iter_pivot, top_sweep_4, top_slot40 and their
+as-built versions on FLAGS and PIVOT_BLOCKS of iterative jobs with zero
+noise, and they all pass with it. top_sweep_long has not been run with
+iterative mode.
 
-top_shift_range failed on the direct build before the scheduler counted
-the items whose pass shifts fall out of range. Its LLR and SINR bytes
-equalled the model, but both records carried FLAGS 0 and PIVOT_BLOCKS 0
-where the model counts 8 and 2 flagged items.
+top_shift_range passes. It failed on the direct build before the
+scheduler counted the items whose pass shifts fall out of range: its LLR
+and SINR bytes equalled the model, but both records carried FLAGS 0 and
+PIVOT_BLOCKS 0 where the model counts 8 and 2 flagged items.
 
 top_slot_16ues fails its cycle budget. Its bytes equal the model, but the
 job takes 399,173 cycles against 245,760, with 57,945 write bursts of
