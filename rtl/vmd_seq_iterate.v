@@ -65,6 +65,9 @@ module vmd_seq_iterate (
   reg  [           CTX_W-1:0] head_reg;
   reg  [           CTX_W-1:0] grp_ptr_reg;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     `VMD_DESC_W-1:0] mf_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 2:0] mf_iters;
   wire [             CTX-1:0] final_next;
   wire [             CTX-1:0] eligible;
@@ -79,7 +82,8 @@ module vmd_seq_iterate (
   wire                        grp_fire;
 
   // Read ITERS of the group's job
-  assign mf_iters = job_desc[mf_slot*`VMD_DESC_W+34+:3];
+  assign mf_desc  = job_desc[mf_slot*`VMD_DESC_W+:`VMD_DESC_W];
+  assign mf_iters = mf_desc[`VMD_D_ITERS];
 
   // Find eligible ITER passes, a final one only for the oldest group once reserved
   genvar c;
@@ -127,8 +131,9 @@ module vmd_seq_iterate (
         passes_reg[mf_ctx*`VMD_ITERS_W+:`VMD_ITERS_W] <= {`VMD_ITERS_W{1'b0}};
       end
 
-      // Count ITER passes and wait for the operand flag to fall after each
-      blocked_reg <= ((blocked_reg & iter_x_ready) | take_mask) & ~open_mask;
+      // Wait for the operand flag to fall after each ITER pass and after the MF pass, so
+      // that a flag left high by the context's previous group never starts a pass early
+      blocked_reg <= (blocked_reg & iter_x_ready) | take_mask | open_mask;
       if (take_iter) begin
         passes_reg[chosen*`VMD_ITERS_W+:`VMD_ITERS_W] <=
             passes_reg[chosen*`VMD_ITERS_W+:`VMD_ITERS_W] + 1'b1;
