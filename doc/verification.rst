@@ -377,10 +377,10 @@ top_iterative_unequal_power, top_convergence, top_direct_then_iterative,
 top_iterative_then_direct and every top_iter_* test), as did top_sweep_1
 to _4, top_sweep_built_1 to _4, top_slot40 and top_slot40_built. Each
 took 5 to 63 seconds once the testbench was built (top_convergence 27,
-with 26,037 cycles and a loss of 0.103 dB of mean SINR against exact
-MMSE, top_slot40 63), so no case was trimmed. A merge of the sequencer's
-and the iterative control's work without the scheduler's pivot count from
-the demapper failed top_iter_pivot, top_sweep_4, top_slot40 and their
+with a loss of 0.103 dB of mean SINR against exact MMSE, top_slot40 63),
+so no case was trimmed. A merge of the sequencer's and the iterative
+control's work taken before the top level counted their pivot-flagged
+items failed top_iter_pivot, top_sweep_4, top_slot40 and their
 as-built versions on FLAGS and PIVOT_BLOCKS of iterative jobs with zero
 noise, and they all pass with it. top_sweep_long has not been run with
 iterative mode.
