@@ -294,3 +294,92 @@ chapter was changed for each.
      - The rates are restated as the RTL and its unit testbench measure
        them.
      - iter_ctrl_rate (unit testbench)
+
+Iterative chapter with the array's real latency
+-----------------------------------------------
+
+The array delivers MF and ITER sums 24 cycles after a pass's issue
+cycle, not the 16 that the chapter first assumed. The chapter was changed
+for it (``iter_x_ready`` rises in cycle 4 of a pass's last sum, the x
+buffers swap then, ``VMD_MF_SUM_MIN`` is 24, and the group command of an
+item's first group is taken after its last Gram entry), and the change
+was reviewed before the sequencer's iterative items were merged, by a
+reviewer given only the requirements and the changed chapter. The
+reviewer also ran the pass rule as a small cycle model with the chapter's
+latencies, which gave the chapter's cycles per item. One group per item
+at ITERS 1 to 4, hold with 4 and 13 groups at ITERS 1 and 4, 1 and 4
+layers, 16 antennas with packing, a direct job of 13 to 16 layers
+followed by an iterative one and the reverse showed no fault. The five
+faults below were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - The x buffers swap in cycle 4 of a pass's last sum, while the
+       update writes the results of REs 4 to 11 until cycle 12. Chosen at
+       write time, those writes land in the buffer that the next pass
+       reads, so ITER1 reads stale rows.
+     - High
+     - The update chooses its write buffer in cycle 0 and carries it
+       with the beat, and the swap moves only the read selects.
+     - iter_ctrl unit tests (``a_read_written`` in the iterative
+       checker) and top_iterative. The RTL already chose the buffer in
+       cycle 0; the chapter now says so.
+   * - 23
+     - A direct 64 x 8 job whose last item has 13 groups, followed by an
+       iterative 64 x 16 job. The FILTER takes two W slots, so the
+       iterative item and its Gram pass start early, its group command
+       raises ``iter_busy``, and the direct job's remaining RE passes can
+       no longer start while the MF pass waits for samples behind them.
+     - High
+     - The group command of an iterative job is sent only after the last
+       RE pass of every earlier job has been accepted. Item commands and
+       Gram passes may still run early.
+     - array_seq_iter_handover (direct 64 x 8 with 13 held groups per
+       item, then iterative 64 x 16); array_seq_direct_then_iter,
+       top_direct_then_iterative. The sequencer walks the groups of every
+       item, direct or iterative, in one ordered walk, so the rule held in
+       the RTL already; the chapter now states it.
+   * - 24
+     - At 16 antennas, 16 layers, one group per item and ITERS 1, the
+       next item's Gram entries reach the single Gram buffer from 38
+       cycles after the last entry of the item before, which still reads
+       it for Aq and the SINR stage until 41 cycles after it.
+     - Medium
+     - The Gram buffer takes the next item command only once the item's
+       last Aq column has left, 25 cycles after its last entry, and the
+       parameter pipeline keeps its own copy of the diagonal. The RTL
+       already held the command back; the chapter now says so.
+     - iter_ctrl unit tests; top_iterative_square (16 x 16 with RE
+       packing)
+   * - 25
+     - After a flush, sums of passes accepted before it keep arriving for
+       up to 24 cycles and the update lanes still hold 13 cycles of
+       beats, so estimates and Gram entries reach cleared state.
+     - Medium
+     - Flush also clears the update lanes. ``vmd_iter_ctrl`` counts the
+       passes in flight and raises ``iter_quiet`` when there are none,
+       which the top ANDs into the sequencer's quiet, so the scheduler's
+       flush waits for the array's tail; entries and sums of passes
+       accepted before a flush are dropped. This fault was in the RTL,
+       and it explained a sample buffer assertion in top_iter_slverr_cpl.
+     - iter_ctrl unit tests (the array model keeps delivering across a
+       flush); top_iter_slverr_cpl, top_iter_abort_outstanding
+   * - 26
+     - ``iter_x_ready`` raised after a group's final pass stays high when
+       a new group takes the context, so the new group's first ITER pass
+       could be accepted before its X_0 is written.
+     - Medium
+     - ``iter_x_ready`` rises only after a MF pass or a non-final ITER
+       pass and clears when a group command takes the context. The
+       sequencer never takes an ITER pass before the group's MF pass.
+     - iter_ctrl unit tests (the checker asserts that ``iter_x_ready``
+       is never high for a free context); sequencer checker (an ITER
+       pass only on a complete operand)

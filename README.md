@@ -2,12 +2,12 @@
 
 Velletri-MUD is a soft-output linear MMSE uplink detector for 5G NR PUSCH.
 It reads frequency-domain antenna samples and channel estimates from
-shared memory, forms an MMSE filter per channel block, equalizes every
-resource element, and writes per-UE LLR streams, per-block SINR reports
-and completion records back to memory. Software drives it through a
-descriptor ring and a completion ring. It runs on one 491.52 MHz clock,
-with an AXI4-Lite 32-bit slave for its registers and one AXI4 512-bit
-master for all data.
+shared memory, forms an MMSE filter per channel block or runs a
+second-order Richardson iteration per resource element group, and writes
+per-UE LLR streams, per-block SINR reports and completion records back to
+memory. Software drives it through a descriptor ring and a completion
+ring. It runs on one 491.52 MHz clock, with an AXI4-Lite 32-bit slave for
+its registers and one AXI4 512-bit master for all data.
 
 ```
  s_axil --> vmd_regs <------> vmd_job_sched <------------------------------+
@@ -17,20 +17,23 @@ master for all data.
                       +--> vmd_sample_buf --> data lane (whiten, pack) ----+
                                                                            v
                vmd_array_seq --pass commands--> vmd_mac_array (64 PEs x 4 lanes)
-                                                  | Gram A           ^ A^-1
-                                                  v                  |
-                                            vmd_ldl_solver (LDL^H) --+
-                                                  | 1/mu, LLR weight, SINR
-                                                  v
+                                         Gram A |  ^ A^-1    Gram, MF and ITER sums |  ^ Aq, x_k
+                                                v  |                                v  |
+                                  vmd_ldl_solver (LDL^H)           vmd_iter_ctrl (Richardson)
+                                                | 1/mu, LLR weight, SINR            | estimates, 1/mu, SINR
+                                                v                                   v
  m_axi AW/W/B <-- vmd_wr_engine <-- vmd_demapper (unbias, max-log, 8-bit LLR, SINR report)
 ```
 
 ## What works
 
-The shipped build runs direct-mode MMSE detection end to end through the
-real AXI engines, bit for bit against the reference model, over the
-parameter range of the descriptor:
+The shipped build runs MMSE detection end to end through the real AXI
+engines, bit for bit against the reference model, over the parameter
+range of the descriptor:
 
+- Direct mode (LDL^H solve and filter per channel block) and iterative
+  mode (matched filter, one first-order and ITERS second-order Richardson
+  steps on the exact Gram matrix, ITERS 1 to 4), in any mix of jobs.
 - 8 to 64 antennas in steps of 8, with RE packing below 64 antennas
   (copies of H and W at multiples of the next power of two), 1 to 16
   layers up to the antenna count, QPSK, 16QAM, 64QAM and 256QAM, up to 16
@@ -45,13 +48,12 @@ parameter range of the descriptor:
   8-bit saturation, and SINR records in Q8.8 dB.
 - Descriptor validation with a field code per rule, in-order completion,
   completion ring back-pressure, read and write errors, abort, and the
-  fatal halts. A pivot-flagged item has zero W, LLRs and SINR.
+  fatal halts. A pivot-flagged item (pivot underflow, out-of-range pass
+  shifts, or an iterative item that fails the pivot rule) has zero LLRs
+  and SINR and counts in the completion record's PIVOT_BLOCKS.
 
-Iterative mode (second-order Richardson) is not wired into `vmd_top` yet,
-so the descriptor check rejects it with field code UNSUPPORTED. Its
-iterative control unit, `vmd_iter_ctrl`, and the MF and ITER passes of the
-MAC array are built and pass their unit tests against the model; the
-sequencer's iterative items are missing. See the known issues.
+Iterative mode needs the whole 64-PE array, so the 16-PE and 4-PE layout
+and proof builds reject it with field code UNSUPPORTED.
 
 ## Using it
 
@@ -80,23 +82,36 @@ Other targets:
 | `make formal` | SymbiYosys proofs of the scheduler, read engine and sequencer |
 | `make long` | Longer runs: rate runs, long sweeps, the model's accuracy and convergence studies |
 | `make accuracy`, `make convergence`, `make throughput` | One target of `make long` each |
+| `make rate-table` | The rate runs of the microarchitecture chapter's rate table, measured against the plan |
+| `make coverage` | Verilator line, branch and toggle coverage over 64 top-level tests, per RTL file |
 | `make synth` | ASAP7 synthesis of every unit and post-synthesis timing (`syn/README.rst`) |
 
 ## Measured results
 
 | Figure | Result | Target | Make target (test) |
 |---|---|---|---|
-| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, two back-to-back slots | 204,502 and 204,844 cycles | 245,760 each | `make throughput` (top_throughput) |
+| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, direct, two back-to-back slots | 204,502 and 204,843 cycles | 245,760 each | `make throughput` (top_throughput) |
+| Fast fading: 150 PRBs x 13 symbols, 64 x 16, 256QAM, ITERS 2, per-symbol channel | 233,293 cycles, 119.6 per item | 245,760 | `make long` (top_fast_fading) |
 | RTL accuracy margin, 9 points, 64 x 16 | 38.35 to 59.68 dB | 15 dB | `make accuracy` (top_accuracy) |
+| Iterative convergence loss on the RTL, 64 x 8, 20 dB, ITERS 3, 3,072 REs per layer | 0.103 dB (RTL equal to the model) | 0.3 dB | `make test` (top_convergence) |
 | Model convergence loss, 64 x 8, 20 dB, ITERS 3 | 0.091 dB | 0.3 dB | `make convergence` (model-convergence) |
 | Solver, 16 x 16, last Gram entry to last result | 597 cycles | 600 | `make test` (ldl_solver_budget) |
 | Solver at 1, 4 and 8 layers | 51, 153, 289 cycles | | `make test` (ldl_solver_budget) |
 | MAC array item period, 64 x 16, 13 groups | 689 to 723 cycles | 722 planned | `make test` (mac_array_pe64_period) |
+| MAC array flop bits at 64 PEs | 201,836 | 140,000 planned | `make elab` (mac_array_flops) |
 | Sequencer PRB period with modelled units, 64 x 16 | 726 cycles | 722 planned | `make test` (array_seq_rate) |
-| Read R-channel use, 300-cycle latency, groups of 8, 16 and 32 antennas | 98.5, 98.3, 98.3 percent | 95 percent planned | `make test` (rd_engine_stream_8ant, _16ant, _32ant) |
+| Iterative control, 64 x 16, ITERS 2, one group per item, modelled array with its 24-cycle latency | 119 cycles per item | 122 aimed at | `make test` (iter_ctrl_rate) |
+| Read R-channel use, 300-cycle latency, groups of 8, 16 and 32 antennas | 98.5, 98.3, 98.3 percent | 90 percent | `make test` (rd_engine_stream_8ant, _16ant, _32ant) |
 | Write engine, 16 layers 256QAM, cycles per group with 1, 4 and 16 UEs | 25.0, 35.8, 71.5 | 48 (the array's) | `make test` (wr_rate) |
-| Iterative control, 64 x 16, ITERS 2, one group per item, modelled array and sequencer | 120 cycles per item, 234,000 for 150 PRBs of 13 symbols | 150 PRBs of 13 symbols in 245,760 cycles | `make test` (iter_ctrl_rate) |
-| Mutants killed or proved equivalent | 30 killed by their tests and 8 proved equivalent of 41, 3 survive (M04, M16, M40) | every one, at most 2 waived | `make mutants` |
+| Demapper, 16-layer group | 24.0 cycles | 24 (the array's 48 at two REs a cycle) | `make test` (demapper_rate) |
+| Mutants killed or proved equivalent | 31 killed by their tests and 8 proved equivalent of 41; M16 and M40 survive | every one, at most 2 waived | `make mutants` |
+
+The top_throughput figures were taken before the iterative control was
+wired into the top level. The rate table of the microarchitecture chapter
+is measured by `make rate-table`; `doc/verification.rst` gives its rows.
+At 8, 16 and 32 antennas and at 1 and 4 layers with interpolated 4-PRB
+blocks the full 273 PRBs fit the slot, and three rows miss (see the
+known issues).
 
 The RTL's accuracy against double-precision MMSE (64 x 16, 256QAM, 2,004
 REs per point, `make accuracy`). The estimates that the demapper reads
@@ -122,65 +137,79 @@ noise power. The model's own table, on its own draws, is in
 
 Post-synthesis timing per unit at the slow corner is in
 `syn/README.rst` (`make synth`). Every unit that finished synthesis has
-positive setup slack at 491.52 MHz.
+positive setup slack at 491.52 MHz, the least being the demapper's
+304.8 ps, so no timing exception is needed.
+
+Line coverage over 64 top-level tests of the direct-mode build was 96.4
+percent of Verilator's line points, with 98.6 percent of branch points
+and 97.4 percent of toggle points (`make coverage`, run before the
+iterative control was wired in; `doc/verification.rst` lists the least
+covered files).
 
 ## Known issues
 
-- Iterative mode is not built end to end. `vmd_iter_ctrl` and the MF and
-  ITER passes exist, but the sequencer does not issue iterative items and
-  `vmd_iter_ctrl` is not instantiated in `vmd_top`, so iterative
-  descriptors get UNSUPPORTED. The 30 top-level iterative tests, the
-  random sweeps and the 40-job slot (which draw iterative jobs), and the
-  convergence and fast-fading runs on the RTL are listed in
-  `dv/known_failures.txt`. The convergence and fast-fading targets are
-  therefore measured in the model and in the iterative control's unit
-  testbench only.
-- The array returns MF and ITER sums 24 cycles after a pass's last booked
-  cycle, while the iterative chapter budgets 16. The recurrence then needs
-  about 40 cycles against the 34-cycle gap before the last ITER pass of
-  the schedule, which by estimate gives about 124 cycles per item instead
-  of 118 (still within the 150-PRB fast-fading budget). Nothing has run
-  this at the top level.
+- Three rows of the microarchitecture chapter's rate table miss, with
+  every byte equal to the model (`make rate-table`, listed in
+  `dv/known_failures.txt`). Interpolated 4-PRB blocks reach 258 PRBs per
+  slot at 64 x 8 (planned 261) and 124 at 64 x 16 (planned 126), and two
+  hold intervals per 1-PRB block reach 204 PRBs (205 take 245,904
+  cycles). All three are bound by the solver, one solve per block and
+  interval, and the table neither rounds PRBs to whole blocks nor allows
+  for the start of a job (about 900 cycles to the first solve) and its
+  end (about 650 cycles after the last).
 - A slot of 16 single-layer UEs (273 PRBs, 64 x 16, 256QAM, 13 symbols)
   takes 257,832 cycles against 245,760 (`top_slot_16ues`, long suite),
   because the write engine's staging takes one write a cycle and every
   UE's beat fills in the same RE (71.5 cycles per group, `wr_rate_array`).
   This is the best figure after two attempts.
-- Two hold intervals per 1-PRB block at 64 x 16 reach 205 PRBs in
-  245,904 cycles, 144 over the slot that the rate table gives
-  (`top_rate_hold_two`, long suite).
+- Iterative mode with one group per item at ITERS 1 and 2 takes 119
+  cycles per item against 106 and 118 of array work, because the path
+  from a Gram pass through the step sizes to the next MF pass needs 26
+  cycles.
+- In direct mode the estimate FIFO's two groups give a loop of about 100
+  cycles from reservation to release, so RE passes at 64 x 16 come 48
+  and 52 cycles apart where the array alone would allow 48. It costs
+  about 2 cycles per group where the array is the bottleneck.
+- An iterative job's groups start only after the previous job's last
+  estimates have left, so every hand-over between jobs drains the
+  iterative pipeline (about one item's latency). Because of this the
+  sequencer's rule that keeps final ITER passes in group order across
+  jobs, and its rule that holds a FILTER until the final ITER pass of the
+  item holding its W slot, are never reached in simulation; only the
+  sequencer's assertions check them. The sequencer also holds its quiet
+  for a fixed 32 cycles after the last `pass_done`, which relies on the
+  array's and the iterative control's fixed latencies.
 - After a job fails, at most one channel and one data request that were
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
+- A flush does not stop the MAC array. The iterative control counts its
+  passes in flight and holds the sequencer's quiet until their results
+  have arrived; whether the array's tail of a direct job can reach the
+  solver or the estimate FIFO after a flush has not been checked.
 - Two unit-crossing paths stay combinational: `item_valid` to
-  `item_ready` through the demapper, and the write engine's `cpl_done_*`
-  through the scheduler's `abort_flush_next` into the read engine's ready
-  registers. Their slack has not been measured. The reset input still
-  gates the handshake outputs at once.
-- Synthesis (`make synth`) is incomplete: the whole solver, the
-  demapper, the conditioner, the iterative control and the top with the
-  16-PE array did not finish, and several unit rows predate their units'
-  latest changes (`syn/README.rst` says which). No layout has completed.
-- The MAC array holds 201,836 flops at 64 PEs (Yosys elaboration,
-  `mac_array_flops`), against the plan's 140,000. Nearly all of it is
-  storage or a multiply, wide-add or broadcast stage. The iterative control holds
-  about 173,000 flop bits plus 93,000 bits in small register arrays.
-- Three of the 41 deliberate faults survive their tests (M04, M16 and
-  M40, listed with reasons in `dv/known_failures.txt`), one more than the
-  two that may be waived. M04 needs a direct job followed by an iterative
-  one. M16 and M40 change flags that appear to be read only behind a busy
-  bit, but an induction proof of either needs the neighbouring units as
-  its environment.
+  `item_ready` through the demapper (304.8 ps of slack in the demapper's
+  row, 14 levels from the MODE bit of the job table) and the write
+  engine's `cpl_done_*` through the scheduler's `abort_flush_next` into
+  the read engine's ready registers (the two halves leave 634.7 and
+  1,338.4 ps; not timed as one path). The reset input gates the
+  handshake outputs at once, by design of the reset synchronizer.
+- Synthesis (`make synth`) is incomplete after two attempts: the
+  conditioner did not finish (Yosys stays in its technology mapping), the
+  iterative control and the 16-PE top were not run, and the sample
+  buffer, sequencer and write engine rows were not rerun after their
+  latest changes and are left out. The solver row was taken on a
+  version whose lane index was a port, since reverted. No layout has
+  completed and no top-level path has been timed after synthesis.
+- The MAC array holds 201,836 flop bits at 64 PEs against the plan's
+  140,000. Storage and the operand, product, sum and tree stages alone
+  hold 190,288. The iterative control holds about 173,000 flop bits plus
+  93,000 bits in small register arrays.
+- Two of the 41 deliberate faults survive their tests (M16 and M40,
+  listed with reasons in `dv/known_failures.txt`). Both change flags that
+  appear to be read only behind a busy bit, but an induction proof of
+  either needs the neighbouring units as its environment.
 - Formal proofs are partly bounded (depths are in `doc/verification.rst`),
-  the sequencer proof covers neither `job_fail` nor interpolation, and
-  on a loaded machine the scheduler's unbounded proof can exceed the
-  30-minute limit. The formal suite is not part of CI.
-- Coverage has not been measured.
-- CI (`make ci`) took about 16 minutes on 8 cores against the ten minutes it
-  aims at. The longest chain was the top-level testbench build (about 7
-  minutes, nearly all C++ compilation), which every top-level test waits
-  for, followed by the nine accuracy runs, and one mutant run took 20
-  minutes. The runner now starts that build first and keeps the tests that
-  wait for it off the workers, the accuracy runs go three at a time and a
-  mutant run stops at its first failure. CI has not been timed on 8 cores
-  since.
+  the sequencer proof covers neither `job_fail`, interpolation nor
+  iterative items, and on a loaded machine the scheduler's unbounded proof
+  can exceed the 30-minute limit. The formal suite is not part of CI.
+- Coverage was measured on the direct-mode build only.
