@@ -6,8 +6,7 @@ had no part in it and who were given only the requirements and the plan.
 They worked concrete cases through it and reported faults that they could
 show. A second reading of the fixed plan found five more. The table keeps
 each failing case, its severity, the fix now in the plan or in the
-specification, and the test or run that covers it. A test marked
-"planned" does not exist yet.
+specification, and the test or run that covers it.
 
 Severity is high for a hang, data loss or a missed target, medium for
 wrong results in a corner of the parameter range or a local overrun, and
@@ -35,8 +34,8 @@ Findings on the plan
        passes, reservation, iterative state and LLR chunks, whatever the
        block size.
      - top_blocks (direct, 1-, 2- and 4-PRB blocks with a short last
-       block, 16 layers, 256QAM); planned: top_iterative_blocks, listed
-       as a known failure until iterative mode is wired
+       block, 16 layers, 256QAM) and top_iterative_blocks (the same in
+       iterative mode)
    * - 2
      - A direct 64 x 16 job fills all four W slots. The next iterative
        job's Gram runs before the last RE pass of the direct job and
@@ -45,8 +44,8 @@ Findings on the plan
      - W slots are a sequencer resource, and a pass waits until the
        slot's last user has finished.
      - array_seq_random with the sequencer checker's slot ownership
-       assertions for direct jobs; planned: top_direct_then_iterative and
-       the reverse order
+       assertions; array_seq_direct_then_iter, array_seq_iter_then_direct,
+       top_direct_then_iterative and top_iterative_then_direct
    * - 3
      - At 24, 40, 48 or 56 antennas the RE copies do not line up with the
        adder-tree splits. At 24 antennas copies at PEs 0 and 24 straddle
@@ -66,8 +65,9 @@ Findings on the plan
      - Medium
      - SINR_l = (A_ll - sigma^2)(B - U + 1)/(B sigma^2) and 1/mu_l = 1 +
        1/SINR_l.
-     - planned: model check of the reported SINR against exact MMSE;
-       planned: top_iterative (bit-exact against the model)
+     - top_iterative and top_iterative_mixed (SINR records and LLRs
+       bit-exact against the model). No test compares the reported
+       SINR with exact MMSE.
    * - 5
      - At 16 antennas and 16 layers a packed pass makes 192 estimates in
        12 cycles while the demapper takes 96, and a pass never stalls, so
@@ -93,7 +93,8 @@ Findings on the plan
      - Medium
      - rho keeps sigma^2, rho = 2 sqrt(U/B)(d - sigma^2) alpha, and gamma
        comes from a table indexed by rho.
-     - planned: top_iter_square (16 x 16 and 8 x 8 with bounded output)
+     - top_iterative_square (16 x 16 and 8 x 8 with RE packing,
+       bit-exact against the model)
    * - 8
      - With the plan's parameters, 64 x 8 at 20 dB and three iterations
        loses 0.49 dB with per-antenna total SNR (2.7 dB with per-layer
@@ -103,7 +104,8 @@ Findings on the plan
        estimates, the bound constants may carry a finite-size correction,
        and the model must meet the target before the iterative RTL is
        written. A miss after two attempts is listed with its best figure.
-     - model-convergence (long suite), then planned: top_convergence
+     - model-convergence (long suite, 0.091 dB) and top_convergence
+       (the RTL, 0.103 dB at ITERS 3)
    * - 9
      - With a one-port channel buffer in fast fading, interpolation reads
        both banks in 64 of 114 cycles while the next block's 128 beats
@@ -111,7 +113,8 @@ Findings on the plan
        cycles over 150 PRBs.
      - Medium
      - Four banks of 128 beats, by block and by estimate parity.
-     - planned: top_fast_fading (throughput run)
+     - top_fast_fading (long suite, 150 PRBs by 13 symbols at ITERS 2
+       in 233,293 cycles)
    * - 10
      - Iterative state is 43 kbit with four reads and two writes per
        cycle, and the A^-1 buffer is 8.7 kbit with four reads per cycle,
@@ -121,7 +124,9 @@ Findings on the plan
      - One store per vector with three rotating x buffers, A^-1 in
        registers, and no inferred memory over 4,096 bits.
      - elab suite (no inferred memory over 4,096 bits in the direct
-       path); planned: top_iter_k4
+       path) and iter_ctrl_elab; top_iterative (ITERS 1 to 4). The x
+       buffers are two per context, not three (iterative chapter), and
+       the iterative state is register banks with row selects
    * - 11
      - Direct mode with 1-PRB blocks over two hold intervals of 6
        symbols has a 288-cycle RE pass per item, so a 600-cycle solve
@@ -162,8 +167,9 @@ and each fix is now in the specification.
      - W slots are granted strictly in item order: a pass may not take a
        slot until every earlier item's filter has been given its slots.
      - array_seq_random and the sequencer checker for direct jobs;
-       planned: top_direct_then_iterative and the same case in the
-       sequencer proof, once iterative passes exist
+       array_seq_direct_then_iter and top_direct_then_iterative (1-PRB
+       blocks, one data symbol, 16 layers). The sequencer proof covers
+       direct jobs only
    * - 13
      - 64 x 8, nearly orthogonal channels, K = 3, one UE 10 dB above the
        other seven. The diagonal of A is 640 for that layer and 64 for
@@ -175,8 +181,7 @@ and each fix is now in the specification.
        alpha_l = 1/(A_ll (1 + U/B) - sigma^2 U/B), with bounds that
        depend only on the antenna and layer counts.
      - model-convergence (long suite, strong-layer case at -60.1 dB
-       against +34.0 dB with one alpha); planned:
-       top_iter_unequal_power
+       against +34.0 dB with one alpha); top_iterative_unequal_power
    * - 14
      - Whitening is on, one of 64 antennas is muted with variance 0 and
        the other 63 have variance 10,000. The smallest variance is zero,
@@ -203,7 +208,7 @@ and each fix is now in the specification.
        thesis on massive MIMO detection, section 3.2.2), then x_1 = x_0 +
        alpha (y_MF - A x_0), then ITERS second-order passes. The loss is
        0.09 dB at ITERS 3, which costs four products A x per group.
-     - model-convergence (long suite); planned: top_convergence
+     - model-convergence (long suite); top_convergence
    * - 16
      - With a one-group estimate FIFO, group g+1 can start only after the
        last estimate of g has crossed the array and left the FIFO, about
@@ -250,8 +255,8 @@ chapter was changed for each.
      - MF and ITER passes have one fixed issue-to-sum latency, and sums
        of different passes never share a cycle. The iterative checker
        asserts it.
-     - iter_ctrl unit tests with the checker bound; planned:
-       top_iterative with the feature built
+     - iter_ctrl unit tests with the checker bound; top_iterative and
+       the top checker with the array's real timing
    * - 18
      - An abort just after an iterative item's Gram pass, with no group
        of the item yet, left its parameters up to 60 cycles from
@@ -260,11 +265,11 @@ chapter was changed for each.
        kept one of the four parameter entries until the block hung.
      - High
      - Flush clears every item entry, the Gram buffer, the parameter
-       pipeline, the pending item and pivot reports, the group contexts,
-       their ITER pass counts and ``iter_x_ready``, so nothing in
-       ``vmd_iter_ctrl`` outlives it.
-     - iter_ctrl unit tests (flush in mid item); planned:
-       top_iter_abort_outstanding with the feature built
+       pipeline, the pending item reports, the group contexts, their
+       ITER pass counts and ``iter_x_ready``. Row 25 adds the array's
+       tail after a flush.
+     - iter_ctrl unit tests (flush in mid item);
+       top_iter_abort_outstanding
    * - 19
      - A rank-deficient channel (two identical columns) with every noise
        variance zero in an iterative job gave ``Ad_l`` in range, so no
@@ -274,7 +279,7 @@ chapter was changed for each.
      - An iterative item is pivot-flagged when ``sf`` is zero, as well as
        for ``dmax`` zero or some ``Ad_l`` below ``2^11``. The model
        follows.
-     - model self-tests; planned: top_iter_pivot with the feature built
+     - model self-tests; top_iter_pivot
    * - 20
      - With 1-PRB blocks and a per-symbol channel, the command of item
        n+2 is accepted while MF sums of item n+1 are still arriving, and

@@ -213,3 +213,10 @@ covered files).
   iterative items, and on a loaded machine the scheduler's unbounded proof
   can exceed the 30-minute limit. The formal suite is not part of CI.
 - Coverage was measured on the direct-mode build only.
+- CI misses its ten-minute aim: `.ci/run` on a clean clone with 8 cores
+  took 24.2 minutes (277 passed, 0 failed, 3 listed known failures) on
+  commit 3e0ea45. The longest chains are the iterative control's unit
+  testbench, whose Verilator build takes about ten minutes and which
+  `iter_ctrl_random` and five mutants (M37 to M41) each build afresh,
+  and the top-level testbench build, which every top-level test waits
+  for.
