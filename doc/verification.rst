@@ -405,6 +405,10 @@ after the RTL comparison and print their figures whatever its outcome.
 With the unequal-power case (24 PRBs, 8 data symbols) every layer's error
 is 0.07 to 0.15 dB above exact MMSE, the strong layer 0.10 dB. The
 convergence case loses 0.10 dB of mean SINR against exact MMSE (28.45 dB).
+The long-suite tests top_convergence_iters1, _iters2 and _iters4 run the
+same case at ITERS 1, 2 and 4 with ``--check report``, which requires the
+RTL to equal the model and prints the loss without the 0.3 dB target:
+3.84, 0.77 and 0.02 dB (``make convergence``).
 
 Measured rates
 ~~~~~~~~~~~~~~

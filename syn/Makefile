@@ -48,6 +48,7 @@ UNITS := vmd_regs \
 vmd_sample_buf_LISTS := rtl/vmd_common.f rtl/vmd_rd_engine.f
 vmd_chan_cond_LISTS  := rtl/vmd_common.f rtl/vmd_mac_array.f rtl/vmd_chan_cond.f
 vmd_demapper_LISTS   := rtl/vmd_common.f rtl/vmd_sinr_report.f rtl/vmd_demapper.f
+vmd_iter_ctrl_LISTS  := rtl/vmd_common.f rtl/vmd_ldl_solver.f rtl/vmd_mac_array.f rtl/vmd_iter_ctrl.f
 vmd_ldl_input_LISTS    := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_ainv_buf_LISTS := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_lane_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
@@ -61,6 +62,11 @@ vmd_top_pe16_DESIGN  := vmd_top
 vmd_top_pe16_VARIANT := pe16
 vmd_top_pe16_PARAMS  := PE_COUNT 16
 vmd_top_pe16_ARGS    := SYNTH_HIERARCHICAL=1
+
+# Yosys turns the seed tables of the reciprocals and the square root and the
+# iteration's bound table (8,960 bits) into ROMs, which map to logic; the
+# flow's RAM check would stop at 4,096 bits
+vmd_iter_ctrl_ARGS   := SYNTH_MEMORY_MAX_BITS=8960
 
 # Ports of paths that continue into a neighbouring unit, timed from or to the port
 vmd_job_sched_CROSSING := abort_flush_next

@@ -78,8 +78,9 @@ def check_mean_sinr(model_err, mmse_err):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", help="case of one iterative job with one estimate per 1-PRB block")
-    parser.add_argument("--check", choices=["layers", "mean"], default="layers",
-                        help="every layer's error, or the mean SINR over the layers")
+    parser.add_argument("--check", choices=["layers", "mean", "report"], default="layers",
+                        help="every layer's error, the mean SINR over the layers, or the mean "
+                             "SINR reported without the loss target (fewer iterations than the target's)")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     case = args.case
@@ -114,14 +115,21 @@ def main():
     model_err, mmse_err, pivots = layer_errors(memory, raw, truth)
     if pivots:
         failures.append(f"{pivots} pivot-flagged items")
-    check = check_layers if args.check == "layers" else check_mean_sinr
-    failures += check(model_err, mmse_err)
+    if args.check == "layers":
+        failures += check_layers(model_err, mmse_err)
+    elif args.check == "mean":
+        failures += check_mean_sinr(model_err, mmse_err)
+    else:
+        check_mean_sinr(model_err, mmse_err)
 
     for failure in failures:
         print(f"FAIL: {failure}")
     if failures:
         return 1
-    print(f"PASS: {case} within {LOSS_DB} dB of MMSE, RTL equal to the model")
+    if args.check == "report":
+        print(f"PASS: {case} RTL equal to the model, loss reported only")
+    else:
+        print(f"PASS: {case} within {LOSS_DB} dB of MMSE, RTL equal to the model")
     return 0
 
 

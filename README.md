@@ -106,6 +106,19 @@ Other targets:
 | Demapper, 16-layer group | 24.0 cycles | 24 (the array's 48 at two REs a cycle) | `make test` (demapper_rate) |
 | Mutants killed or proved equivalent | 31 killed by their tests and 8 proved equivalent of 41; M16 and M40 survive | every one, at most 2 waived | `make mutants` |
 
+Iterative convergence on the RTL, 64 x 8 i.i.d. Rayleigh at 20 dB, 16QAM,
+3,072 REs per layer, the same draws at every ITERS. The RTL's estimates
+and bytes equal the model's in every run, and the loss is that of the
+mean post-equalization SINR against exact MMSE (28.451 dB). The 0.3 dB
+target applies at ITERS 3.
+
+| ITERS | Mean SINR dB | Loss dB | Make target (test) |
+|---|---|---|---|
+| 1 | 24.614 | 3.836 | `make convergence` (top_convergence_iters1) |
+| 2 | 27.684 | 0.766 | `make convergence` (top_convergence_iters2) |
+| 3 | 28.348 | 0.103 | `make test` (top_convergence) |
+| 4 | 28.435 | 0.016 | `make convergence` (top_convergence_iters4) |
+
 The top_throughput figures were taken before the iterative control was
 wired into the top level. The rate table of the microarchitecture chapter
 is measured by `make rate-table`; `doc/verification.rst` gives its rows.
