@@ -208,7 +208,10 @@ covered files).
   handshake outputs at once, by design of the reset synchronizer.
 - Synthesis (`make synth`) is incomplete after two attempts: the
   conditioner did not finish (Yosys stays in its technology mapping), the
-  iterative control and the 16-PE top were not run, and the sample
+  16-PE top was not run (slang derives one module per PE and solver
+  lane, well past the machine's memory), the iterative control's run
+  first stopped on missing file lists and the flow's RAM check on its
+  seed and bound tables and has not finished since, and the sample
   buffer, sequencer and write engine rows were not rerun after their
   latest changes and are left out. The solver row was taken on a
   version whose lane index was a port, since reverted. No layout has
