@@ -130,8 +130,8 @@ def main():
     args = parser.parse_args()
 
     tests = []
+    parts = args.filter.split(",")
     for suite in args.suite.split(","):
-        parts = args.filter.split(",")
         tests += [t for t in load_manifest(suite) if any(part in t[0] for part in parts)]
     known = load_known()
     logdir = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "logs")
