@@ -46,38 +46,35 @@ module vmd_iter_update (
 );
 
   localparam PORTS = `VMD_EST_PORTS;
-  localparam CTX = `VMD_ITER_CTX;
-  localparam RES = `VMD_RE_PER_PRB;
-  localparam ROWS = CTX * RES;
   localparam X_W = `VMD_CPLX_W;
   localparam Y_W = 2 * `VMD_ITER_Y_W;
   localparam SUM_W = 2 * `VMD_SUM_W;
   localparam Y_STAGE = 3;
   localparam X_STAGE = 11;
   localparam NEXT_STAGE = X_STAGE + 2 - `VMD_X_RD_MIN;
+  localparam ROW_W = `VMD_ITER_CTX_W + `VMD_RE_W;
 
-  // State: two x buffers and Y per context, one row per RE
-  wire [2*ROWS*16*X_W-1:0] x_flat;
-  wire [ROWS*16*Y_W-1:0] y_flat;
-
-  // Read the operands of the beat's RE
+  // Read Y, X_k and X_(k-1) of the beat's RE. Every store row is addressed
+  // by context and RE, with the RE in the low bits.
   wire [`VMD_RE_W-1:0] beat_re = sum_re[`VMD_RE_W-1:0];
   wire beat_current = ctx_current[sum_ctx];
-  wire [6:0] row = {5'd0, sum_ctx} * 7'd12 + {3'd0, beat_re};
-  wire [7:0] current_row = beat_current ? ({1'b0, row} + ROWS) : {1'b0, row};
-  wire [7:0] previous_row = beat_current ? {1'b0, row} : ({1'b0, row} + ROWS);
+  wire [ROW_W-1:0] beat_row = {sum_ctx, beat_re};
+  wire beat_read = (|sum_valid) && sum_iter;
 
-  reg [16*X_W-1:0] current_reg;
-  reg [16*X_W-1:0] previous_reg;
-  reg [16*Y_W-1:0] y_reg;
+  wire [16*X_W-1:0] even_row;
+  wire [16*X_W-1:0] odd_row;
+  wire [16*Y_W-1:0] y_row;
+  wire [16*X_W-1:0] operand_row;
+  reg current_odd_reg;
   reg [PORTS*SUM_W-1:0] sum_reg;
 
   always @(posedge clk) begin
-    current_reg  <= x_flat[current_row*16*X_W+:16*X_W];
-    previous_reg <= x_flat[previous_row*16*X_W+:16*X_W];
-    y_reg        <= y_flat[row*16*Y_W+:16*Y_W];
-    sum_reg      <= sum_data;
+    current_odd_reg <= beat_current;
+    sum_reg         <= sum_data;
   end
+
+  wire [16*X_W-1:0] current_row = current_odd_reg ? odd_row : even_row;
+  wire [16*X_W-1:0] previous_row = current_odd_reg ? even_row : odd_row;
 
   // Register the beat and its context's values
   reg [PORTS-1:0] beat_valid_reg;
@@ -143,9 +140,9 @@ module vmd_iter_update (
       vmd_iter_lane u_lane (
           .clk        (clk),
           .in_sum     (sum_reg[lane*SUM_W+:SUM_W]),
-          .in_y       (y_reg[lane*Y_W+:Y_W]),
-          .in_current (current_reg[lane*X_W+:X_W]),
-          .in_previous(previous_reg[lane*X_W+:X_W]),
+          .in_y       (y_row[lane*Y_W+:Y_W]),
+          .in_current (current_row[lane*X_W+:X_W]),
+          .in_previous(previous_row[lane*X_W+:X_W]),
           .in_iter    (beat_iter_reg),
           .in_first   (beat_first_reg),
           .in_shift   (beat_shift_reg),
@@ -209,83 +206,110 @@ module vmd_iter_update (
   wire [`VMD_LAYER_W-1:0] x_layers = x_ctl[PORTS*(`VMD_RE_W+4)+:`VMD_LAYER_W];
   wire [PORTS*`VMD_RE_W-1:0] x_re = x_ctl[PORTS*4+:PORTS*`VMD_RE_W];
   wire [PORTS*4-1:0] x_layer = x_ctl[PORTS*4-1:0];
-  wire [PORTS-1:0] x_write = x_valid & {PORTS{!x_final}};
 
-  // Storage, one register per entry
-  genvar entry_row;
-  genvar entry_layer;
+  // Y, written by MF sums
+  wire [3:0] y_column_valid;
+  wire [4*`VMD_RE_W-1:0] y_column_re;
+  wire [4*4*Y_W-1:0] y_column_data;
+  wire [4*ROW_W-1:0] y_column_row;
+
+  vmd_iter_route #(
+      .ENTRY_W(Y_W)
+  ) u_y_route (
+      .in_valid    (y_valid),
+      .in_re       (y_re),
+      .in_layer    (y_layer),
+      .in_data     (lane_y),
+      .column_valid(y_column_valid),
+      .column_re   (y_column_re),
+      .column_data (y_column_data)
+  );
+
+  vmd_iter_rows #(
+      .ENTRY_W(Y_W),
+      .ADDR_W (ROW_W)
+  ) u_y (
+      .clk    (clk),
+      .wr_en  (y_column_valid),
+      .wr_addr(y_column_row),
+      .wr_data(y_column_data),
+      .rd_en  (beat_read),
+      .rd_addr(beat_row),
+      .rd_data(y_row)
+  );
+
+  // X, written by MF sums and every ITER sum but the final pass's. The update
+  // reads both buffers of an RE in one cycle and the array reads a third row,
+  // so each buffer has its own store for the update and the array has a copy
+  // of both.
+  wire [3:0] x_column_valid;
+  wire [4*`VMD_RE_W-1:0] x_column_re;
+  wire [4*4*X_W-1:0] x_column_data;
+  wire [4*ROW_W-1:0] x_column_row;
+  wire [4*(ROW_W+1)-1:0] x_column_operand_row;
+  wire [3:0] x_column_write = x_column_valid & {4{!x_final}};
+
+  vmd_iter_route #(
+      .ENTRY_W(X_W)
+  ) u_x_route (
+      .in_valid    (x_valid),
+      .in_re       (x_re),
+      .in_layer    (x_layer),
+      .in_data     (lane_x),
+      .column_valid(x_column_valid),
+      .column_re   (x_column_re),
+      .column_data (x_column_data)
+  );
+
+  genvar column;
   generate
-    for (entry_row = 0; entry_row < 2 * ROWS; entry_row = entry_row + 1) begin : g_x_row
-      for (entry_layer = 0; entry_layer < 16; entry_layer = entry_layer + 1) begin : g_x_entry
-        localparam integer CTX_INDEX = (entry_row % ROWS) / RES;
-        localparam integer RE_INDEX = entry_row % RES;
-        localparam [`VMD_ITER_CTX_W-1:0] CTX_OF = CTX_INDEX[`VMD_ITER_CTX_W-1:0];
-        localparam [`VMD_RE_W-1:0] RE_OF = RE_INDEX[`VMD_RE_W-1:0];
-        localparam BUF_OF = (entry_row >= ROWS);
-        localparam [3:0] LAYER_OF = entry_layer;
-        reg [X_W-1:0] entry_reg;
-        reg hit;
-        reg [X_W-1:0] value;
-        integer source;
-
-        always @(*) begin
-          hit   = 1'b0;
-          value = {X_W{1'b0}};
-          for (source = entry_layer % 4; source < PORTS; source = source + 4) begin
-            if (x_write[source] && (x_ctx == CTX_OF) && (x_buf == BUF_OF) &&
-                (x_re[source*`VMD_RE_W+:`VMD_RE_W] == RE_OF) &&
-                (x_layer[source*4+:4] == LAYER_OF)) begin
-              hit   = 1'b1;
-              value = lane_x[source*X_W+:X_W];
-            end
-          end
-        end
-
-        always @(posedge clk) begin
-          if (hit) begin
-            entry_reg <= value;
-          end
-        end
-
-        assign x_flat[(entry_row*16+entry_layer)*X_W+:X_W] = entry_reg;
-      end
-    end
-
-    for (entry_row = 0; entry_row < ROWS; entry_row = entry_row + 1) begin : g_y_row
-      for (entry_layer = 0; entry_layer < 16; entry_layer = entry_layer + 1) begin : g_y_entry
-        localparam integer CTX_INDEX = entry_row / RES;
-        localparam integer RE_INDEX = entry_row % RES;
-        localparam [`VMD_ITER_CTX_W-1:0] CTX_OF = CTX_INDEX[`VMD_ITER_CTX_W-1:0];
-        localparam [`VMD_RE_W-1:0] RE_OF = RE_INDEX[`VMD_RE_W-1:0];
-        localparam [3:0] LAYER_OF = entry_layer;
-        reg [Y_W-1:0] entry_reg;
-        reg hit;
-        reg [Y_W-1:0] value;
-        integer source;
-
-        always @(*) begin
-          hit   = 1'b0;
-          value = {Y_W{1'b0}};
-          for (source = entry_layer % 4; source < PORTS; source = source + 4) begin
-            if (y_valid[source] && (y_ctx == CTX_OF) &&
-                (y_re[source*`VMD_RE_W+:`VMD_RE_W] == RE_OF) &&
-                (y_layer[source*4+:4] == LAYER_OF)) begin
-              hit   = 1'b1;
-              value = lane_y[source*Y_W+:Y_W];
-            end
-          end
-        end
-
-        always @(posedge clk) begin
-          if (hit) begin
-            entry_reg <= value;
-          end
-        end
-
-        assign y_flat[(entry_row*16+entry_layer)*Y_W+:Y_W] = entry_reg;
-      end
+    for (column = 0; column < 4; column = column + 1) begin : g_column
+      assign y_column_row[column*ROW_W+:ROW_W] = {y_ctx, y_column_re[column*`VMD_RE_W+:`VMD_RE_W]};
+      assign x_column_row[column*ROW_W+:ROW_W] = {x_ctx, x_column_re[column*`VMD_RE_W+:`VMD_RE_W]};
+      assign x_column_operand_row[column*(ROW_W+1)+:ROW_W+1] = {
+        x_buf, x_column_row[column*ROW_W+:ROW_W]
+      };
     end
   endgenerate
+
+  vmd_iter_rows #(
+      .ENTRY_W(X_W),
+      .ADDR_W (ROW_W)
+  ) u_x_even (
+      .clk    (clk),
+      .wr_en  (x_column_write & {4{!x_buf}}),
+      .wr_addr(x_column_row),
+      .wr_data(x_column_data),
+      .rd_en  (beat_read),
+      .rd_addr(beat_row),
+      .rd_data(even_row)
+  );
+
+  vmd_iter_rows #(
+      .ENTRY_W(X_W),
+      .ADDR_W (ROW_W)
+  ) u_x_odd (
+      .clk    (clk),
+      .wr_en  (x_column_write & {4{x_buf}}),
+      .wr_addr(x_column_row),
+      .wr_data(x_column_data),
+      .rd_en  (beat_read),
+      .rd_addr(beat_row),
+      .rd_data(odd_row)
+  );
+
+  vmd_iter_rows #(
+      .ENTRY_W(X_W),
+      .ADDR_W (ROW_W + 1)
+  ) u_x_operand (
+      .clk    (clk),
+      .wr_en  (x_column_write),
+      .wr_addr(x_column_operand_row),
+      .wr_data(x_column_data),
+      .rd_en  (x_rd_valid),
+      .rd_addr({ctx_current[x_rd_ctx], x_rd_ctx, x_rd_re}),
+      .rd_data(operand_row)
+  );
 
   // Final estimates, zero for a pivot-flagged item
   always @(posedge clk) begin
@@ -333,22 +357,16 @@ module vmd_iter_update (
 
   // Serve the array's operand reads, zero past the layer count
   reg x_rd_valid_reg;
-  reg [7:0] x_rd_row_reg;
   reg [`VMD_LAYER_W-1:0] x_rd_layers_reg;
   integer layer;
 
-  // Select the row first, so the wide select is aligned to a row
-  wire [16*X_W-1:0] x_rd_row = x_flat[x_rd_row_reg*16*X_W+:16*X_W];
-
   always @(posedge clk) begin
-    x_rd_valid_reg <= x_rd_valid;
-    x_rd_row_reg    <= {1'b0, {3'd0, x_rd_ctx} * RES[6:0] + {3'd0, x_rd_re}} +
-        (ctx_current[x_rd_ctx] ? ROWS[7:0] : 8'd0);
+    x_rd_valid_reg  <= x_rd_valid;
     x_rd_layers_reg <= ctx_layers[x_rd_ctx*`VMD_LAYER_W+:`VMD_LAYER_W];
     for (layer = 0; layer < 16; layer = layer + 1) begin
       if (x_rd_valid_reg) begin
         x_rd_data[layer*X_W+:X_W] <= (layer < x_rd_layers_reg) ?
-            x_rd_row[layer*X_W+:X_W] : {X_W{1'b0}};
+            operand_row[layer*X_W+:X_W] : {X_W{1'b0}};
       end
     end
   end

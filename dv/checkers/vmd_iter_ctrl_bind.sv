@@ -32,6 +32,7 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
     .x_rd_ctx(x_rd_ctx),
     .sum_valid(sum_keep),
     .sum_layer(sum_layer),
+    .sum_re(sum_re),
     .ctx_steps(ctx_steps),
     .done_valid(done_valid),
     .done_ctx(done_ctx),

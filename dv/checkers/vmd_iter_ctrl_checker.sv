@@ -34,6 +34,7 @@ module vmd_iter_ctrl_checker (
     input logic [                 1:0] x_rd_ctx,
     input logic [  `VMD_EST_PORTS-1:0] sum_valid,
     input logic [`VMD_EST_PORTS*4-1:0] sum_layer,
+    input logic [`VMD_EST_PORTS*4-1:0] sum_re,
     input logic [                11:0] ctx_steps,
     input logic                        done_valid,
     input logic [                 1:0] done_ctx,
@@ -58,6 +59,43 @@ module vmd_iter_ctrl_checker (
   a_mf_steps_ready :
   assert property (@(posedge clk) disable iff (!rst_n || flush) !steps_short)
   else $error("MF sum before the step sizes of its layers");
+
+  // The stores write whole quads: the ports of a group carry one RE and one
+  // quad, lane l on port 4g + l, and the groups of a beat use distinct columns
+  // (RE + quad mod 4)
+  logic group_split;
+  logic column_shared;
+  logic [3:0] column_used;
+
+  always_comb begin
+    group_split   = 1'b0;
+    column_shared = 1'b0;
+    column_used   = 4'd0;
+    for (int port = 0; port < `VMD_EST_PORTS; port++) begin
+      if (sum_valid[port] && (!sum_valid[port & ~3] ||
+          (sum_re[port*4+:4] != sum_re[(port & ~3)*4+:4]) ||
+          (sum_layer[port*4+2+:2] != sum_layer[(port & ~3)*4+2+:2]) ||
+          (sum_layer[port*4+:2] != port[1:0]))) begin
+        group_split = 1'b1;
+      end
+    end
+    for (int group = 0; group < 4; group++) begin
+      if (sum_valid[4*group]) begin
+        logic [1:0] column;
+        column = sum_re[16*group+:2] + sum_layer[16*group+2+:2];
+        if (column_used[column]) column_shared = 1'b1;
+        column_used[column] = 1'b1;
+      end
+    end
+  end
+
+  a_route_group :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !group_split)
+  else $error("ports of a group carry different REs or quads");
+
+  a_route_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !column_shared)
+  else $error("two groups of a beat write one store column");
 
   // Track the pass whose sums are arriving
   logic in_pass;
@@ -185,8 +223,7 @@ module vmd_iter_ctrl_checker (
 
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      x_rd_valid |-> !(sum_any && (sum_ctx == x_rd_ctx)) &&
-      !(writing[x_rd_ctx] && !(done_valid && (done_ctx == x_rd_ctx))))
+      x_rd_valid |-> !(sum_any && (sum_ctx == x_rd_ctx)) && !writing[x_rd_ctx])
   else $error("operand read before the last write of the previous pass");
 
   // Every pass that ends on the Gram or sum port was counted at its acceptance
