@@ -278,7 +278,8 @@ Solver input matrix      136 Gram entries                                flops
 Solver A^-1              two buffers, lower triangle in four banks       1R1W register files
 PE state                 two H registers, 16 W, two y per PE             flops
 Estimate FIFO            two groups of 12 REs x 16 layers                flops
-Iterative state          see Iterative mode                              flops
+Iterative state          Y and three x stores, Gram buffer               1R1W register files,
+                                                                         Gram buffer in flops
 Write staging            64 beats                                        1R1W register files
 Job table                three 512-byte descriptors                      flops
 ======================== =============================================== =====================
@@ -577,7 +578,7 @@ cycle 0 and writes the same RE in cycle 12, and no pass reads
 ``X_k`` while the update writes the other buffer. The update chooses the
 buffer of every write in cycle 0 of its sum and carries the choice with
 the beat, so the swap, which comes with ``iter_x_ready`` in cycle 4 of
-the pass's last sum, moves only the read selects (the array's operand,
+the pass's last sum, moves only the read addresses (the array's operand,
 and ``X_k`` and ``X_(k-1)`` for the update). Up to nine rows of the pass are
 written after the swap, into the buffer that the next pass reads, and ``a_read_written`` checks that no operand row of a context
 is read before the last write of its pass.
@@ -586,23 +587,54 @@ is read before the last write of its pass.
 the final one, and it is cleared when a group command takes the
 context, so a new group never inherits it.
 
-========================== ============================================ ==========
+Y and the x buffers are held in 1R1W register files, mapped to the
+ASAP7 fakeregfile macros under ``VMD_SYNTH``:
+
+========================== ============================================ ============================
 Storage                    Size                                         Form
-========================== ============================================ ==========
+========================== ============================================ ============================
 Gram buffer                136 exact entries of 2 x 40 bits             flops
 Item parameters            four items: ``a_l``, ``n_l``, gamma, SINR,   flops
                            ``u_l``, ``s_l``, Y shift, pivot flag
-Y                          four contexts of 12 REs x 16 layers x 2 x 39 flops
-                           bits
-X                          four contexts x two buffers of 12 REs x 16   flops
-                           layers x 32 bits
-========================== ============================================ ==========
+Y                          four contexts of 12 REs x 16 layers x 2 x 39 four columns of 64 x 312
+                           bits                                         bits, 20 fakeregfile_64x64
+X for the update           two buffers, each four contexts of 12 REs x  two stores of four columns
+                           16 layers x 32 bits                          of 64 x 128 bits, 16
+                                                                        fakeregfile_64x64
+X for the array            copy of both buffers                         four columns of 128 x 128
+                                                                        bits, 8 fakeregfile_128x64
+========================== ============================================ ============================
 
-Every buffer is read by RE, 16 layers at a time, and written entry by
-entry from the lanes, so it is a bank of registers with a row select and
-no inferred memory. The x buffers have three read ports (the array's
-operand, and ``X_k`` and ``X_(k-1)`` for the update). The state holds
-110,592 bits at four contexts.
+A store row holds the 16 layers of one RE and is addressed by context and
+RE, with the RE in the low four bits (the array's copy adds the buffer
+above them), so 4 of every 16 rows are unused. The macros have no write
+mask, so a row is split into four columns of one layer quad each, and
+every write is a whole quad. A MF beat writes one quad of up to four
+consecutive REs, and an ITER beat all four quads of one RE. Quad ``q`` of
+RE ``r`` is placed in column ``(r + q) mod 4`` (``vmd_iter_route``), so
+either kind of beat writes each column at most once, and a row read takes
+one word from every column and rotates them back into layer order
+(``vmd_iter_rows``). The sum port's ports must therefore carry one RE and
+one quad per group of four, lane ``l`` on port ``4g + l``, and the groups of
+a beat must fall in distinct columns (assertions ``a_route_group`` and
+``a_route_distinct``). A group whose last quad is partly above the layer
+count also writes those entries, which no result reads.
+
+X is read three times in a cycle: ``X_k`` and ``X_(k-1)`` of the beat's RE
+for the update, and the array's operand. Each buffer has its own store
+for the update, and a third store holds both buffers for the array. Every
+x write goes to the array's copy and to the store of its buffer. A macro
+registers its read word at the edge where the row registers took it
+before, so the update's cycle table and ``VMD_X_RD_LATENCY`` are
+unchanged. A macro does not return a word written in the same cycle, so
+an operand row must be written at least one cycle before the array reads
+it. The array reads every row at least two cycles after its write, and
+``a_read_written`` fails a read in the cycle of the pass's last write.
+
+The Gram buffer is read one Aq column a cycle, 16 entries from across
+the triangle, so it stays in registers (10,880 bits). ``vmd_iter_ctrl``
+holds 97,803 flop bits (``make elab``, ``iter_ctrl_flops``), against
+209,134 when Y and X were register banks.
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,
 the update lanes, the pending item reports, the group contexts, their

@@ -99,6 +99,7 @@ Other targets:
 | Solver at 1, 4 and 8 layers | 51, 153, 289 cycles | | `make test` (ldl_solver_budget) |
 | MAC array item period, 64 x 16, 13 groups | 689 to 723 cycles | 722 planned | `make test` (mac_array_pe64_period) |
 | MAC array flop bits at 64 PEs | 201,836 | 140,000 planned | `make elab` (mac_array_flops) |
+| Iterative control flop bits, Y and x buffers in 44 register-file macros | 97,803 | | `make elab` (iter_ctrl_flops) |
 | Sequencer PRB period with modelled units, 64 x 16 | 726 cycles | 722 planned | `make test` (array_seq_rate) |
 | Iterative control, 64 x 16, ITERS 2, one group per item, modelled array with its 24-cycle latency | 119 cycles per item | 122 aimed at | `make test` (iter_ctrl_rate) |
 | Read R-channel use, 300-cycle latency, groups of 8, 16 and 32 antennas | 98.5, 98.3, 98.3 percent | 90 percent | `make test` (rd_engine_stream_8ant, _16ant, _32ant) |
@@ -218,8 +219,10 @@ covered files).
   completed and no top-level path has been timed after synthesis.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
-  hold 190,288. The iterative control holds about 173,000 flop bits plus
-  93,000 bits in small register arrays.
+  hold 190,288. The iterative control holds 97,803 flop bits
+  (`iter_ctrl_flops`), most of them in its update lanes, parameter
+  pipeline and Gram buffer, which stays in registers because the Aq
+  writer reads 16 entries a cycle across the triangle.
 - Two of the 41 deliberate faults survive their tests (M16 and M40,
   listed with reasons in `dv/known_failures.txt`). Both change flags that
   appear to be read only behind a busy bit, but an induction proof of
@@ -231,8 +234,10 @@ covered files).
 - Coverage was measured on the direct-mode build only.
 - CI misses its ten-minute aim: `.ci/run` on a clean clone with 8 cores
   took 24.2 minutes (277 passed, 0 failed, 3 listed known failures) on
-  commit 3e0ea45. The longest chains are the iterative control's unit
-  testbench, whose Verilator build takes about ten minutes and which
+  commit 3e0ea45. The longest chains were the iterative control's unit
+  testbench, whose Verilator build took about ten minutes and which
   `iter_ctrl_random` and five mutants (M37 to M41) each build afresh,
   and the top-level testbench build, which every top-level test waits
-  for.
+  for. With Y and the x buffers in register files the unit build took
+  56 to 167 s against 370 s before, all measured under a load average
+  of 24 to 37 on the 8-core machine. CI has not been timed again since.
