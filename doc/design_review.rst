@@ -126,7 +126,8 @@ Findings on the plan
      - elab suite (no inferred memory over 4,096 bits in the direct
        path) and iter_ctrl_elab; top_iterative (ITERS 1 to 4). The x
        buffers are two per context, not three (iterative chapter), and
-       the iterative state is register banks with row selects
+       Y and the x buffers are held in 1R1W register files
+       (``iter_ctrl_flops``)
    * - 11
      - Direct mode with 1-PRB blocks over two hold intervals of 6
        symbols has a 288-cycle RE pass per item, so a 600-cycle solve
