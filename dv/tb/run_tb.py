@@ -54,9 +54,18 @@ def main():
     parser.add_argument("--abort-outstanding", type=int, default=0,
                         help="abort once this many reads are outstanding")
     parser.add_argument("--inject", default="",
-                        help="kind:job:offset[:resp], kind data, chan, desc, llr, sinr or cpl")
+                        help="kind:job:offset[:resp[:ue]], kind data, chan, desc, llr, sinr or cpl; "
+                        "ue picks the LLR stream")
     parser.add_argument("--abort-at-record", type=int, default=-1,
                         help="abort once this many records have arrived, then enable again")
+    parser.add_argument("--abort-at-cycle", type=int, default=-1,
+                        help="abort this many cycles after the doorbell, then enable again")
+    parser.add_argument("--check-partial", action="store_true",
+                        help="compare the written bytes and LLR_BYTES of aborted and failed jobs")
+    for channel in ("ar", "r", "aw", "w", "b"):
+        parser.add_argument(f"--{channel}-stall", type=int, default=-1,
+                            help=f"percent of cycles the {channel.upper()} channel stalls, "
+                            "replacing --backpressure for it")
     parser.add_argument("--ring-start", type=int, default=0,
                         help="start both rings at this entry, so that they wrap")
     parser.add_argument("--cpl-log2", type=int, default=0,
@@ -105,12 +114,22 @@ def main():
             plusargs.append(f"+abort_outstanding={args.abort_outstanding}")
         if args.abort_at_record >= 0:
             plusargs.append(f"+abort_at_record={args.abort_at_record}")
+        if args.abort_at_cycle >= 0:
+            plusargs.append(f"+abort_at_cycle={args.abort_at_cycle}")
+        if args.check_partial:
+            plusargs.append("+check_partial")
+        for channel in ("ar", "r", "aw", "w", "b"):
+            percent = getattr(args, f"{channel}_stall")
+            if percent >= 0:
+                plusargs.append(f"+{channel}_stall={percent}")
         if args.inject:
             fields = args.inject.split(":")
             plusargs += [f"+inject_kind={fields[0]}", f"+inject_job={int(fields[1])}",
                          f"+inject_offset={int(fields[2], 0):x}"]
             if len(fields) > 3:
                 plusargs.append(f"+inject_resp={int(fields[3])}")
+            if len(fields) > 4:
+                plusargs.append(f"+inject_ue={int(fields[4])}")
     elif args.mode == "regs":
         plusargs.append("+test=regs")
     else:

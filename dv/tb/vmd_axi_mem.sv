@@ -8,9 +8,12 @@
 //
 // Tasks and functions: load(path) and dump(path) for the hex image format,
 // set_read_latency, set_write_latency, set_backpressure, reseed,
-// inject_rresp(address, resp) and inject_bresp(address, resp) for the beat
-// holding that byte, clear_written and byte_written for the record of every
-// byte written. The image is the public object "image", and "written" holds
+// set_channel_stall(channel, percent) to stall one of AR, R, AW, W and B at
+// its own rate, inject_rresp(address, resp) and inject_bresp(address, resp)
+// for the beat holding that byte, clear_written and byte_written for the
+// record of every byte written. Bytes of bursts answered with an error are
+// also kept in failed_written, and first_failed_write holds the first data
+// byte of the first such burst in response order. The image is the public object "image", and "written" holds
 // one strobe mask per beat.
 //
 // Protocol faults (4 KB crossing, WLAST position, size and burst type,
@@ -99,6 +102,13 @@ module vmd_axi_mem #(
   int                      read_latency = READ_LATENCY;
   int                      write_latency = WRITE_LATENCY;
   int                      backpressure = BACKPRESSURE;
+  int                      ar_stall = -1;
+  int                      r_stall = -1;
+  int                      aw_stall = -1;
+  int                      w_stall = -1;
+  int                      b_stall = -1;
+  beat_mask_t              failed_written                [longint unsigned];
+  longint                  first_failed_write = -1;
   bit                      fail_on_error = 1;
   int                      protocol_errors = 0;
 
@@ -116,6 +126,8 @@ module vmd_axi_mem #(
   burst_t                  write_queue                   [$];
   int                      write_beat = 0;
   logic            [  1:0] write_resp = RESP_OKAY;
+  longint unsigned         burst_index                   [$];
+  logic            [ 63:0] burst_strobe                  [$];
   write_beat_t             data_queue                    [$];
   response_t               response_queue                [$];
   random_source            rng = new(SEED);
@@ -150,6 +162,22 @@ module vmd_axi_mem #(
     backpressure = percent;
   endfunction
 
+  // A negative percent returns the channel to the common figure
+  function automatic void set_channel_stall(string channel, int percent);
+    case (channel)
+      "ar": ar_stall = percent;
+      "r": r_stall = percent;
+      "aw": aw_stall = percent;
+      "w": w_stall = percent;
+      "b": b_stall = percent;
+      default: protocol_error($sformatf("no channel %s to stall", channel));
+    endcase
+  endfunction
+
+  function automatic int stall(int channel_percent);
+    return channel_percent < 0 ? backpressure : channel_percent;
+  endfunction
+
   function automatic void reseed(longint unsigned seed);
     rng = new(seed);
   endfunction
@@ -166,6 +194,8 @@ module vmd_axi_mem #(
   // Query the write record
   function automatic void clear_written();
     written.delete();
+    failed_written.delete();
+    first_failed_write = -1;
   endfunction
 
   function automatic bit byte_written(longint unsigned address);
@@ -192,6 +222,22 @@ module vmd_axi_mem #(
                                beats));
   endfunction
 
+  // Keep the bytes of a burst answered with an error
+  function automatic void record_failed_burst();
+    foreach (burst_index[i]) begin
+      if (!failed_written.exists(burst_index[i])) failed_written[burst_index[i]] = '0;
+      failed_written[burst_index[i]] |= burst_strobe[i];
+      if (first_failed_write < 0 && burst_strobe[i] != 0)
+        for (int b = BEAT_BYTES - 1; b >= 0; b--)
+          if (burst_strobe[i][b]) first_failed_write = (burst_index[i] << 6) + b;
+    end
+  endfunction
+
+  function automatic bit byte_failed(longint unsigned address);
+    if (!failed_written.exists(address >> 6)) return 0;
+    return failed_written[address>>6][address[5:0]];
+  endfunction
+
   // Apply the W beats that have their AW
   function automatic void apply_writes();
     burst_t          burst;
@@ -211,6 +257,8 @@ module vmd_axi_mem #(
       if (!written.exists(index)) written[index] = '0;
       written[index] |= beat.strobe;
       if (bresp_inject.exists(index) && write_resp == RESP_OKAY) write_resp = bresp_inject[index];
+      burst_index.push_back(index);
+      burst_strobe.push_back(beat.strobe);
       write_beats++;
 
       if (beat.last != (write_beat == burst.beats - 1))
@@ -220,6 +268,9 @@ module vmd_axi_mem #(
       // Close the burst on its counted length
       if (write_beat == burst.beats - 1) begin
         response_queue.push_back('{id: burst.id, resp: write_resp, due: cycle + write_latency});
+        if (write_resp != RESP_OKAY) record_failed_burst();
+        burst_index.delete();
+        burst_strobe.delete();
         void'(write_queue.pop_front());
         write_beat = 0;
         write_resp = RESP_OKAY;
@@ -240,6 +291,8 @@ module vmd_axi_mem #(
       read_beat = 0;
       write_beat = 0;
       write_resp = RESP_OKAY;
+      burst_index.delete();
+      burst_strobe.delete();
       reads_outstanding = 0;
       ar_held = 0;
       aw_held = 0;
@@ -307,7 +360,7 @@ module vmd_axi_mem #(
 
       // Present the next R beat
       if (!s_axi_rvalid || s_axi_rready) begin
-        if (read_queue.size() != 0 && cycle >= read_queue[0].due && !rng.chance(backpressure)) begin
+        if (read_queue.size() != 0 && cycle >= read_queue[0].due && !rng.chance(stall(r_stall))) begin
           longint unsigned index;
           index = (read_queue[0].address >> 6) + read_beat;
           s_axi_rvalid <= 1;
@@ -323,7 +376,7 @@ module vmd_axi_mem #(
       // Present the next B response
       if (!s_axi_bvalid || s_axi_bready) begin
         if (response_queue.size() != 0 && cycle >= response_queue[0].due && !rng.chance(
-                backpressure
+                stall(b_stall)
             )) begin
           s_axi_bvalid <= 1;
           s_axi_bid <= response_queue[0].id;
@@ -334,9 +387,9 @@ module vmd_axi_mem #(
       end
 
       // Offer ready for the next cycle
-      s_axi_arready <= read_queue.size() < MAX_READS && !rng.chance(backpressure);
-      s_axi_awready <= write_queue.size() < MAX_WRITES && !rng.chance(backpressure);
-      s_axi_wready  <= data_queue.size() < W_QUEUE_DEPTH && !rng.chance(backpressure);
+      s_axi_arready <= read_queue.size() < MAX_READS && !rng.chance(stall(ar_stall));
+      s_axi_awready <= write_queue.size() < MAX_WRITES && !rng.chance(stall(aw_stall));
+      s_axi_wready  <= data_queue.size() < W_QUEUE_DEPTH && !rng.chance(stall(w_stall));
     end
   end
 

@@ -224,6 +224,12 @@ module vmd_tb_top;
   longint unsigned        read_beats = 0;
   longint unsigned        write_bursts = 0;
   longint unsigned        write_beats = 0;
+  longint unsigned        aw_cycle[$];
+  longint unsigned        aw_offered[$];
+  longint unsigned        aw_offered_cycle = 0;
+  bit                     aw_waiting = 0;
+  longint unsigned        aw_address[$];
+  longint unsigned        error_response_cycle = 0;
 
   // Count the master's transfers for the span report
   always @(posedge clk) begin
@@ -232,7 +238,16 @@ module vmd_tb_top;
     if (m_axi_bvalid && m_axi_bready) last_response_cycle = cycle;
     if (m_axi_arvalid && m_axi_arready) read_bursts++;
     if (m_axi_rvalid && m_axi_rready) read_beats++;
-    if (m_axi_awvalid && m_axi_awready) write_bursts++;
+    if (m_axi_awvalid && !aw_waiting) aw_offered_cycle = cycle;
+    aw_waiting = m_axi_awvalid && !m_axi_awready;
+    if (m_axi_awvalid && m_axi_awready) begin
+      write_bursts++;
+      aw_cycle.push_back(cycle);
+      aw_offered.push_back(aw_offered_cycle);
+      aw_address.push_back(m_axi_awaddr);
+    end
+    if (m_axi_bvalid && m_axi_bready && m_axi_bresp != OKAY && error_response_cycle == 0)
+      error_response_cycle = cycle;
     if (m_axi_wvalid && m_axi_wready) write_beats++;
   end
 
@@ -351,8 +366,11 @@ module vmd_tb_top;
   int              cpl_log2_override = 0;
   int              cpl_hold = 0;
   int              abort_at_record = -1;
+  int              abort_at_cycle = -1;
+  bit              check_partial = 0;
   beat_t           collected[$];
   int              backpressure = 0;
+  string           stall_channels[5] = '{"ar", "r", "aw", "w", "b"};
 
   task automatic read_setup(string path);
     int              file;
@@ -485,13 +503,18 @@ module vmd_tb_top;
     read_beats = 0;
     write_bursts = 0;
     write_beats = 0;
+    aw_cycle.delete();
+    aw_offered.delete();
+    aw_address.delete();
+    error_response_cycle = 0;
     $display("case: doorbell for %0d jobs from ring entry %0d at cycle %0d", jobs, desc_entry(0),
              cycle);
   endtask
 
   // Collect completion records from the ring as software would, until the
   // expected count, the end of an abort or the halt
-  task automatic collect(int expected_records, bit aborting, bit halting, output int records);
+  task automatic collect(int expected_records, bit aborting, bit halting, bit resume,
+                         output int records);
     logic [31:0] produced;
     logic [31:0] status;
     logic [31:0] control;
@@ -503,7 +526,7 @@ module vmd_tb_top;
     bit          resume_pending;
 
     collected.delete();
-    resume_pending = 0;
+    resume_pending = resume;
     taken = ring_start & cpl_mask();
     records = 0;
     abort_done = 0;
@@ -581,6 +604,7 @@ module vmd_tb_top;
   int              inject_job = -1;
   longint unsigned inject_offset = 0;
   int              inject_resp = SLVERR;
+  int              inject_ue = -1;
   longint unsigned inject_address = 0;
 
   // Read a little-endian field of descriptor job from the loaded image
@@ -632,7 +656,8 @@ module vmd_tb_top;
         mem.inject_rresp(inject_address, inject_resp);
       end
       "llr": begin
-        inject_address = descriptor_field(inject_job, 128, 8) + inject_offset;
+        inject_address = descriptor_field(inject_job, 128 + 8 * (inject_ue < 0 ? 0 : inject_ue), 8)
+                         + inject_offset;
         mem.inject_bresp(inject_address, inject_resp);
       end
       "sinr": begin
@@ -649,8 +674,8 @@ module vmd_tb_top;
       end
       default: fail($sformatf("unknown injection %s", inject_kind));
     endcase
-    $display("case: %s error %0d injected for job %0d at %h", inject_kind, inject_resp,
-             inject_job, inject_address);
+    $display("case: %s error %0d injected for job %0d%s at %h", inject_kind, inject_resp,
+             inject_job, inject_ue < 0 ? "" : $sformatf(" UE %0d", inject_ue), inject_address);
   endtask
 
   // Check the record of the job that took the injected error
@@ -683,6 +708,61 @@ module vmd_tb_top;
       check(error_address == (inject_address & ~64'h3F),
             $sformatf("job %0d error address %h for a fault at %h", inject_job, error_address,
                       inject_address));
+
+    // A fault on one UE's stream names the first failing burst exactly
+    if (inject_ue >= 0 && status == 3) begin
+      int late;
+      int offered_late;
+      longint unsigned latest;
+      check(mem.first_failed_write >= 0 && error_address == mem.first_failed_write,
+            $sformatf("job %0d error address %h, first failing burst starts at %h", inject_job,
+                      error_address, mem.first_failed_write));
+      late = 0;
+      offered_late = 0;
+      latest = 0;
+      foreach (aw_cycle[i]) begin
+        if (address_job(aw_address[i]) != inject_job) continue;
+        if (aw_cycle[i] > error_response_cycle) late++;
+        if (aw_offered[i] > error_response_cycle) begin
+          offered_late++;
+          if (aw_offered[i] - error_response_cycle > latest)
+            latest = aw_offered[i] - error_response_cycle;
+        end
+      end
+      $display("case: error response at cycle %0d, %0d write bursts of job %0d accepted after it,",
+               error_response_cycle, late, inject_job);
+      $display("case: %0d of them first offered after it, the last %0d cycles after it",
+               offered_late, latest);
+    end
+  endtask
+
+  // Find the job whose LLR or SINR region holds an address
+  function automatic int address_job(longint unsigned address);
+    foreach (region_kind[r])
+      if (region_kind[r] != "cpl" && address + 64 > region_base[r] &&
+          address < region_base[r] + region_length[r])
+        return region_job(r);
+    return -1;
+  endfunction
+
+  // Check LLR_BYTES of every job that did not finish against the bytes answered OKAY
+  task automatic check_partial_jobs();
+    foreach (collected[job]) begin
+      longint unsigned answered;
+      logic [31:0]     counted;
+      if (!job_mode.exists(job) || job_mode[job] != JOB_RELAXED) continue;
+      answered = 0;
+      foreach (region_kind[r]) begin
+        if (region_kind[r] != "llr" || region_job(r) != job) continue;
+        for (longint unsigned a = region_base[r]; a < region_base[r] + region_length[r]; a++)
+          if (mem.byte_written(a) && !mem.byte_failed(a)) answered++;
+      end
+      for (int b = 0; b < 4; b++) counted[8*b+:8] = record_byte(job, 24 + b);
+      $display("case: job %0d status %0d stopped with %0d LLR bytes answered OKAY", job,
+               record_byte(job, 4), answered);
+      check(counted == answered, $sformatf("job %0d LLR_BYTES %0d, %0d bytes answered OKAY", job,
+                                           counted, answered));
+    end
   endtask
 
   // Compare every output region, the collected records and the bytes outside
@@ -733,6 +813,21 @@ module vmd_tb_top;
         end
         if (region_kind[r] == "cpl" && offset >= CYCLES_BYTE && offset < CYCLES_BYTE + 4) continue;
         identity = region_kind[r] == "cpl" && (offset < 4 || offset == 8 || offset == 9);
+        if (mode == JOB_RELAXED && check_partial && region_kind[r] != "cpl" &&
+            mem.byte_written(a)) begin
+          actual = mem.image.get_byte(a);
+          wanted = expected.get_byte(a);
+          checked++;
+          if (actual != wanted) begin
+            mismatches++;
+            if (reported < 20) begin
+              reported++;
+              $display("FAIL: %s byte %h of stopped job %0d reads %h, expected %h",
+                       region_kind[r], a, job, actual, wanted);
+            end
+          end
+          continue;
+        end
         if (mode == JOB_RELAXED && !identity) continue;
 
         // Records come from the ring, with DESC_INDEX moved by the ring start
@@ -836,6 +931,13 @@ module vmd_tb_top;
     check(beats >= 0, "expected image loaded");
     if (cpl_log2_override != 0) cpl_log2 = cpl_log2_override;
     mem.set_backpressure(backpressure);
+    foreach (stall_channels[i]) begin
+      int percent;
+      if ($value$plusargs({stall_channels[i], "_stall=%d"}, percent)) begin
+        mem.set_channel_stall(stall_channels[i], percent);
+        $display("case: %s channel stalls %0d percent of cycles", stall_channels[i], percent);
+      end
+    end
     expected_records = 0;
     foreach (region_kind[r]) if (region_kind[r] == "cpl") expected_records += region_length[r] / 64;
     $display("case: %s, %0d jobs, %0d records expected, %0d regions, backpressure %0d",
@@ -877,7 +979,13 @@ module vmd_tb_top;
       for (int job = inject_job; job < jobs; job++) job_mode[job] = JOB_UNCHECKED;
     end
 
-    resumed_abort = abort_at_record >= 0;
+    resumed_abort = abort_at_record >= 0 || abort_at_cycle >= 0;
+    if (abort_at_cycle >= 0) begin
+      while (cycle < doorbell_cycle + abort_at_cycle) @(posedge clk);
+      $display("case: abort %0d cycles after the doorbell with %0d reads outstanding",
+               cycle - doorbell_cycle, mem.reads_outstanding);
+      write_register("CTRL", CTRL_ABORT);
+    end
     aborting = abort_after >= 0 || abort_outstanding > 0;
     if (aborting) begin
       if (abort_outstanding > 0) begin
@@ -894,7 +1002,8 @@ module vmd_tb_top;
       write_register("CTRL", CTRL_ABORT);
     end
 
-    collect(expected_records, aborting, inject_kind == "desc" || inject_kind == "cpl", records);
+    collect(expected_records, aborting, inject_kind == "desc" || inject_kind == "cpl",
+            abort_at_cycle >= 0, records);
     clocks(1000);
     expect_register("CPL_PROD", (ring_start + records) & cpl_mask());
     read_register("STATUS", status);
@@ -939,13 +1048,15 @@ module vmd_tb_top;
       check(aborted > 0, "the abort in mid-slot stopped no job");
     end
     if (last_response_cycle > doorbell_cycle) begin
-      $display("case: span %0d cycles from the doorbell to the last write response",
-               last_response_cycle - doorbell_cycle);
+      $display("case: span %0d cycles from the doorbell to the last write response, %0d per job",
+               last_response_cycle - doorbell_cycle,
+               (last_response_cycle - doorbell_cycle) / (jobs > 0 ? jobs : 1));
       $display("case: %0d read bursts of %0d beats, %0d write bursts of %0d beats", read_bursts,
                read_beats, write_bursts, write_beats);
     end
     compare_outputs();
     check_error_record();
+    if (check_partial) check_partial_jobs();
     check_counters();
   endtask
 
@@ -1115,6 +1226,9 @@ module vmd_tb_top;
     void'($value$plusargs("cpl_log2=%d", cpl_log2_override));
     void'($value$plusargs("cpl_hold=%d", cpl_hold));
     void'($value$plusargs("abort_at_record=%d", abort_at_record));
+    void'($value$plusargs("abort_at_cycle=%d", abort_at_cycle));
+    void'($value$plusargs("inject_ue=%d", inject_ue));
+    check_partial = $test$plusargs("check_partial");
     rng = new(seed);
     mem.reseed(seed + 1000);
     axil.reseed(seed + 2000);
