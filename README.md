@@ -171,7 +171,8 @@ covered files).
   for the start of a job (about 900 cycles to the first solve) and its
   end (about 650 cycles after the last).
 - A slot of 16 single-layer UEs (273 PRBs, 64 x 16, 256QAM, 13 symbols)
-  takes 257,832 cycles against 245,760 (`top_slot_16ues`, long suite),
+  takes 257,832 cycles against 245,760, and the second of two
+  back-to-back slots 258,745 (`top_slot_16ues`, long suite),
   because the write engine's staging takes one write a cycle and every
   UE's beat fills in the same RE (71.5 cycles per group, `wr_rate_array`).
   This is the best figure after two attempts.
