@@ -167,9 +167,9 @@ and each fix is now in the specification.
      - W slots are granted strictly in item order: a pass may not take a
        slot until every earlier item's filter has been given its slots.
      - array_seq_random and the sequencer checker for direct jobs;
-       array_seq_direct_then_iter and top_direct_then_iterative (1-PRB
-       blocks, one data symbol, 16 layers). The sequencer proof covers
-       direct jobs only
+       array_seq_direct_then_iter, top_direct_then_iterative and
+       top_iter_handover_alt (1-PRB blocks, one data symbol, 16 layers).
+       The sequencer proof covers direct jobs only
    * - 13
      - 64 x 8, nearly orthogonal channels, K = 3, one UE 10 dB above the
        other seven. The diagonal of A is 640 for that layer and 64 for
@@ -376,7 +376,9 @@ faults below were found.
        accepted before a flush are dropped. This fault was in the RTL,
        and it explained a sample buffer assertion in top_iter_slverr_cpl.
      - iter_ctrl unit tests (the array model keeps delivering across a
-       flush); top_iter_slverr_cpl, top_iter_abort_outstanding
+       flush); top_iter_slverr_cpl, top_iter_abort_outstanding,
+       top_abort_flight_iter_1 to _3 (abort at three points of an
+       iterative job's compute phase)
    * - 26
      - ``iter_x_ready`` raised after a group's final pass stays high when
        a new group takes the context, so the new group's first ITER pass

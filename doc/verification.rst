@@ -33,8 +33,10 @@ Piece                            Role
 ``dv/tb/vmd_axi_mem.sv``         AXI4 slave memory: sparse image of 64-byte beats, hex load
                                  and dump, read latency with up to 64 bursts in flight and
                                  one beat per cycle after it, write latency, random stalls
-                                 on every channel, RRESP and BRESP injection by address, a
-                                 record of every byte written, protocol checks (4 KB
+                                 on every channel (one rate, or each channel's own), RRESP
+                                 and BRESP injection by address, a record of every byte
+                                 written and of the bytes of bursts answered with an
+                                 error, protocol checks (4 KB
                                  crossing, WLAST position, size, burst type, alignment,
                                  valid or payload dropped before ready)
 ``dv/tb/vmd_axil_master.sv``     AXI4-Lite driver: read and write tasks with random valid
@@ -113,7 +115,8 @@ Never fetched      No byte of its regions or its record was written
 
 Error injection places the fault from the job's descriptor: ``data`` at an
 offset into the first data symbol's samples of the job, ``chan`` into its
-channel records, ``llr`` into the stream of UE 0 and ``sinr`` into its SINR
+channel records, ``llr`` into the stream of UE 0 (or of the UE given as a
+fifth field, ``llr:JOB:OFFSET:RESP:UE``) and ``sinr`` into its SINR
 records (write responses), ``desc`` into the descriptor itself and ``cpl``
 on the job's completion record. A descriptor read error must complete the
 jobs before it and halt with FATAL_CAUSE 1 and FATAL_INDEX set to the
@@ -127,7 +130,22 @@ With ``--abort-at-record N`` the testbench writes CTRL.ABORT once N records
 have arrived, waits for CTRL.ABORT to read 0 and STATUS.ABORT_DONE, and
 enables the block again, so that the rest of the ring is fetched from
 DESC_CONS. At least one job must have completed ABORTED, and those jobs are
-compared by identity as above.
+compared by identity as above. ``--abort-at-cycle N`` does the same with the
+abort written N cycles after the doorbell, which places it inside a job's
+compute phase without a view of the RTL.
+
+With ``--check-partial`` the aborted and failed jobs are checked further.
+Every byte that was written in their LLR and SINR regions must equal the
+model, and LLR_BYTES of their records must equal the LLR bytes written by
+bursts that were answered OKAY. For a write error injected on a UE's
+stream, ERROR_ADDR must be exactly the first data byte of the first burst
+answered with the error, and the testbench prints how many write bursts of
+the job the memory accepted after that response. That count is not
+checked, because the interface gives the block no reaction time.
+
+The options ``--ar-stall``, ``--r-stall``, ``--aw-stall``, ``--w-stall``
+and ``--b-stall`` give a channel its own stall percentage in place of
+``--backpressure``.
 
 Tests
 -----
@@ -301,10 +319,10 @@ top_slot40                  ``tb_slot40 --inject data:3:0x40             40 swee
                             --abort-at-record 20 --backpressure 10``     an abort after 20 records, then the rest of
                                                                          the ring; every region byte for byte,
                                                                          nothing written outside, span reported
-top_sweep_built_1 to _4,    the same with ``--as-built``                 The same draws and slot with the features of
-top_slot40_built                                                         ``BUILD_UNSUPPORTED`` expected as UNSUPPORTED
-top_slot_16ues (long)       ``tb_slot_16ues``                            273 PRBs, 64 x 16, 256QAM, 13 symbols, 16
-                                                                         one-layer UEs, CYCLES at most 245,760
+top_slot_16ues (long)       ``tb_slot_16ues``                            Two back-to-back slots of 273 PRBs, 64 x 16,
+                                                                         256QAM, 13 symbols, 16 one-layer UEs, each
+                                                                         record's CYCLES at most 245,760 with
+                                                                         300-cycle read latency
 top_fast_fading (long)      ``tb_fast_fading``                           150 PRBs, 64 x 16, 256QAM, ITERS 2,
                                                                          interpolated per symbol, 13 symbols, CYCLES
                                                                          at most 245,760 with 300-cycle read latency
@@ -322,6 +340,59 @@ top_sweep_long (long)       ``sweep:100:24``, 20 percent stalls          24 swee
 
 Each random draw prints one line per job with the keys it drew, so a
 failing seed can be turned into a case file.
+
+The sweeps and top_slot40 once had ``--as-built`` twins. With
+``BUILD_UNSUPPORTED`` empty, those drew and expected exactly the same jobs,
+so they were removed. Add them back with ``--as-built`` if a feature is
+ever left out of a build.
+
+Write path, abort in flight and hand-over
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These expect every feature to work and compare every region with the
+model. The write tests stall AW, W and B at their own rates, and the
+others stall every channel at 20 percent. ``tb_wr_ues`` holds a 64 x 16
+job of 16 one-layer UEs with mixed modulations, a 16-layer job of seven
+UEs of one to four layers with unaligned bases, a 12-layer job of eight
+UEs, and a second 16-UE job in another modulation order.
+
+============================== ============================================ ==============================================
+Test                           Case and options                             Covers
+============================== ============================================ ==============================================
+top_wr_ues_mixed               ``tb_wr_ues``, AW 40, W 25, B 50 percent     Every UE's stream byte for byte under write
+                                                                            stalls
+top_wr_ues_stall_bresp         ``tb_wr_ues --inject llr:0:0x534:2:5``,      SLVERR on UE 5 of the 16-UE job, in chunk 18
+                               AW 20, W 40, B 30 percent                    of 32, mid-chunk: WRITE_ERROR, exact
+                                                                            ERROR_ADDR, LLR_BYTES equal to the bytes
+                                                                            answered OKAY, every written byte equal to
+                                                                            the model, later jobs exact
+top_wr_ues_stall_decerr        ``tb_wr_ues --inject llr:1:0x1710:3:2``,     DECERR on UE 2 (four layers) of the
+                               AW 50, W 10, B 60 percent                    unaligned 16-layer job, in chunk 20 of 39,
+                                                                            with the same checks
+top_abort_flight_direct_*      ``tb_abort_flight_direct``,                  Abort at cycle N of a 6-PRB, 13-symbol direct
+                               ``--abort-at-cycle N``                       64 x 16 job while its RE and FILTER passes
+                                                                            run, then direct jobs after re-enable
+top_abort_flight_iter_next_*   ``tb_abort_flight_then_iter``                The same, then iterative jobs
+top_abort_flight_packed_*      ``tb_abort_flight_then_packed``              The same, then jobs packed at 16 antennas
+top_abort_flight_iter_*        ``tb_abort_flight_iter``                     Abort at cycle N of a 4-PRB, 13-symbol
+                                                                            iterative 64 x 16 job at ITERS 3 while its
+                                                                            ITER passes run, then direct jobs
+top_iter_handover_16           ``tb_iter_handover``                         16 back-to-back single-UE iterative jobs of
+                                                                            one data symbol with 1-PRB blocks, ITERS 1
+                                                                            to 4, 1 to 16 layers; span and CYCLES printed
+top_iter_handover_alt          ``tb_iter_handover_alt``                     16 direct and iterative jobs in turn, one
+                                                                            data symbol and 1-PRB blocks each, direct
+                                                                            jobs of 8 and 13 to 16 layers
+============================== ============================================ ==============================================
+
+The abort tests run with ``--check-partial``. N is 1,500, 3,500 and 5,500
+cycles (suffixes _1 to _3). In runs of the same cases and seeds without the
+abort the first job takes 6,149 to 6,311 cycles. When the abort came, the
+direct first job had no LLR bytes answered at 1,500 cycles (with 41 to 43
+reads outstanding), 41 to 42 percent at 3,500 and 86 to 87 percent at
+5,500, and the iterative one 8, 46 and 83 percent. A job that was fetched
+before the abort completes ABORTED as well, so each case has three jobs
+of its kind after the first.
 
 Cover points
 ------------
@@ -375,7 +446,7 @@ enabled, every iterative test passed (top_iterative, top_iterative_time,
 top_iterative_blocks, top_iterative_square, top_iterative_mixed,
 top_iterative_unequal_power, top_convergence, top_direct_then_iterative,
 top_iterative_then_direct and every top_iter_* test), as did top_sweep_1
-to _4, top_sweep_built_1 to _4, top_slot40 and top_slot40_built. Each
+to _4 and top_slot40, with their ``--as-built`` twins since removed. Each
 took 5 to 63 seconds once the testbench was built (top_convergence 27,
 with a loss of 0.103 dB of mean SINR against exact MMSE, top_slot40 63),
 so no case was trimmed. A merge of the sequencer's and the iterative
@@ -385,16 +456,27 @@ as-built versions on FLAGS and PIVOT_BLOCKS of iterative jobs with zero
 noise, and they all pass with it. top_sweep_long has not been run with
 iterative mode.
 
+The 17 tests of the write path, abort in flight and hand-over pass, each
+in 2 to 24 seconds once the testbench is built. In top_wr_ues_stall_bresp
+the job had 12,888 LLR bytes answered OKAY when it stopped, and one more
+of its bursts was offered one cycle after the error response, which is
+the block's reaction time. top_iter_handover_16 spans 9,238 cycles from
+the doorbell to the last write response (577 per job) and
+top_iter_handover_alt 13,270 (829 per job), with CYCLES of 1,239 to
+1,613 and 1,254 to 3,004 per job.
+
 top_shift_range passes. It failed on the direct build before the
 scheduler counted the items whose pass shifts fall out of range: its LLR
 and SINR bytes equalled the model, but both records carried FLAGS 0 and
 PIVOT_BLOCKS 0 where the model counts 8 and 2 flagged items.
 
-top_slot_16ues fails its cycle budget. Its bytes equal the model, but the
-job takes 399,173 cycles against 245,760, with 57,945 write bursts of
-113,842 beats in the span. A write engine that splits four UE segments a
-cycle, run from a scratch merge, brings it to 257,832 cycles. The same
-slot with one UE (top_throughput) takes 201,697 and 202,080 cycles.
+top_slot_16ues fails its cycle budget. It held one slot until it was
+made two back-to-back slots, as top_throughput is. Its bytes equal the
+model, but the two jobs take 257,832 and 258,745 cycles against 245,760
+each, with 115,891 write bursts of 227,684 beats in a span of 514,000
+cycles. With one slot and the write engine before it split four UE
+segments a cycle, the job took 399,173 cycles. The same slots with one
+UE (top_throughput) take 201,697 and 202,080 cycles.
 
 top_rate_hold_two misses by 144 cycles. Its bytes equal the model, and
 205 PRBs with two hold intervals take 245,904 cycles against the 245,760

@@ -22,8 +22,8 @@ ERRORS = ["top_reset_traffic", "top_slverr_data", "top_slverr_chan", "top_decerr
           "top_desc_read_error", "top_abort_outstanding", "top_slverr_sinr", "top_decerr_data",
           "top_decerr_chan", "top_slverr_cpl"]
 ERROR_PREFIXES = ["top_packed_"]
-SWEEPS = ["top_sweep_built_1", "top_sweep_built_2", "top_sweep_built_3", "top_sweep_built_4",
-          "top_slot40_built", "top_random_1", "top_random_2", "top_random_3", "top_random_4",
+SWEEPS = ["top_sweep_1", "top_sweep_2", "top_sweep_3", "top_sweep_4",
+          "top_slot40", "top_random_1", "top_random_2", "top_random_3", "top_random_4",
           "top_built_1", "top_built_2", "top_built_3", "top_built_4"]
 
 
