@@ -54,8 +54,8 @@ def main():
     parser.add_argument("--abort-outstanding", type=int, default=0,
                         help="abort once this many reads are outstanding")
     parser.add_argument("--inject", default="",
-                        help="kind:job:offset[:resp[:ue]], kind data, chan, desc, llr, sinr or cpl; "
-                        "ue picks the LLR stream")
+                        help="kind:job:offset[:resp[:ue]], kind data, chan, desc, llr, "
+                        "sinr or cpl; ue picks the LLR stream")
     parser.add_argument("--abort-at-record", type=int, default=-1,
                         help="abort once this many records have arrived, then enable again")
     parser.add_argument("--abort-at-cycle", type=int, default=-1,

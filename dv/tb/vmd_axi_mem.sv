@@ -13,8 +13,8 @@
 // for the beat holding that byte, clear_written and byte_written for the
 // record of every byte written. Bytes of bursts answered with an error are
 // also kept in failed_written, and first_failed_write holds the first data
-// byte of the first such burst in response order. The image is the public object "image", and "written" holds
-// one strobe mask per beat.
+// byte of the first such burst in response order. The image is the public
+// object "image", and "written" holds one strobe mask per beat.
 //
 // Protocol faults (4 KB crossing, WLAST position, size and burst type,
 // unaligned address, valid dropped or payload changed before ready) print
@@ -227,9 +227,10 @@ module vmd_axi_mem #(
     foreach (burst_index[i]) begin
       if (!failed_written.exists(burst_index[i])) failed_written[burst_index[i]] = '0;
       failed_written[burst_index[i]] |= burst_strobe[i];
-      if (first_failed_write < 0 && burst_strobe[i] != 0)
+      if (first_failed_write < 0 && burst_strobe[i] != 0) begin
         for (int b = BEAT_BYTES - 1; b >= 0; b--)
           if (burst_strobe[i][b]) first_failed_write = (burst_index[i] << 6) + b;
+      end
     end
   endfunction
 
@@ -360,7 +361,8 @@ module vmd_axi_mem #(
 
       // Present the next R beat
       if (!s_axi_rvalid || s_axi_rready) begin
-        if (read_queue.size() != 0 && cycle >= read_queue[0].due && !rng.chance(stall(r_stall))) begin
+        if (read_queue.size() != 0 && cycle >= read_queue[0].due &&
+            !rng.chance(stall(r_stall))) begin
           longint unsigned index;
           index = (read_queue[0].address >> 6) + read_beat;
           s_axi_rvalid <= 1;
