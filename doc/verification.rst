@@ -423,17 +423,20 @@ Status                              OK, DESC_INVALID, READ_ERROR, WRITE_ERROR, A
                                                                                          top_decerr_llr, top_abort_*
 Field code                          1 to 14                                              top_invalid
 Error stream and response           descriptor, data, channel, LLR, SINR, completion;    top_slverr_*, top_decerr_*,
-                                    SLVERR, DECERR; direct, iterative, packed            top_iter_*, top_packed_*
+                                    SLVERR, DECERR; direct, iterative, packed; one UE's  top_iter_*, top_packed_*,
+                                    stream mid-chunk                                     top_wr_ues_stall_*
 Fatal halt                          descriptor read error, completion write error        top_desc_read_error,
                                                                                          top_slverr_cpl
 Pivot flag                          rank-deficient block, zero channel, pass shifts out  top_corners,
                                     of range                                             top_shift_range
 Abort                               while idle, with 32 reads outstanding, in mid-slot   top_regs, top_*abort_*,
-                                    followed by the rest of the ring                     top_slot40
+                                    followed by the rest of the ring, at three points    top_slot40
+                                    of a direct and an iterative job's compute phase
 Reset                               alone, in mid-traffic, first-cycle access            top_reset_*, every case
 Ring registers                      written while enabled, SIZE write clears indices     top_regs
 Rings                               wrap of both rings, completion ring full             top_ring_wrap, top_cpl_full
-AXI stalls                          0 and 20 to 30 percent on every channel              top_back_to_back, tb_*
+AXI stalls                          0 and 20 to 30 percent on every channel, AW, W and   top_back_to_back, tb_*,
+                                    B at their own rates of 10 to 60 percent             top_wr_ues_*
 Read depth                          32 bursts outstanding                                top_abort_outstanding
 =================================== ==================================================== ==========================
 
