@@ -279,7 +279,7 @@ Solver A^-1              two buffers, lower triangle in four banks       1R1W re
 PE state                 two H registers, 16 W, two y per PE             flops
 Estimate FIFO            two groups of 12 REs x 16 layers                flops
 Iterative state          see Iterative mode                              flops
-Write staging            64 beats                                        1R1W register files
+Write staging            128 beats of 512 bits                           1R1W register files
 Job table                three 512-byte descriptors                      flops
 ======================== =============================================== =====================
 
@@ -328,17 +328,12 @@ Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
 Fewer antennas never lower these figures, because a packed RE pass is
 never longer than the 48 cycles of a 64-antenna one.
 
-The write engine splits each LLR word at UE boundaries into up to four
-segments a cycle and writes one staging beat a cycle, so it keeps up with
-the array for one to four UEs at 16 layers (25 and 36 cycles per group,
-``wr_rate``). With one UE per layer a 16-layer group takes 71.5 cycles
-against the array's 48, because every UE's beat fills at the same RE and
-those staging writes wait for one another (``wr_rate_array``, a known
-failure). A slot of 273 PRBs at 13 data symbols with 16 single-layer UEs
-at 256QAM has 3,549 groups of 16 chunks of 96 bytes: 56,784 write bursts
-and 113,568 W beats (141,960 when LLR_BASE is not 32-byte aligned), which
-the write port carries in under 60 percent of the slot, but about 254,000
-cycles of staging, above the 245,760-cycle slot.
+The write engine takes one LLR word a cycle and needs at most 48 cycles
+for a 16-layer group in any grouping into UEs (see Write engine), so it
+never binds the rate. A slot of 273 PRBs at 13 data
+symbols with 16 single-layer UEs at 256QAM has 3,549 groups of 16 chunks
+of 96 bytes: 56,784 write bursts and 113,568 W beats (141,960 when LLR_BASE
+is not 32-byte aligned), under 60 percent of the slot.
 
 Iterative mode
 --------------
@@ -627,6 +622,223 @@ flagged, as in direct mode. Its estimates, SINR, ``u_l`` and ``s_l`` are
 zero and its LLRs are zero, and it counts in the completion record's
 pivot count. Its passes still run, so the sample buffer drains as
 usual.
+
+Write engine
+------------
+
+The write engine turns the demapper's LLR words into per-UE chunks, stages
+them in a RAM and writes them, with the SINR and completion records,
+through the AXI4 write channels. It keeps up with the array for every
+grouping of 16 layers into 1 to 16 UEs and any mix of modulations, because
+it takes one LLR word a cycle whatever the grouping, writes the staging RAM
+only with whole beats (or a chunk's last beat), and sends W beats back to
+back.
+
+================ ===========================================================
+Module           Role
+================ ===========================================================
+vmd_wr_job_table Per-slot layout: UE of each layer, first and last layer,
+                 Qm and chunk bytes of each UE, staging offsets
+vmd_wr_stage     Input queue, decode, acceptance, group table, staging
+                 write arbiter
+vmd_wr_lane      One of eight gather lanes: compaction, rotation, merge with
+                 the UE's partial beat, beat queue
+vmd_wr_addr      Chunk addresses, one UE a cycle
+vmd_wr_axi       Burst split, AW, W and B channels, error and job-end
+                 accounting, completion records
+================ ===========================================================
+
+LLR words
+~~~~~~~~~
+
+A word from the demapper holds 8 layers of one RE at most. Layer
+``llr_layer0 + j`` sits in bytes ``8j`` to ``8j + Qm - 1``, where Qm is the
+modulation order of the layer's UE, and the other bytes of its octet are
+unused. The demapper sends a 16-layer RE as two words (layers 0 to 7 and 8
+to 15), so a 16-layer group is 24 words, but the engine takes any split of
+1 to 8 layers. A UE owns a run of consecutive layers, and UE numbers rise
+by one from run to run (descriptor rule LAYER_UE), so the UEs present in
+one word are at most 8 consecutive numbers.
+
+Gathering per UE
+~~~~~~~~~~~~~~~~
+
+The engine has eight gather lanes. Lane ``m`` serves the UE ``u`` of the
+word with ``u mod 8 = m``. Because the UEs of a word are at most 8
+consecutive numbers they never share a lane, so a whole word is taken in
+one cycle however many UEs it holds, and lane ``m`` only ever serves UEs
+``m`` and ``m + 8``.
+
+Every UE has a fill count ``f`` (bytes of its current chunk taken so far)
+and a 64-byte partial beat. For the segment of UE ``u`` in a word, with
+``n = layers x Qm`` bytes (1 to 64), the engine works out:
+
+================= ===========================================================
+Value             Meaning
+================= ===========================================================
+``pos = f mod 64`` Byte lane of the segment's first byte in the chunk's beat
+``k = f / 64``    Beat of the chunk that the segment starts in
+full              ``pos + n >= 64``: the beat is complete
+end               ``f + n`` equals the chunk's ``12 x layers_u x Qm_u`` bytes
+spill             ``pos + n > 64``: the segment runs into beat ``k + 1``
+================= ===========================================================
+
+The merged beat takes bytes below ``pos`` from the partial beat and the
+rest from the segment, rotated to start at ``pos``. It is written to
+staging beat ``k`` when full or end is set. When end and spill are both
+set, the rotated segment is also written as beat ``k + 1``, the chunk's
+last. Otherwise nothing is written. The partial beat becomes the rotated
+segment after a full beat and the merged beat otherwise, and ``f``
+becomes ``f + n``, or 0 at the chunk's end. A segment therefore causes at
+most two staging writes, and a chunk of ``N`` bytes exactly ``ceil(N/64)``.
+
+A word passes five stages:
+
+===== =====================================================================
+Stage Work
+===== =====================================================================
+D1    UE of the word's first and last layer
+D2    Per lane: UE, first layer in the word, layer count, Qm, ``n``
+A     Acceptance (below); per lane ``pos``, ``k``, full, end, spill, the
+      staging addresses and the group tag; update ``f``
+C     Per lane: shift the word to the UE's first layer and drop the unused
+      bytes of each octet, so the segment's ``n`` bytes are contiguous
+M     Per lane: rotate to ``pos``, merge with the UE's partial beat, push
+      the beat or beats into the lane's queue, update the partial beat
+===== =====================================================================
+
+A word is accepted in stage A only if every lane has room in its queue for
+the writes it will push, counted with the writes still in stages C and M.
+The first word of a group also needs a free entry in the group table and
+room in the staging ring for all of the group's beats, and a job end needs
+a free entry in the group table. The decode stages hold while A does not
+accept, and the input queue's ready is registered from its fill in the
+next cycle.
+
+Staging writes
+~~~~~~~~~~~~~~
+
+Each lane queue holds four beats with their ring address and group tag.
+One beat a cycle is written into the staging RAM, the head of the lowest
+lane whose tag is the oldest open group, or if no lane has one, the head of
+the lowest lane that has a beat. A queue entry's credit returns with its
+write, so a reservation made in stage A is free again four cycles later,
+and four entries let a single lane write one beat every cycle.
+
+The group table has four entries, allocated in stage A in word order, one
+per group and one per job end. An entry holds the slot, PRB index, data
+symbol index, ring base and the group's beat count from the job table,
+which every staging write of the group counts down. The oldest entry
+leaves for the address pipeline when its count reaches zero (a job end at
+once), so a group is handed on only when all its beats are in the RAM. The
+RAM write is registered, and the address pipeline takes more than 8 cycles
+before the first read of the group's beats.
+
+Staging RAM
+~~~~~~~~~~~
+
+The staging RAM holds 128 beats of 512 bits in a 1R1W register file (eight
+``fakeregfile_128x64`` macros behind ``vmd_ram_1r1w``). It is a ring
+allocated group by group. UE ``u``'s chunk takes ``ceil(N_u/64)`` beats from
+the group base plus the sum of the beats of the UEs before it, in chunk
+order: chunk byte ``64i + b`` is byte ``b`` of the chunk's beat ``i``. A group
+takes at most 32 beats (16 UEs of 65 to 96 bytes), so the ring holds four
+such groups. The W channel frees beats as it reads them, and the beats of a
+chunk that is dropped when the W channel reaches its marker.
+
+The assembler's flops:
+
+=================== ======================================= ==========
+Storage             Content                                 Bits
+=================== ======================================= ==========
+Partial beats       one per UE, 16 x 512                    8,192
+Lane queues         8 lanes x 4 beats x (512 + 7 + 2)       16,672
+Compaction          8 lanes x 512 bits and lane fields      about 4,200
+Decode and accept   three copies of the word and its fields about 1,600
+=================== ======================================= ==========
+
+Chunks and bursts
+~~~~~~~~~~~~~~~~~
+
+``vmd_wr_addr`` walks the UEs of each finished group, one a cycle, and
+works out the chunk address ``LLR_BASE[u] + (d x PRB_COUNT + p) x N_u`` in
+a pipeline with one stage per multiply and per wide add. SINR records are
+commands of one 32-byte chunk. ``vmd_wr_axi`` splits each chunk into bursts
+of at most BURST_BEATS (16) beats that never cross a 4 KB boundary. A chunk
+of ``N`` bytes at byte lane ``o`` of its first beat takes ``ceil((o + N)/64)``
+W beats, at most ``ceil(N/64) + 1``.
+
+AW and W pacing
+~~~~~~~~~~~~~~~
+
+``m_axi_awvalid`` is a register that takes the next burst in the cycle of
+the handshake, so AW carries one burst a cycle while chunks are ready. A
+burst is issued only while fewer than MAX_OUTSTANDING (32) bursts await a
+response and the W record queue has room, so W never waits for an AW of
+its own. Each accepted AW pushes a W record. The W side reads one staging
+beat a cycle, rotates it from chunk order to the address's byte lanes,
+fills the low lanes from the chunk's previous beat and sets the strobes
+to the chunk's bytes. Beats reach ``m_axi_wdata`` through a four-beat queue
+whose credit counts the two stages in flight, so with WREADY high the W
+beats of consecutive bursts and chunks follow each other without a gap.
+A completion record is a one-beat chunk taken from its own register, ahead
+of the next chunk.
+
+Responses, errors and abort
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine uses one AWID, so responses return in issue order, and a B
+record per burst holds its kind, slot, the address of its first data byte
+and its LLR bytes. The first SLVERR or DECERR on a slot's LLR or SINR write
+sets the slot's error with that response and address. From then on the
+slot's chunks that have not been issued are dropped before AW, and a
+marker in the W record queue frees their staging beats in order. An OKAY
+response adds the burst's LLR bytes to the slot's count on
+``wr_llr_bytes``. A job end waits in order until its slot has no data burst
+outstanding, then leaves on ``wr_job_done_*`` with the slot's error and
+count, which are cleared.
+
+Under abort the input queue takes and drops every word, the accept stage
+starts no group, and chunks not yet issued are dropped. Words already past
+stage A are still written to staging, and issued bursts send all their W
+beats and collect their responses. ``wr_quiet`` rises once no word, beat,
+command, burst or response is left in flight. A group cut short by the
+abort stays in the group table and the ring until the flush, which clears
+both.
+
+Cycles per group
+~~~~~~~~~~~~~~~~
+
+A group takes as many cycles as the largest of its input words (24 at 16
+layers), its staging writes ``sum ceil(N_u/64)``, its W beats
+``sum ceil((o_u + N_u)/64)`` and its bursts (one per chunk, plus one per
+4 KB crossing). The table works these out for 16 layers with every
+LLR_BASE 24 bytes past a beat boundary and 24 PRBs of 2 data symbols, the
+layout of ``wr_rate``. Mixed means UEs ``4i`` to ``4i + 3`` at QPSK, 16QAM,
+64QAM and 256QAM.
+
+=============== ======= ===== ======== ========= ====== ==========
+UEs             Bytes   Words Staging  W beats   Bursts Cycles per
+                per UE        writes                    group
+=============== ======= ===== ======== ========= ====== ==========
+1, 256QAM       1,536   24    24       25        2      25
+2, 256QAM       768     24    24       26        2      26
+4, 256QAM       384     24    24       28        4      28
+8, 256QAM       192     24    24       32        8      32
+16, 256QAM      96      24    32       40        16     40
+16, mixed       24 to   24    24       30        16     30
+                96
+=============== ======= ===== ======== ========= ====== ==========
+
+At 16 UEs of 256QAM a chunk starts at byte lane 24 or 56 in turn and takes
+2 or 3 W beats. Mixed, the W beats per group of 4 UEs average 1.25, 1.75,
+2 and 2.5. The bounds hold for any layout. A UE of ``L`` layers has at most ``96 L``
+bytes, so with ``U`` UEs a group has at most ``24 + U/2`` staging writes (32
+at 16 UEs) and ``24 + 3U/2`` W beats (48 at 16 UEs). The write port is
+busy in every cycle of the array's 48 only for 16 UEs of 256QAM whose
+chunks all start past byte lane 32. A UE's chunks start at two byte lanes
+32 apart, by the parity of ``d x PRB_COUNT + p``, so about half of a job's
+groups can take 48 W beats, the others take 32, and the job averages 40.
 
 Contracts between units
 -----------------------
