@@ -271,6 +271,78 @@ module tb_wr_engine;
     end
   end
 
+  // Bus reference: LLR bytes of each job in bursts answered OKAY, taken from the AXI channels
+  typedef struct {
+    longint unsigned address;
+    int              beats;
+    int              job;
+    int              llr_bytes;
+    longint unsigned presented;
+  } bus_burst_t;
+
+  bus_burst_t      bus_aw[$];
+  bus_burst_t      bus_b[$];
+  int              bus_beat = 0;
+  int              okay_bytes[int];
+  longint unsigned fail_cycle[int];
+  longint unsigned aw_presented = 0;
+  bit              aw_was_valid = 0;
+
+  function automatic int job_of(longint unsigned address);
+    if (address < 64'h0000_0010_0000_0000 || address >= CPL_BASE) return -1;
+    return int'((address - 64'h0000_0010_0000_0000) / 64'h0000_0000_0800_0000);
+  endfunction
+
+  function automatic bit llr_address(longint unsigned address);
+    return job_of(address) >= 0 &&
+        ((address - 64'h0000_0010_0000_0000) % 64'h0000_0000_0800_0000) < 64'h7F0_0000;
+  endfunction
+
+  always @(posedge clk) begin : bus_reference
+    int              job;
+    longint unsigned address;
+    bus_burst_t      burst;
+    if (!rst_n) begin
+      bus_aw.delete();
+      bus_b.delete();
+      bus_beat = 0;
+      aw_was_valid = 0;
+    end else begin
+      if (awvalid && !aw_was_valid) aw_presented = cycle;
+      aw_was_valid = awvalid && !awready;
+      if (awvalid && awready) begin
+        job = job_of(awaddr);
+        if (job >= 0 && fail_cycle.exists(job) && aw_presented > fail_cycle[job] + 1)
+          fail($sformatf("burst at %h of job %0d issued after its failing response", awaddr, job));
+        bus_aw.push_back('{address: awaddr, beats: awlen + 1, job: job, llr_bytes: 0,
+                           presented: aw_presented});
+      end
+      if (wvalid && wready && bus_aw.size() != 0) begin
+        for (int b = 0; b < 64; b++) begin
+          address = ((bus_aw[0].address >> 6) + bus_beat) * 64 + b;
+          if (wstrb[b] && llr_address(address)) bus_aw[0].llr_bytes++;
+        end
+        if (bus_beat == bus_aw[0].beats - 1) begin
+          bus_b.push_back(bus_aw.pop_front());
+          bus_beat = 0;
+        end else begin
+          bus_beat++;
+        end
+      end
+      if (bvalid && bready && bus_b.size() != 0) begin
+        burst = bus_b.pop_front();
+        if (burst.job >= 0) begin
+          if (bresp == `VMD_RESP_OKAY) begin
+            okay_bytes[burst.job] = (okay_bytes.exists(burst.job) ? okay_bytes[burst.job] : 0) +
+                burst.llr_bytes;
+          end else if (!fail_cycle.exists(burst.job)) begin
+            fail_cycle[burst.job] = cycle;
+          end
+        end
+      end
+    end
+  end
+
   function automatic void fail(string message);
     errors++;
     if (errors <= 40) $display("FAIL: cycle %0d: %s", cycle, message);
@@ -333,8 +405,9 @@ module tb_wr_engine;
     return job;
   endfunction
 
-  // Fixed job for the rate measurement
-  function automatic job_t rate_job(int id, int slot, int ues, int prbs);
+  // Fixed job for the rate measurement: 16 layers in equal UEs, 256QAM or a QPSK to 256QAM mix
+  function automatic job_t rate_job(int id, int slot, int ues, int prbs, bit mixed = 0,
+                                    int lane = 24);
     job_t job;
     longint unsigned window;
     job.id = id;
@@ -350,13 +423,14 @@ module tb_wr_engine;
       if (job.layers_of_ue[l/(16/ues)] == 0) job.first_of_ue[l/(16/ues)] = l;
       job.layers_of_ue[l/(16/ues)]++;
     end
+    job.expect_bytes = 0;
     for (int u = 0; u < ues; u++) begin
-      job.qm_of_ue[u] = 8;
-      job.llr_base[u] = window + 64'h40_0000 * u + 64'd24;
+      job.qm_of_ue[u] = mixed ? 2 * (u % 4 + 1) : 8;
+      job.llr_base[u] = window + 64'h40_0000 * u + lane;
+      job.expect_bytes += RES * job.layers_of_ue[u] * job.qm_of_ue[u] * prbs * job.symbols;
     end
     job.sinr_base = window + 64'h7F0_0000;
     job.sinr_blocks.delete();
-    job.expect_bytes = RES * 16 * 8 * prbs * job.symbols;
     job.inject = 0;
     job.whole_words = 1;
     return job;
@@ -514,6 +588,9 @@ module tb_wr_engine;
           if (wr_job_llr_bytes > job.expect_bytes)
             fail($sformatf("job %0d reports %0d LLR bytes, more than %0d", job.id,
                            wr_job_llr_bytes, job.expect_bytes));
+          if (wr_job_llr_bytes != (okay_bytes.exists(job.id) ? okay_bytes[job.id] : 0))
+            fail($sformatf("job %0d reports %0d LLR bytes, its OKAY bursts carried %0d", job.id,
+                           wr_job_llr_bytes, okay_bytes.exists(job.id) ? okay_bytes[job.id] : 0));
         end else begin
           if (wr_job_done_err) fail($sformatf("job %0d reports an error", job.id));
           if (wr_job_llr_bytes != job.expect_bytes)
@@ -753,36 +830,113 @@ module tb_wr_engine;
     check_memory(1);
   endtask
 
-  // Write port use and cycles per group with LLR words back to back, 24 PRBs of 2 symbols.
-  // With the array limit, no grouping may take more than the array's 48 cycles per group.
-  task automatic test_rate(bit array_limit);
+  // Cycles per 16-layer group with LLR words back to back, 24 PRBs of 2 symbols, against the
+  // array's 48. The full run covers 1 to 16 UEs of 256QAM and 16 UEs of mixed modulation; the
+  // array run covers 16 one-layer UEs at byte lane 24 and at lane 40, where half the groups need
+  // 48 W beats.
+  task automatic test_rate(bit array_only);
     localparam int GROUPS = 48;
     localparam int ARRAY_GROUP_CYCLES = 48;
     job_t jobs[$];
-    int ue_counts[3] = '{1, 4, 16};
-    real use_one;
+    int ue_counts[$];
+    bit mixes[$];
+    int lanes[$];
     real per_group;
     longint span;
     llr_gap = 0;
     full_words = 1;
     mem.set_backpressure(0);
-    for (int i = 0; i < 3; i++) begin
+    if (array_only) begin
+      ue_counts = '{16, 16};
+      mixes = '{0, 0};
+      lanes = '{24, 40};
+    end else begin
+      ue_counts = '{1, 2, 4, 8, 16, 16};
+      mixes = '{0, 0, 0, 0, 0, 1};
+      lanes = '{24, 24, 24, 24, 24, 24};
+    end
+    foreach (ue_counts[i]) begin
       w_beats = 0;
       jobs.delete();
-      jobs.push_back(rate_job(i, i, ue_counts[i], 24));
+      jobs.push_back(rate_job(i, i % SLOTS, ue_counts[i], 24, mixes[i], lanes[i]));
       run_jobs(jobs);
       wait_completed(i + 1, 100000);
       span = last_w - first_w + 1;
       per_group = real'(span) / real'(GROUPS);
-      if (i == 0) use_one = real'(w_beats) / real'(span);
-      $display("write port use, 16 layers 256QAM, %0d UEs: %0d beats in %0d cycles, %.3f, %.1f cycles per group",
-               ue_counts[i], w_beats, span, real'(w_beats) / real'(span), per_group);
-      if (array_limit && per_group > ARRAY_GROUP_CYCLES)
+      $display("rate, 16 layers, %0d UEs %s, LLR_BASE at byte lane %0d: %0d W beats in %0d cycles, %.1f cycles per group",
+               ue_counts[i], mixes[i] ? "of mixed modulation" : "of 256QAM", lanes[i], w_beats, span,
+               per_group);
+      if (per_group > ARRAY_GROUP_CYCLES)
         fail($sformatf("%0d UEs take %.1f cycles per group, the array %0d", ue_counts[i], per_group,
                        ARRAY_GROUP_CYCLES));
+      if (real'(w_beats) / real'(span) < 0.9)
+        fail($sformatf("%0d UEs use the write port in %.3f of the cycles, below 0.9", ue_counts[i],
+                       real'(w_beats) / real'(span)));
     end
     check_memory(1);
-    if (use_one < 0.9) fail($sformatf("write port use %.3f below 0.9 for one UE", use_one));
+  endtask
+
+  // Random backpressure on AW, W and B, changing every few hundred cycles, over random jobs and
+  // jobs of 16 one-layer UEs
+  task automatic test_stall();
+    job_t jobs[$];
+    for (int i = 0; i < 9; i++) begin
+      if (i % 3 == 0) jobs.push_back(rate_job(i, i % SLOTS, 16, rng.range(2, 6), rng.chance(50),
+                                              rng.range(0, 63)));
+      else jobs.push_back(random_job(i, i % SLOTS, 16, 6, 3));
+    end
+    llr_gap = 5;
+    fork
+      begin
+        forever begin
+          mem.set_backpressure(rng.range(0, 4) * 15);
+          repeat (rng.range(50, 400)) @(posedge clk);
+        end
+      end
+    join_none
+    run_jobs(jobs);
+    wait_completed(9, 600000);
+    disable fork;
+    mem.set_backpressure(0);
+    repeat (100) @(posedge clk);
+    check_memory(1);
+  endtask
+
+  // A BRESP error on one UE's chunk in the middle of a group of 16 one-layer UEs, with other jobs
+  // in flight on the other slots
+  task automatic test_error_mid();
+    job_t jobs[$];
+    job_t job;
+    int u;
+    int n;
+    int chunk;
+    longint unsigned address;
+    mem.set_backpressure(rng.range(0, 3) * 10);
+    jobs.push_back(random_job(0, 0, 16, 4, 2));
+    job = rate_job(1, 1, 16, 6, rng.chance(50), rng.range(0, 63));
+    job.symbols = 3;
+    job.expect_bytes = 0;
+    for (int v = 0; v < job.ues; v++)
+      job.expect_bytes += RES * job.qm_of_ue[v] * job.prb_count * job.symbols;
+    u = rng.range(5, 10);
+    n = RES * job.qm_of_ue[u];
+    chunk = rng.range(2, 8);
+    address = job.llr_base[u] + longint'(chunk) * n + rng.range(0, n - 1);
+    job.inject = 1;
+    job.fail_resp = rng.chance(50) ? `VMD_RESP_SLVERR : `VMD_RESP_DECERR;
+    mem.inject_bresp(address, job.fail_resp);
+    job.fail_addr = first_failing_burst(job, address >> 6);
+    partial_job[job.id] = 1;
+    $display("job %0d: %s injected at %h on UE %0d, first failing burst at %h", job.id,
+             job.fail_resp == `VMD_RESP_SLVERR ? "SLVERR" : "DECERR", address, u, job.fail_addr);
+    jobs.push_back(job);
+    jobs.push_back(random_job(2, 2, 16, 4, 2));
+    jobs.push_back(random_job(3, 0, 16, 4, 2));
+    run_jobs(jobs);
+    wait_completed(4, 400000);
+    repeat (100) @(posedge clk);
+    if (!fail_cycle.exists(job.id)) fail("the injected error was never answered");
+    check_memory(1);
   endtask
 
   // Long write latency: the outstanding limit, not the memory, holds the engine back
@@ -855,6 +1009,8 @@ module tb_wr_engine;
       "abort": test_abort();
       "rate": test_rate(0);
       "rate_array": test_rate(1);
+      "stall": test_stall();
+      "error_mid": test_error_mid();
       "reset": test_reset();
       "limit": test_limit();
       default: fail({"unknown test ", test_name});
