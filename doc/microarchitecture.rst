@@ -713,7 +713,8 @@ The first word of a group also needs a free entry in the group table and
 room in the staging ring for all of the group's beats, and a job end needs
 a free entry in the group table. The decode stages hold while A does not
 accept, and the input queue's ready is registered from its fill in the
-next cycle.
+next cycle. Every UE's fill count is zero at the first word of a group,
+because each of its chunks ends within the group.
 
 Staging writes
 ~~~~~~~~~~~~~~
@@ -762,20 +763,30 @@ Chunks and bursts
 
 ``vmd_wr_addr`` walks the UEs of each finished group, one a cycle, and
 works out the chunk address ``LLR_BASE[u] + (d x PRB_COUNT + p) x N_u`` in
-a pipeline with one stage per multiply and per wide add. SINR records are
-commands of one 32-byte chunk. ``vmd_wr_axi`` splits each chunk into bursts
-of at most BURST_BEATS (16) beats that never cross a 4 KB boundary. A chunk
-of ``N`` bytes at byte lane ``o`` of its first beat takes ``ceil((o + N)/64)``
-W beats, at most ``ceil(N/64) + 1``.
+a pipeline with one stage per multiply and per wide add. ``vmd_wr_axi``
+splits each chunk into bursts of at most BURST_BEATS (16) beats, counted
+from the chunk's first beat, and ends a burst early at a 4 KB boundary. A
+chunk of ``N`` bytes at byte lane ``o`` of its first beat takes
+``ceil((o + N)/64)`` W beats, at most ``ceil(N/64) + 1``.
+
+SINR records do not pass the staging RAM. A record's block index goes into
+a two-entry command queue and its 32 bytes into a four-entry payload queue,
+and the address walk takes a waiting SINR command ahead of the next group,
+as a chunk of 32 bytes whose W beats come from the payload queue. Every
+SINR record of a job is accepted before the job's end marker, which needs
+at least four cycles through the decode stages and the group table, so the
+record's command is always ahead of the end marker in the command queue.
 
 AW and W pacing
 ~~~~~~~~~~~~~~~
 
 ``m_axi_awvalid`` is a register that takes the next burst in the cycle of
 the handshake, so AW carries one burst a cycle while chunks are ready. A
-burst is issued only while fewer than MAX_OUTSTANDING (32) bursts await a
-response and the W record queue has room, so W never waits for an AW of
-its own. Each accepted AW pushes a W record. The W side reads one staging
+burst is loaded only while fewer than MAX_OUTSTANDING (32) bursts await a
+response and the W record queue has room. Loading a burst into the AW
+register pushes its W and B records, so its W beats can go before, with or
+after its AW, and WVALID never waits for AWREADY, as the AXI write
+dependency rules require. The W side reads one staging
 beat a cycle, rotates it from chunk order to the address's byte lanes,
 fills the low lanes from the chunk's previous beat and sets the strobes
 to the chunk's bytes. Beats reach ``m_axi_wdata`` through a four-beat queue
@@ -784,6 +795,13 @@ beats of consecutive bursts and chunks follow each other without a gap.
 A completion record is a one-beat chunk taken from its own register, ahead
 of the next chunk.
 
+A burst counts as outstanding from its load into the AW register to its
+response. At 16 one-layer UEs a group has about 16.4 bursts, so 48 cycles
+per group need every response within about 94 cycles of its load
+(``32 x 48 / 16.4``). The testbenches answer 50 cycles after WLAST. A
+memory whose write responses take longer lowers the rate at 8 and 16 UEs,
+which is a known limitation.
+
 Responses, errors and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -791,54 +809,56 @@ The engine uses one AWID, so responses return in issue order, and a B
 record per burst holds its kind, slot, the address of its first data byte
 and its LLR bytes. The first SLVERR or DECERR on a slot's LLR or SINR write
 sets the slot's error with that response and address. From then on the
-slot's chunks that have not been issued are dropped before AW, and a
-marker in the W record queue frees their staging beats in order. An OKAY
+slot's bursts that have not been loaded are dropped before AW, even in the
+middle of a chunk, and a marker in the W record queue frees the chunk's
+staging beats that no loaded burst reads, in order with the W reads. An OKAY
 response adds the burst's LLR bytes to the slot's count on
 ``wr_llr_bytes``. A job end waits in order until its slot has no data burst
 outstanding, then leaves on ``wr_job_done_*`` with the slot's error and
 count, which are cleared.
 
-Under abort the input queue takes and drops every word, the accept stage
-starts no group, and chunks not yet issued are dropped. Words already past
-stage A are still written to staging, and issued bursts send all their W
-beats and collect their responses. ``wr_quiet`` rises once no word, beat,
-command, burst or response is left in flight. A group cut short by the
-abort stays in the group table and the ring until the flush, which clears
-both.
+Under abort the input queue takes and drops every word, and stage A
+consumes the words of the decode stages without accepting them, a first
+word that waits for ring room included. Bursts not yet loaded are dropped
+as after an error. Words already past stage A are still written to
+staging, and loaded bursts send all their W beats and collect their
+responses. ``wr_quiet`` rises once no word, beat, command, burst or
+response is left in flight. A group cut short by the abort stays in the
+group table and the ring until the flush, which clears them together with
+every fill count, lane queue and credit, so the next job starts every UE's
+chunk at byte 0.
 
 Cycles per group
 ~~~~~~~~~~~~~~~~
 
 A group takes as many cycles as the largest of its input words (24 at 16
 layers), its staging writes ``sum ceil(N_u/64)``, its W beats
-``sum ceil((o_u + N_u)/64)`` and its bursts (one per chunk, plus one per
-4 KB crossing). The table works these out for 16 layers with every
-LLR_BASE 24 bytes past a beat boundary and 24 PRBs of 2 data symbols, the
-layout of ``wr_rate``. Mixed means UEs ``4i`` to ``4i + 3`` at QPSK, 16QAM,
-64QAM and 256QAM.
+``sum ceil((o_u + N_u)/64)`` and its bursts (one per 16 beats of a chunk,
+plus one per 4 KB crossing). The table works these out for 16 layers with
+every LLR_BASE 24 bytes past a beat boundary and 24 PRBs of 2 data symbols,
+the layout of ``wr_rate``, as the range over the groups and the mean.
+Mixed means UEs ``4i`` to ``4i + 3`` at QPSK, 16QAM, 64QAM and 256QAM.
 
-=============== ======= ===== ======== ========= ====== ==========
-UEs             Bytes   Words Staging  W beats   Bursts Cycles per
-                per UE        writes                    group
-=============== ======= ===== ======== ========= ====== ==========
-1, 256QAM       1,536   24    24       25        2      25
-2, 256QAM       768     24    24       26        2      26
-4, 256QAM       384     24    24       28        4      28
-8, 256QAM       192     24    24       32        8      32
-16, 256QAM      96      24    32       40        16     40
-16, mixed       24 to   24    24       30        16     30
+=============== ======= ===== ======== ============ ============== ============
+UEs             Bytes   Words Staging  W beats      Bursts         Cycles per
+                per UE        writes                               group
+=============== ======= ===== ======== ============ ============== ============
+1, 256QAM       1,536   24    24       25           2 to 3, 2.25   25
+2, 256QAM       768     24    24       26           2 to 4, 2.38   26
+4, 256QAM       384     24    24       28           4 to 8, 4.33   28
+8, 256QAM       192     24    24       32           8 to 16, 8.33  32
+16, 256QAM      96      24    32       32 to 48, 40 16 to 32, 16.3 32 to 48, 40
+16, mixed       24 to   24    24       28 to 32, 30 16 to 20, 16.1 28 to 32, 30
                 96
-=============== ======= ===== ======== ========= ====== ==========
+=============== ======= ===== ======== ============ ============== ============
 
-At 16 UEs of 256QAM a chunk starts at byte lane 24 or 56 in turn and takes
-2 or 3 W beats. Mixed, the W beats per group of 4 UEs average 1.25, 1.75,
-2 and 2.5. The bounds hold for any layout. A UE of ``L`` layers has at most ``96 L``
-bytes, so with ``U`` UEs a group has at most ``24 + U/2`` staging writes (32
-at 16 UEs) and ``24 + 3U/2`` W beats (48 at 16 UEs). The write port is
-busy in every cycle of the array's 48 only for 16 UEs of 256QAM whose
-chunks all start past byte lane 32. A UE's chunks start at two byte lanes
-32 apart, by the parity of ``d x PRB_COUNT + p``, so about half of a job's
-groups can take 48 W beats, the others take 32, and the job averages 40.
+At 16 UEs of 256QAM every chunk of a group starts at byte lane 24 or every
+chunk at lane 56, by the parity of ``d x PRB_COUNT + p``, and takes 2 or 3
+W beats. The bounds hold for any layout. A UE of ``L`` layers has at most
+``96 L`` bytes, so with ``U`` UEs a group has at most ``24 + U/2`` staging
+writes (32 at 16 UEs) and ``24 + 3U/2`` W beats (48 at 16 UEs), and any
+mix of one-layer 64QAM and 256QAM UEs can reach 48 in a group. AW carries
+at most 32 bursts in a group, one a cycle.
 
 Contracts between units
 -----------------------
