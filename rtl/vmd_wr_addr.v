@@ -127,7 +127,7 @@ module vmd_wr_addr #(
     kind_reg[1]        <= walk_kind_reg;
     slot_reg[1]        <= walk_slot_reg;
     bytes_reg[1]       <= sinr ? `VMD_SINR_RECORD_BYTES : ue_bytes;
-    stage_start_reg[1] <= walk_base_reg + ue_offset;
+    stage_start_reg[1] <= walk_base_reg + {{(STAGE_AW - 5) {1'b0}}, ue_offset};
     for (s = 2; s <= STAGES; s = s + 1) begin
       kind_reg[s]        <= kind_reg[s-1];
       slot_reg[s]        <= slot_reg[s-1];

@@ -82,7 +82,6 @@ module vmd_wr_axi #(
   localparam OUT_W = $clog2(MAX_OUTSTANDING + 1);
   localparam W_DEPTH = MAX_OUTSTANDING + 2;
   localparam W_COUNT_W = $clog2(W_DEPTH + 1);
-  localparam [W_COUNT_W-1:0] W_ROOM = W_DEPTH;
   localparam W_REC_W = 1 + 2 + 4 + 5 + 5 + STAGE_AW + 6 + 6 + 1 + 1;
   localparam B_REC_W = 2 + `VMD_SLOT_W + 64 + UE_BYTES_W;
   localparam BEAT_DEPTH = 4;
@@ -145,7 +144,10 @@ module vmd_wr_axi #(
   reg [31:0] llr_bytes_reg[0:3];
   reg [OUT_W-1:0] outstanding_total_reg;
 
+  // W record queue fill, which the load no longer needs
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [W_COUNT_W-1:0] w_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire w_in_ready;
 
   // Next burst of the current chunk
@@ -167,7 +169,7 @@ module vmd_wr_axi #(
   wire needs_marker =
       (cur_kind_reg == KIND_LLR) ? (cur_beat_reg < cur_stage_beats_reg) : (cur_beat_reg == 5'd0);
   wire aw_free = !m_axi_awvalid || m_axi_awready;
-  wire room = (outstanding_total_reg != OUT_LIMIT) && ((w_count + m_axi_awvalid) < W_ROOM);
+  wire room = (outstanding_total_reg != OUT_LIMIT) && w_in_ready;
   wire burst_go = cur_valid_reg && !drop && aw_free && room;
   wire drop_go = drop && !m_axi_awvalid && (!needs_marker || w_in_ready);
   wire cur_finish = (burst_go && burst_last) || drop_go;
@@ -225,11 +227,23 @@ module vmd_wr_axi #(
     end
   end
 
-  // Issue the address; the W and B records follow the handshake
-  reg [W_REC_W-1:0] aw_w_rec_reg;
-  reg [B_REC_W-1:0] aw_b_rec_reg;
-  wire aw_handshake = m_axi_awvalid && m_axi_awready;
+  // Load the address; the W and B records go out with the load, so W never waits for AWREADY
+  wire [W_REC_W-1:0] burst_w_rec = {
+    1'b0,
+    cur_kind_reg,
+    beats[3:0] - 4'd1,
+    cur_beat_reg,
+    cur_stage_beats_reg,
+    cur_stage_start_reg,
+    lane,
+    cur_end_lane_reg,
+    burst_last,
+    (cur_kind_reg == KIND_SINR) && (cur_beat_reg == 5'd0)
+  };
   wire [5:0] burst_lane = (cur_beat_reg == 5'd0) ? lane : 6'd0;
+  wire [B_REC_W-1:0] burst_b_rec = {
+    cur_kind_reg, cur_slot_reg, burst_page, cur_page_beat_reg, burst_lane, burst_end - cur_done_reg
+  };
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -241,30 +255,10 @@ module vmd_wr_axi #(
 
   always @(posedge clk) begin
     if (burst_go) begin
-      m_axi_awaddr <= {burst_page, cur_page_beat_reg, 6'd0};
-      m_axi_awlen <= {1'b0, beats} - 8'd1;
+      m_axi_awaddr  <= {burst_page, cur_page_beat_reg, 6'd0};
+      m_axi_awlen   <= {1'b0, beats} - 8'd1;
       m_axi_awcache <= awcache;
-      m_axi_awprot <= awprot;
-      aw_w_rec_reg <= {
-        1'b0,
-        cur_kind_reg,
-        beats[3:0] - 4'd1,
-        cur_beat_reg,
-        cur_stage_beats_reg,
-        cur_stage_start_reg,
-        lane,
-        cur_end_lane_reg,
-        burst_last,
-        (cur_kind_reg == KIND_SINR) && (cur_beat_reg == 5'd0)
-      };
-      aw_b_rec_reg <= {
-        cur_kind_reg,
-        cur_slot_reg,
-        burst_page,
-        cur_page_beat_reg,
-        burst_lane,
-        burst_end - cur_done_reg
-      };
+      m_axi_awprot  <= awprot;
     end
   end
 
@@ -293,9 +287,9 @@ module vmd_wr_axi #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (aw_handshake || marker_push),
+      .in_valid (burst_go || marker_push),
       .in_ready (w_in_ready),
-      .in_data  (aw_handshake ? aw_w_rec_reg : marker_rec),
+      .in_data  (burst_go ? burst_w_rec : marker_rec),
       .out_valid(w_head_valid),
       .out_ready(w_head_pop),
       .out_data (w_head),
@@ -313,9 +307,9 @@ module vmd_wr_axi #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (aw_handshake),
+      .in_valid (burst_go),
       .in_ready (unused_b_in_ready),
-      .in_data  (aw_b_rec_reg),
+      .in_data  (burst_b_rec),
       .out_valid(unused_b_valid),
       .out_ready(b_handshake),
       .out_data (b_head),
@@ -368,7 +362,7 @@ module vmd_wr_axi #(
 
   assign w_head_pop    = w_issue && w_burst_end;
   assign stage_rd_en   = w_issue && !w_marker && (w_kind == KIND_LLR) && (w_beat < w_stage_beats);
-  assign stage_rd_addr = w_stage_start + w_beat;
+  assign stage_rd_addr = w_stage_start + {{(STAGE_AW - 5) {1'b0}}, w_beat};
   // Free ring beats as they are read, and the unread rest of a dropped chunk
   wire w_marker_beats = w_marker && (w_kind == KIND_LLR) && (w_first_beat < w_stage_beats);
 

@@ -1,4 +1,5 @@
 rtl/vmd_wr_job_table.v
+rtl/vmd_wr_lane.v
 rtl/vmd_wr_stage.v
 rtl/vmd_wr_addr.v
 rtl/vmd_wr_axi.v

@@ -78,8 +78,8 @@ module vmd_wr_engine #(
 );
 
   localparam UE_BYTES_W = 11;
-  localparam STAGE_AW = 6;
-  localparam STAGE_DEPTH = 64;
+  localparam STAGE_AW = 7;
+  localparam STAGE_DEPTH = 128;
   localparam CMD_W = 2 + `VMD_SLOT_W + 64 + 52 + UE_BYTES_W + STAGE_AW;
   localparam SINR_W = `VMD_SLOT_W + `VMD_PRB_W;
 
@@ -93,8 +93,9 @@ module vmd_wr_engine #(
 
   // Layout tables, one per job slot
   wire [           3*64-1:0] table_layer_ue;
-  wire [           3*64-1:0] table_layer_end;
-  wire [           3*64-1:0] table_layer_qm;
+  wire [           3*64-1:0] table_ue_first;
+  wire [           3*64-1:0] table_ue_last;
+  wire [           3*64-1:0] table_ue_qm;
   wire [            3*5-1:0] table_ue_count;
   wire [3*16*UE_BYTES_W-1:0] table_ue_bytes;
   wire [           3*80-1:0] table_ue_offset;
@@ -110,8 +111,9 @@ module vmd_wr_engine #(
           .clk        (clk),
           .desc       (job_desc[`VMD_DESC_W*g+:`VMD_DESC_W]),
           .layer_ue   (table_layer_ue[64*g+:64]),
-          .layer_end  (table_layer_end[64*g+:64]),
-          .layer_qm   (table_layer_qm[64*g+:64]),
+          .ue_first   (table_ue_first[64*g+:64]),
+          .ue_last    (table_ue_last[64*g+:64]),
+          .ue_qm      (table_ue_qm[64*g+:64]),
           .ue_count   (table_ue_count[5*g+:5]),
           .ue_bytes   (table_ue_bytes[16*UE_BYTES_W*g+:16*UE_BYTES_W]),
           .ue_offset  (table_ue_offset[80*g+:80]),
@@ -159,8 +161,9 @@ module vmd_wr_engine #(
       .llr_group_last   (llr_group_last),
       .llr_job_end      (llr_job_end),
       .table_layer_ue   (table_layer_ue),
-      .table_layer_end  (table_layer_end),
-      .table_layer_qm   (table_layer_qm),
+      .table_ue_first   (table_ue_first),
+      .table_ue_last    (table_ue_last),
+      .table_ue_qm      (table_ue_qm),
       .table_ue_bytes   (table_ue_bytes),
       .table_ue_offset  (table_ue_offset),
       .table_group_beats(table_group_beats),

@@ -8,8 +8,9 @@ module vmd_wr_job_table #(
     input  wire                     clk,
     input  wire [  `VMD_DESC_W-1:0] desc,
     output wire [             63:0] layer_ue,
-    output wire [             63:0] layer_end,
-    output wire [             63:0] layer_qm,
+    output wire [             63:0] ue_first,
+    output wire [             63:0] ue_last,
+    output wire [             63:0] ue_qm,
     output wire [              4:0] ue_count,
     output wire [16*UE_BYTES_W-1:0] ue_bytes,
     output wire [             79:0] ue_offset,
@@ -72,6 +73,7 @@ module vmd_wr_job_table #(
   // Find the last layer of the UE that owns each layer
   reg [3:0] end_reg[0:LAYERS-1];
   reg [LAYERS-1:0] first_hold_reg;
+  reg [LAYERS-1:0] last_hold_reg;
   reg [3:0] ue_hold_reg[0:LAYERS-1];
   reg [3:0] qm_hold_reg[0:LAYERS-1];
 
@@ -94,6 +96,7 @@ module vmd_wr_job_table #(
       qm_hold_reg[l] <= qm_reg[l];
     end
     first_hold_reg <= first_reg;
+    last_hold_reg  <= last_reg;
   end
 
   // Bytes per RE of the UE that starts at each layer
@@ -123,15 +126,45 @@ module vmd_wr_job_table #(
   wire [7:0] re_bytes[0:LAYERS-1];
   integer u;
 
+  reg [3:0] ue_first_reg[0:LAYERS-1];
+  reg [3:0] ue_last_reg[0:LAYERS-1];
+  reg [3:0] ue_qm_reg[0:LAYERS-1];
+
   genvar gu;
   genvar gl;
   generate
     for (gu = 0; gu < LAYERS; gu = gu + 1) begin : g_ue
       wire [8*LAYERS-1:0] pick;
+      reg  [         3:0] first_pick;
+      reg  [         3:0] last_pick;
+      reg  [         3:0] qm_pick;
+
       for (gl = 0; gl < LAYERS; gl = gl + 1) begin : g_layer
         assign pick[8*gl+:8] =
             (first_hold_reg[gl] && (ue_hold_reg[gl] == gu)) ? span_bytes_reg[gl] : 8'd0;
       end
+
+      // Find the UE's first and last layer and its Qm
+      always @(*) begin : ue_pick
+        integer k;
+        first_pick = 4'd0;
+        last_pick  = 4'd0;
+        qm_pick    = 4'd0;
+        for (k = 0; k < LAYERS; k = k + 1) begin
+          if (first_hold_reg[k] && (ue_hold_reg[k] == gu)) begin
+            first_pick = first_pick | k[3:0];
+            qm_pick    = qm_pick | qm_hold_reg[k];
+          end
+          if (last_hold_reg[k] && (ue_hold_reg[k] == gu)) last_pick = last_pick | k[3:0];
+        end
+      end
+
+      always @(posedge clk) begin
+        ue_first_reg[gu] <= first_pick;
+        ue_last_reg[gu]  <= last_pick;
+        ue_qm_reg[gu]    <= qm_pick;
+      end
+
       assign re_bytes[gu] = pick[0+:8] | pick[8+:8] | pick[16+:8] | pick[24+:8] |
           pick[32+:8] | pick[40+:8] | pick[48+:8] | pick[56+:8] | pick[64+:8] | pick[72+:8] |
           pick[80+:8] | pick[88+:8] | pick[96+:8] | pick[104+:8] | pick[112+:8] | pick[120+:8];
@@ -170,8 +203,9 @@ module vmd_wr_job_table #(
   generate
     for (g = 0; g < LAYERS; g = g + 1) begin : g_flat
       assign layer_ue[4*g+:4] = ue_hold_reg[g];
-      assign layer_end[4*g+:4] = end_reg[g];
-      assign layer_qm[4*g+:4] = qm_hold_reg[g];
+      assign ue_first[4*g+:4] = ue_first_reg[g];
+      assign ue_last[4*g+:4] = ue_last_reg[g];
+      assign ue_qm[4*g+:4] = ue_qm_reg[g];
       assign ue_bytes[UE_BYTES_W*g+:UE_BYTES_W] = ue_bytes_reg[g];
       assign ue_offset[5*g+:5] = ue_offset_reg[g];
     end

@@ -1,12 +1,12 @@
-// Write engine LLR staging
+// Write engine LLR gather and staging
 
 `include "vmd_defs.vh"
 
 module vmd_wr_stage #(
     parameter UE_BYTES_W = 11,
-    parameter STAGE_AW = 6,
+    parameter STAGE_AW = 7,
     parameter GROUP_DEPTH = 4,
-    parameter LANES = 4
+    parameter QUEUE_DEPTH = 4
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -26,8 +26,9 @@ module vmd_wr_stage #(
     input  wire                       llr_job_end,
     // Layout tables of the three slots
     input  wire [           3*64-1:0] table_layer_ue,
-    input  wire [           3*64-1:0] table_layer_end,
-    input  wire [           3*64-1:0] table_layer_qm,
+    input  wire [           3*64-1:0] table_ue_first,
+    input  wire [           3*64-1:0] table_ue_last,
+    input  wire [           3*64-1:0] table_ue_qm,
     input  wire [3*16*UE_BYTES_W-1:0] table_ue_bytes,
     input  wire [           3*80-1:0] table_ue_offset,
     input  wire [            3*6-1:0] table_group_beats,
@@ -50,29 +51,28 @@ module vmd_wr_stage #(
 );
 
   localparam DATA_W = `VMD_AXI_DATA_W;
-  localparam BYTES = `VMD_BEAT_BYTES;
   localparam IN_W = 2 + `VMD_SLOT_W + `VMD_PRB_W + `VMD_SYM_W + 4 + 4 + DATA_W;
-  localparam GROUP_W = `VMD_SLOT_W + STAGE_AW + `VMD_SYM_W + `VMD_PRB_W + 1;
+  localparam LANES = 8;
+  localparam TAG_W = $clog2(GROUP_DEPTH);
+  localparam CREDIT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam COUNT_W = $clog2(QUEUE_DEPTH) + 1;
   localparam [STAGE_AW:0] RING_BEATS = 1 << STAGE_AW;
-  localparam CREDIT_W = $clog2(GROUP_DEPTH + 1);
-  localparam [CREDIT_W-1:0] GROUP_CREDITS = GROUP_DEPTH;
-  localparam WRITES = 2 * LANES;
-  localparam STEP_W = $clog2(WRITES);
+  localparam [TAG_W:0] GROUP_ENTRIES = GROUP_DEPTH;
+  localparam [CREDIT_W:0] QUEUE_ROOM = QUEUE_DEPTH;
 
-  // Input skid FIFO
-  wire in_push;
-  wire in_ready;
-  wire head_valid;
-  wire head_pop;
+  // Input queue
+  wire            in_push;
+  wire            in_ready;
+  wire            head_valid;
+  wire            head_pop;
   wire [IN_W-1:0] head_data;
-
-  wire [1:0] in_count;
-  reg        llr_ready_reg;
+  wire [     1:0] in_count;
+  reg             llr_ready_reg;
 
   // Register the ready from the queue fill of the next cycle. Under abort every word is taken
   // and dropped. The ready follows the abort level a cycle late, which only delays the drain,
   // because the flush that ends an abort comes while the demapper holds no word.
-  wire [1:0] in_count_next = flush ? 2'd0 : in_count + {1'b0, in_push} - {1'b0, head_pop};
+  wire [     1:0] in_count_next = flush ? 2'd0 : in_count + {1'b0, in_push} - {1'b0, head_pop};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -84,12 +84,6 @@ module vmd_wr_stage #(
 
   assign llr_ready = llr_ready_reg;
   assign in_push   = llr_valid && llr_ready_reg && !abort && in_ready;
-
-  // Occupancy and full flags that this unit does not need
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] unused_group_count;
-  wire       unused_group_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   vmd_fifo #(
       .WIDTH(IN_W),
@@ -123,397 +117,319 @@ module vmd_wr_stage #(
   wire [ `VMD_SYM_W-1:0] head_symbol = head_data[DATA_W+8+:`VMD_SYM_W];
   wire [            3:0] head_layer0 = head_data[DATA_W+4+:4];
   wire [            3:0] head_layers = head_data[DATA_W+:4];
-  wire [     DATA_W-1:0] head_word = head_data[DATA_W-1:0];
+  wire [            3:0] head_word_last = head_layer0 + head_layers - 4'd1;
+  wire [           63:0] head_layer_ue = table_layer_ue[64*head_slot+:64];
 
-  // Split the head word at UE boundaries, LANES segments per cycle
-  reg  [            2:0] split_reg;
-  reg                    in_group_reg;
-  reg  [   STAGE_AW-1:0] next_base_reg;
-  reg  [     STAGE_AW:0] ring_used_reg;
-  reg  [   CREDIT_W-1:0] credits_used_reg;
-  reg                    hold_reg;
+  // Decode 1: UEs of the word's first and last layer
+  reg                    d1_valid_reg;
+  reg                    d1_job_end_reg;
+  reg                    d1_group_last_reg;
+  reg  [`VMD_SLOT_W-1:0] d1_slot_reg;
+  reg  [ `VMD_PRB_W-1:0] d1_prb_reg;
+  reg  [ `VMD_SYM_W-1:0] d1_symbol_reg;
+  reg  [            3:0] d1_layer0_reg;
+  reg  [            3:0] d1_word_last_reg;
+  reg  [            3:0] d1_ue_first_reg;
+  reg  [            3:0] d1_ue_last_reg;
+  reg  [     DATA_W-1:0] d1_word_reg;
 
-  wire [           63:0] slot_layer_ue = table_layer_ue[64*head_slot+:64];
-  wire [           63:0] slot_layer_end = table_layer_end[64*head_slot+:64];
-  wire [           63:0] slot_layer_qm = table_layer_qm[64*head_slot+:64];
-  wire [            3:0] word_last = head_layer0 + head_layers - 4'd1;
+  wire                   d2_load;
+  wire                   d1_free = !d1_valid_reg || d2_load;
+  wire                   d1_load = head_valid && !abort && d1_free;
 
-  reg  [    4*LANES-1:0] cut_first;
-  reg  [    4*LANES-1:0] cut_last;
-  reg  [      LANES-1:0] cut_on;
-  reg  [            3:0] cut_cursor;
-  reg  [            3:0] cut_ue_last;
-  reg  [            3:0] taken_last;
-  reg                    cut_open;
-
-  // Walk the segments from the split point; each ends at its UE's last layer or the word's
-  always @(*) begin : cut_walk
-    integer k;
-    cut_cursor = head_layer0 + {1'b0, split_reg};
-    cut_open   = 1'b1;
-    taken_last = cut_cursor;
-    for (k = 0; k < LANES; k = k + 1) begin
-      cut_on[k]    = cut_open;
-      cut_first[4*k+:4] = cut_cursor;
-      cut_ue_last  = slot_layer_end[4*cut_cursor+:4];
-      cut_last[4*k+:4]  = (cut_ue_last < word_last) ? cut_ue_last : word_last;
-      if (cut_open) taken_last = cut_last[4*k+:4];
-      cut_open   = cut_open && (cut_last[4*k+:4] != word_last);
-      cut_cursor = cut_last[4*k+:4] + 4'd1;
-    end
-  end
-
-  wire              word_done = (taken_last == word_last);
-  wire [       2:0] split_next = taken_last[2:0] - head_layer0[2:0] + 3'd1;
-  wire              group_start = !head_job_end && !in_group_reg;
-  wire              needs_credit = head_job_end || group_start;
-  wire              credit_ok = !needs_credit || (credits_used_reg != GROUP_CREDITS);
-  wire [       5:0] group_beats = table_group_beats[6*head_slot+:6];
-  wire [STAGE_AW:0] ring_need = ring_used_reg + group_beats;
-  wire              ring_ok = !group_start || (ring_need <= RING_BEATS);
-  wire              advance = !hold_reg;
-  wire              emit = head_valid && !abort && advance && credit_ok && ring_ok;
-  wire              group_pop;
-
-  assign head_pop = head_valid && (abort || (emit && (head_job_end || word_done)));
-
-  // Segment stage
-  reg                   seg_valid_reg;
-  reg                   seg_end_reg;
-  reg                   seg_group_last_reg;
-  reg [`VMD_SLOT_W-1:0] seg_slot_reg;
-  reg [   STAGE_AW-1:0] seg_base_reg;
-  reg [ `VMD_SYM_W-1:0] seg_symbol_reg;
-  reg [ `VMD_PRB_W-1:0] seg_prb_reg;
-  reg [     DATA_W-1:0] seg_word_reg;
-  reg [      LANES-1:0] seg_on_reg;
-  reg [            3:0] seg_ue_reg         [0:LANES-1];
-  reg [            2:0] seg_index_reg      [0:LANES-1];
-  reg [            3:0] seg_count_reg      [0:LANES-1];
-  reg [            3:0] seg_qm_reg         [0:LANES-1];
-  reg [   STAGE_AW-1:0] group_base_reg;
+  assign head_pop = head_valid && (abort || d1_free);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      split_reg      <= 3'd0;
+      d1_valid_reg <= 1'b0;
+    end else if (d1_free) begin
+      d1_valid_reg <= d1_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d1_load) begin
+      d1_job_end_reg    <= head_job_end;
+      d1_group_last_reg <= head_group_last;
+      d1_slot_reg       <= head_slot;
+      d1_prb_reg        <= head_prb;
+      d1_symbol_reg     <= head_symbol;
+      d1_layer0_reg     <= head_layer0;
+      d1_word_last_reg  <= head_word_last;
+      d1_ue_first_reg   <= head_layer_ue[4*head_layer0+:4];
+      d1_ue_last_reg    <= head_layer_ue[4*head_word_last+:4];
+      d1_word_reg       <= head_data[DATA_W-1:0];
+    end
+  end
+
+  // Decode 2: the segment of every lane; lane m serves the word's UE u with u mod 8 = m
+  wire [           63:0] d1_ue_first_table = table_ue_first[64*d1_slot_reg+:64];
+  wire [           63:0] d1_ue_last_table = table_ue_last[64*d1_slot_reg+:64];
+  wire [           63:0] d1_ue_qm_table = table_ue_qm[64*d1_slot_reg+:64];
+
+  wire [      LANES-1:0] decode_on;
+  wire [    4*LANES-1:0] decode_ue;
+  wire [    3*LANES-1:0] decode_first;
+  wire [    4*LANES-1:0] decode_qm;
+  wire [    7*LANES-1:0] decode_length;
+  wire [    5*LANES-1:0] decode_offset;
+  wire [UE_BYTES_W*LANES-1:0] decode_bytes;
+
+  genvar gm;
+  generate
+    for (gm = 0; gm < LANES; gm = gm + 1) begin : g_decode
+      localparam [2:0] LANE = gm;
+      wire [2:0] delta = LANE - d1_ue_first_reg[2:0];
+      wire [4:0] ue_wide = {1'b0, d1_ue_first_reg} + {2'b00, delta};
+      wire [3:0] ue = ue_wide[3:0];
+      wire [3:0] first_layer = d1_ue_first_table[4*ue+:4];
+      wire [3:0] last_layer = d1_ue_last_table[4*ue+:4];
+      wire [3:0] qm = d1_ue_qm_table[4*ue+:4];
+      wire [3:0] segment_first = (first_layer > d1_layer0_reg) ? first_layer : d1_layer0_reg;
+      wire [3:0] segment_last = (last_layer < d1_word_last_reg) ? last_layer : d1_word_last_reg;
+      wire [6:0] count = {3'd0, segment_last - segment_first + 4'd1};
+
+      assign decode_on[gm] = !d1_job_end_reg && (ue_wide <= {1'b0, d1_ue_last_reg});
+      assign decode_ue[4*gm+:4] = ue;
+      assign decode_first[3*gm+:3] = segment_first[2:0] - d1_layer0_reg[2:0];
+      assign decode_qm[4*gm+:4] = qm;
+      assign decode_length[7*gm+:7] = (qm == 4'd2) ? (count << 1) :
+                                      (qm == 4'd4) ? (count << 2) :
+                                      (qm == 4'd6) ? ((count << 2) + (count << 1)) : (count << 3);
+      assign decode_offset[5*gm+:5] = table_ue_offset[5*(16*d1_slot_reg+ue)+:5];
+      assign decode_bytes[UE_BYTES_W*gm+:UE_BYTES_W] =
+          table_ue_bytes[UE_BYTES_W*(16*d1_slot_reg+ue)+:UE_BYTES_W];
+    end
+  endgenerate
+
+  reg                         d2_valid_reg;
+  reg                         d2_job_end_reg;
+  reg                         d2_group_last_reg;
+  reg     [`VMD_SLOT_W-1:0]   d2_slot_reg;
+  reg     [ `VMD_PRB_W-1:0]   d2_prb_reg;
+  reg     [ `VMD_SYM_W-1:0]   d2_symbol_reg;
+  reg     [            5:0]   d2_group_beats_reg;
+  reg     [     DATA_W-1:0]   d2_word_reg;
+  reg     [      LANES-1:0]   d2_on_reg;
+  reg     [    4*LANES-1:0]   d2_ue_reg;
+  reg     [    3*LANES-1:0]   d2_first_reg;
+  reg     [    4*LANES-1:0]   d2_qm_reg;
+  reg     [    7*LANES-1:0]   d2_length_reg;
+  reg     [    5*LANES-1:0]   d2_offset_reg;
+  reg [UE_BYTES_W*LANES-1:0]  d2_bytes_reg;
+
+  wire                        d2_take;
+  wire                        d2_free = !d2_valid_reg || d2_take;
+
+  assign d2_load = d1_valid_reg && d2_free;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      d2_valid_reg <= 1'b0;
+    end else if (d2_free) begin
+      d2_valid_reg <= d1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d2_load) begin
+      d2_job_end_reg     <= d1_job_end_reg;
+      d2_group_last_reg  <= d1_group_last_reg;
+      d2_slot_reg        <= d1_slot_reg;
+      d2_prb_reg         <= d1_prb_reg;
+      d2_symbol_reg      <= d1_symbol_reg;
+      d2_group_beats_reg <= table_group_beats[6*d1_slot_reg+:6];
+      d2_word_reg        <= d1_word_reg;
+      d2_on_reg          <= decode_on;
+      d2_ue_reg          <= decode_ue;
+      d2_first_reg       <= decode_first;
+      d2_qm_reg          <= decode_qm;
+      d2_length_reg      <= decode_length;
+      d2_offset_reg      <= decode_offset;
+      d2_bytes_reg       <= decode_bytes;
+    end
+  end
+
+  // Acceptance state
+  reg  [UE_BYTES_W-1:0] fill_reg           [0:15];
+  reg  [  CREDIT_W-1:0] credit_used_reg    [0:LANES-1];
+  reg                   in_group_reg;
+  reg  [  STAGE_AW-1:0] next_base_reg;
+  reg  [  STAGE_AW-1:0] group_base_reg;
+  reg  [     TAG_W-1:0] group_tag_reg;
+  reg  [    STAGE_AW:0] ring_used_reg;
+  reg  [     TAG_W-1:0] table_head_reg;
+  reg  [     TAG_W-1:0] table_tail_reg;
+  reg  [       TAG_W:0] table_count_reg;
+
+  wire                  group_start = !d2_job_end_reg && !in_group_reg;
+  wire                  needs_entry = d2_job_end_reg || group_start;
+  wire                  entry_ok = !needs_entry || (table_count_reg != GROUP_ENTRIES);
+  wire [    STAGE_AW:0] ring_need = ring_used_reg + {{(STAGE_AW - 5) {1'b0}}, d2_group_beats_reg};
+  wire                  ring_ok = !group_start || (ring_need <= RING_BEATS);
+  wire [  STAGE_AW-1:0] word_base = group_start ? next_base_reg : group_base_reg;
+  wire [     TAG_W-1:0] word_tag = group_start ? table_tail_reg : group_tag_reg;
+
+  // Per lane: position in the chunk, beat writes and credits
+  wire [         LANES-1:0] lane_ok;
+  wire [         LANES-1:0] lane_full;
+  wire [         LANES-1:0] lane_end;
+  wire [         LANES-1:0] lane_write0;
+  wire [         LANES-1:0] lane_write1;
+  wire [       6*LANES-1:0] lane_pos;
+  wire [ STAGE_AW*LANES-1:0] lane_addr;
+  wire [UE_BYTES_W*LANES-1:0] lane_sum;
+  wire [       2*LANES-1:0] lane_need;
+  wire                      accept;
+
+  generate
+    for (gm = 0; gm < LANES; gm = gm + 1) begin : g_accept
+      wire                  ue_high = d2_ue_reg[4*gm+3];
+      wire [UE_BYTES_W-1:0] fill = ue_high ? fill_reg[gm+8] : fill_reg[gm];
+      wire [           6:0] length = d2_length_reg[7*gm+:7];
+      wire [           6:0] reach = {1'b0, fill[5:0]} + length;
+      wire [UE_BYTES_W-1:0] sum = fill + {{(UE_BYTES_W - 7) {1'b0}}, length};
+      wire                  chunk_end = (sum == d2_bytes_reg[UE_BYTES_W*gm+:UE_BYTES_W]);
+      wire                  on = d2_on_reg[gm];
+      wire [    CREDIT_W:0] used = {1'b0, credit_used_reg[gm]};
+
+      assign lane_pos[6*gm+:6] = fill[5:0];
+      assign lane_full[gm] = reach[6];
+      assign lane_end[gm] = chunk_end;
+      assign lane_sum[UE_BYTES_W*gm+:UE_BYTES_W] = sum;
+      assign lane_write0[gm] = on && (reach[6] || chunk_end);
+      assign lane_write1[gm] = on && chunk_end && (reach > 7'd64);
+      assign lane_need[2*gm+:2] = {1'b0, lane_write0[gm]} + {1'b0, lane_write1[gm]};
+      assign lane_ok[gm] = (used + {{(CREDIT_W - 1) {1'b0}}, lane_need[2*gm+:2]}) <= QUEUE_ROOM;
+      assign lane_addr[STAGE_AW*gm+:STAGE_AW] = word_base +
+          {{(STAGE_AW - 5) {1'b0}}, d2_offset_reg[5*gm+:5]} +
+          {{(STAGE_AW - UE_BYTES_W + 6) {1'b0}}, fill[UE_BYTES_W-1:6]};
+    end
+  endgenerate
+
+  assign accept  = d2_valid_reg && !abort && (&lane_ok) && entry_ok && ring_ok;
+  assign d2_take = d2_valid_reg && (abort || accept);
+
+  wire claim = accept && group_start;
+  wire alloc = accept && needs_entry;
+
+  // Move the fill of each UE of the word, back to zero at its chunk's end
+  always @(posedge clk) begin : fill_update
+    integer u;
+    for (u = 0; u < 16; u = u + 1) begin
+      if (!rst_n || flush) begin
+        fill_reg[u] <= {UE_BYTES_W{1'b0}};
+      end else if (accept && d2_on_reg[u%LANES] && (d2_ue_reg[4*(u%LANES)+3] == (u >= LANES))) begin
+        fill_reg[u] <= lane_end[u%LANES] ? {UE_BYTES_W{1'b0}} :
+            lane_sum[UE_BYTES_W*(u%LANES)+:UE_BYTES_W];
+      end
+    end
+  end
+
+  // Open and close groups, claim ring space
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
       in_group_reg   <= 1'b0;
       next_base_reg  <= {STAGE_AW{1'b0}};
       group_base_reg <= {STAGE_AW{1'b0}};
-      seg_valid_reg  <= 1'b0;
-    end else if (advance) begin
-      seg_valid_reg <= emit;
-      if (emit) begin
-        split_reg <= (head_job_end || word_done) ? 3'd0 : split_next;
-        if (group_start) begin
-          in_group_reg   <= 1'b1;
-          next_base_reg  <= next_base_reg + group_beats;
-          group_base_reg <= next_base_reg;
-        end else if (head_group_last && word_done) begin
-          in_group_reg <= 1'b0;
-        end
-      end else if (abort) begin
-        split_reg <= 3'd0;
+      group_tag_reg  <= {TAG_W{1'b0}};
+      ring_used_reg  <= {(STAGE_AW + 1) {1'b0}};
+    end else begin
+      if (accept && !d2_job_end_reg) in_group_reg <= !d2_group_last_reg;
+      if (claim) begin
+        next_base_reg  <= next_base_reg + {{(STAGE_AW - 6) {1'b0}}, d2_group_beats_reg};
+        group_base_reg <= next_base_reg;
+        group_tag_reg  <= table_tail_reg;
       end
+      ring_used_reg <= ring_used_reg +
+          (claim ? {{(STAGE_AW - 5) {1'b0}}, d2_group_beats_reg} : {(STAGE_AW + 1) {1'b0}}) -
+          (release_valid ? {{(STAGE_AW - 4) {1'b0}}, release_beats} : {(STAGE_AW + 1) {1'b0}});
     end
   end
 
-  always @(posedge clk) begin : seg_load
-    integer k;
-    if (advance && emit) begin
-      seg_end_reg        <= head_job_end;
-      seg_group_last_reg <= head_group_last && word_done;
-      seg_slot_reg       <= head_slot;
-      seg_base_reg       <= group_start ? next_base_reg : group_base_reg;
-      seg_symbol_reg     <= head_symbol;
-      seg_prb_reg        <= head_prb;
-      seg_word_reg       <= head_word;
-      seg_on_reg         <= cut_on & {LANES{!head_job_end}};
-      for (k = 0; k < LANES; k = k + 1) begin
-        seg_ue_reg[k]    <= slot_layer_ue[4*cut_first[4*k+:4]+:4];
-        seg_index_reg[k] <= cut_first[4*k+:3] - head_layer0[2:0];
-        seg_count_reg[k] <= cut_last[4*k+:4] - cut_first[4*k+:4] + 4'd1;
-        seg_qm_reg[k]    <= slot_layer_qm[4*cut_first[4*k+:4]+:4];
-      end
-    end
-  end
-
-  // Ring space and group queue credits; the W channel reads the ring in order
-  wire claim = advance && emit && group_start;
+  // Word for the lanes' compaction stage
+  reg [DATA_W-1:0] c_word_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      ring_used_reg    <= {(STAGE_AW + 1) {1'b0}};
-      credits_used_reg <= {CREDIT_W{1'b0}};
-    end else begin
-      ring_used_reg <= ring_used_reg + (claim ? {1'b0, group_beats} : 7'd0) -
-          (release_valid ? {2'b00, release_beats} : 7'd0);
-      credits_used_reg <= credits_used_reg + (advance && emit && needs_credit) - group_pop;
-    end
+    if (accept) c_word_reg <= d2_word_reg;
   end
 
-  // Placement and merge stage registers
-  reg                       place_valid_reg;
-  reg                       place_end_reg;
-  reg                       place_group_last_reg;
-  reg     [`VMD_SLOT_W-1:0] place_slot_reg;
-  reg     [   STAGE_AW-1:0] place_base_reg;
-  reg     [ `VMD_SYM_W-1:0] place_symbol_reg;
-  reg     [ `VMD_PRB_W-1:0] place_prb_reg;
-  reg     [      LANES-1:0] place_on_reg;
-  reg     [      LANES-1:0] place_chunk_end_reg;
-  reg     [            3:0] place_ue_reg         [0:LANES-1];
-  reg     [            5:0] place_lane_reg       [0:LANES-1];
-  reg     [            6:0] place_len_reg        [0:LANES-1];
-  reg     [   STAGE_AW-1:0] place_addr_reg       [0:LANES-1];
-  reg     [     DATA_W-1:0] place_data_reg       [0:LANES-1];
+  // Gather lanes
+  wire [            LANES-1:0] head_valid_lane;
+  wire [   STAGE_AW*LANES-1:0] head_addr_lane;
+  wire [      TAG_W*LANES-1:0] head_tag_lane;
+  wire [     DATA_W*LANES-1:0] head_data_lane;
+  // Queue fills and two-beat pushes, read only by the checker and the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    COUNT_W*LANES-1:0] queue_count_lane;
+  wire [            LANES-1:0] double_push_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [            LANES-1:0] idle_lane;
+  wire [            LANES-1:0] pop;
 
-  reg                       merge_valid_reg;
-  reg                       merge_end_reg;
-  reg                       merge_group_last_reg;
-  reg     [`VMD_SLOT_W-1:0] merge_slot_reg;
-  reg     [   STAGE_AW-1:0] merge_base_reg;
-  reg     [ `VMD_SYM_W-1:0] merge_symbol_reg;
-  reg     [ `VMD_PRB_W-1:0] merge_prb_reg;
-  reg     [     STEP_W-1:0] merge_last_step_reg;
-  reg     [     STEP_W-1:0] merge_step_reg;
-  reg     [      LANES-1:0] merge_on_reg;
-  reg     [      LANES-1:0] merge_full_reg;
-  reg     [      LANES-1:0] merge_spill_reg;
-  reg     [     WRITES-1:0] merge_writes_reg;
-  reg     [            3:0] merge_ue_reg         [0:LANES-1];
-  reg     [            5:0] merge_lane_reg       [0:LANES-1];
-  reg     [   STAGE_AW-1:0] merge_addr_reg       [0:LANES-1];
-  reg     [     DATA_W-1:0] merge_data_reg       [0:LANES-1];
-
-  // Fill position of every UE's chunk
-  reg     [ UE_BYTES_W-1:0] fill_reg             [     0:15];
-  wire    [ UE_BYTES_W-1:0] seg_next             [0:LANES-1];
-  wire    [ UE_BYTES_W-1:0] seg_pos              [0:LANES-1];
-  wire    [            6:0] seg_len              [0:LANES-1];
-  wire    [     DATA_W-1:0] compact              [0:LANES-1];
-  wire    [      LANES-1:0] seg_chunk_end;
-  wire    [   STAGE_AW-1:0] seg_addr             [0:LANES-1];
-  wire    [     DATA_W-1:0] rotated              [0:LANES-1];
-  wire    [            6:0] reach                [0:LANES-1];
-  wire    [     DATA_W-1:0] merged               [0:LANES-1];
-  wire    [     DATA_W-1:0] partial_flat         [     0:15];
-  wire    [      LANES-1:0] place_full;
-  wire    [      LANES-1:0] place_spill;
-  integer                   ue;
-
-  genvar gb;
-  genvar gl;
   generate
-    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-
-      // Compact the segment's layers to Qm bytes each
-      wire [DATA_W-1:0] shifted = seg_word_reg >> (64 * seg_index_reg[gl]);
-
-      for (gb = 0; gb < BYTES; gb = gb + 1) begin : g_pack
-        localparam SRC2 = 8 * (gb / 2) + gb % 2;
-        localparam SRC4 = 8 * (gb / 4) + gb % 4;
-        localparam SRC6 = 8 * (gb / 6) + gb % 6;
-        wire [7:0] qpsk = (SRC2 < BYTES) ? shifted[8*(SRC2%BYTES)+:8] : 8'd0;
-        wire [7:0] qam16 = (SRC4 < BYTES) ? shifted[8*(SRC4%BYTES)+:8] : 8'd0;
-        wire [7:0] qam64 = (SRC6 < BYTES) ? shifted[8*(SRC6%BYTES)+:8] : 8'd0;
-        assign compact[gl][8*gb+:8] = (seg_qm_reg[gl] == 4'd2) ? qpsk :
-                                      (seg_qm_reg[gl] == 4'd4) ? qam16 :
-                                      (seg_qm_reg[gl] == 4'd6) ? qam64 : shifted[8*gb+:8];
-      end
-
-      // Place the segment in its UE chunk
-      wire [UE_BYTES_W-1:0] chunk_bytes =
-          table_ue_bytes[UE_BYTES_W*(16*seg_slot_reg+seg_ue_reg[gl])+:UE_BYTES_W];
-      wire [4:0] chunk_offset = table_ue_offset[5*(16*seg_slot_reg+seg_ue_reg[gl])+:5];
-
-      assign seg_len[gl] = seg_count_reg[gl] * seg_qm_reg[gl];
-      assign seg_pos[gl] = fill_reg[seg_ue_reg[gl]];
-      assign seg_next[gl] = seg_pos[gl] + {{(UE_BYTES_W - 7) {1'b0}}, seg_len[gl]};
-      assign seg_chunk_end[gl] = (seg_next[gl] == chunk_bytes);
-      assign seg_addr[gl] = seg_base_reg + chunk_offset + seg_pos[gl][UE_BYTES_W-1:6];
-
-      always @(posedge clk) begin
-        if (advance && seg_valid_reg) begin
-          place_ue_reg[gl]   <= seg_ue_reg[gl];
-          place_lane_reg[gl] <= seg_pos[gl][5:0];
-          place_len_reg[gl]  <= seg_len[gl];
-          place_addr_reg[gl] <= seg_addr[gl];
-          place_data_reg[gl] <= compact[gl];
-        end
-      end
-
-      // Rotate the segment to its byte lanes
-      assign rotated[gl] = (place_data_reg[gl] << (8 * place_lane_reg[gl])) |
-          (place_data_reg[gl] >> (DATA_W - 8 * place_lane_reg[gl]));
-      assign reach[gl] = {1'b0, place_lane_reg[gl]} + place_len_reg[gl];
-      assign place_full[gl] = (reach[gl] >= 7'd64);
-      assign place_spill[gl] = (reach[gl] > 7'd64);
-
-      always @(posedge clk) begin
-        if (advance && place_valid_reg) begin
-          merge_ue_reg[gl]   <= place_ue_reg[gl];
-          merge_lane_reg[gl] <= place_lane_reg[gl];
-          merge_addr_reg[gl] <= place_addr_reg[gl];
-          merge_data_reg[gl] <= rotated[gl];
-        end
-      end
-
-      // Merge with the UE's partial beat
-      wire [DATA_W-1:0] partial = partial_flat[merge_ue_reg[gl]];
-      wire [ BYTES-1:0] keep = ~({BYTES{1'b1}} << merge_lane_reg[gl]);
-
-      for (gb = 0; gb < BYTES; gb = gb + 1) begin : g_merge
-        assign merged[gl][8*gb+:8] = keep[gb] ? partial[8*gb+:8] : merge_data_reg[gl][8*gb+:8];
-      end
+    for (gm = 0; gm < LANES; gm = gm + 1) begin : g_lane
+      vmd_wr_lane #(
+          .STAGE_AW   (STAGE_AW),
+          .TAG_W      (TAG_W),
+          .QUEUE_DEPTH(QUEUE_DEPTH)
+      ) u_lane (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .flush        (flush),
+          .issue        (accept && d2_on_reg[gm]),
+          .issue_ue_high(d2_ue_reg[4*gm+3]),
+          .issue_first  (d2_first_reg[3*gm+:3]),
+          .issue_qm     (d2_qm_reg[4*gm+:4]),
+          .issue_pos    (lane_pos[6*gm+:6]),
+          .issue_full   (lane_full[gm]),
+          .issue_write0 (lane_write0[gm]),
+          .issue_write1 (lane_write1[gm]),
+          .issue_addr   (lane_addr[STAGE_AW*gm+:STAGE_AW]),
+          .issue_tag    (word_tag),
+          .word         (c_word_reg),
+          .head_valid   (head_valid_lane[gm]),
+          .head_addr    (head_addr_lane[STAGE_AW*gm+:STAGE_AW]),
+          .head_tag     (head_tag_lane[TAG_W*gm+:TAG_W]),
+          .head_data    (head_data_lane[DATA_W*gm+:DATA_W]),
+          .head_pop     (pop[gm]),
+          .queue_count  (queue_count_lane[COUNT_W*gm+:COUNT_W]),
+          .double_push  (double_push_lane[gm]),
+          .idle         (idle_lane[gm])
+      );
     end
   endgenerate
 
-  // Advance the fill of every UE in the segment stage; the segments of a word own distinct UEs
-  always @(posedge clk) begin : fill_update
-    integer k;
-    if (!rst_n || flush) begin
-      for (ue = 0; ue < 16; ue = ue + 1) fill_reg[ue] <= {UE_BYTES_W{1'b0}};
-    end else if (advance && seg_valid_reg && !seg_end_reg) begin
-      for (ue = 0; ue < 16; ue = ue + 1) begin
-        if (seg_group_last_reg) begin
-          fill_reg[ue] <= {UE_BYTES_W{1'b0}};
-        end else begin
-          for (k = 0; k < LANES; k = k + 1) begin
-            if (seg_on_reg[k] && (seg_ue_reg[k] == ue[3:0])) fill_reg[ue] <= seg_next[k];
-          end
-        end
-      end
+  // Write the oldest group's beat of the lowest lane, or any lane's beat if none is of that group
+  wire [LANES-1:0] head_oldest;
+
+  generate
+    for (gm = 0; gm < LANES; gm = gm + 1) begin : g_oldest
+      assign head_oldest[gm] = head_valid_lane[gm] &&
+          (head_tag_lane[TAG_W*gm+:TAG_W] == table_head_reg);
     end
-  end
+  endgenerate
 
-  // List the beat writes of the pass in lane order: a full beat or a chunk end, then a spill
-  reg [WRITES-1:0] place_writes;
-  reg [       3:0] place_write_count;
+  wire [LANES-1:0] candidates = (head_oldest != {LANES{1'b0}}) ? head_oldest : head_valid_lane;
+  wire             write_any = (head_valid_lane != {LANES{1'b0}});
 
-  always @(*) begin : write_list
+  assign pop = candidates & ~(candidates - {{(LANES - 1) {1'b0}}, 1'b1});
+
+  reg [  DATA_W-1:0] pick_data;
+  reg [STAGE_AW-1:0] pick_addr;
+  reg [   TAG_W-1:0] pick_tag;
+
+  always @(*) begin : pick_mux
     integer k;
-    place_write_count = 4'd0;
+    pick_data = {DATA_W{1'b0}};
+    pick_addr = {STAGE_AW{1'b0}};
+    pick_tag  = {TAG_W{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
-      place_writes[2*k] = place_on_reg[k] && (place_full[k] || place_chunk_end_reg[k]);
-      place_writes[2*k+1] = place_on_reg[k] && place_spill[k] && place_chunk_end_reg[k];
-      place_write_count = place_write_count + {3'd0, place_writes[2*k]} +
-          {3'd0, place_writes[2*k+1]};
+      pick_data = pick_data | (head_data_lane[DATA_W*k+:DATA_W] & {DATA_W{pop[k]}});
+      pick_addr = pick_addr | (head_addr_lane[STAGE_AW*k+:STAGE_AW] & {STAGE_AW{pop[k]}});
+      pick_tag  = pick_tag | (head_tag_lane[TAG_W*k+:TAG_W] & {TAG_W{pop[k]}});
     end
   end
-
-  wire [STEP_W-1:0] place_last_step = (place_write_count == 4'd0) ? {STEP_W{1'b0}} :
-      place_write_count[STEP_W-1:0] - 1'b1;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      place_valid_reg <= 1'b0;
-      merge_valid_reg <= 1'b0;
-    end else if (advance) begin
-      place_valid_reg <= seg_valid_reg;
-      merge_valid_reg <= place_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance && seg_valid_reg) begin
-      place_end_reg        <= seg_end_reg;
-      place_group_last_reg <= seg_group_last_reg;
-      place_slot_reg       <= seg_slot_reg;
-      place_base_reg       <= seg_base_reg;
-      place_symbol_reg     <= seg_symbol_reg;
-      place_prb_reg        <= seg_prb_reg;
-      place_on_reg         <= seg_on_reg;
-      place_chunk_end_reg  <= seg_chunk_end;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance && place_valid_reg) begin
-      merge_end_reg        <= place_end_reg;
-      merge_group_last_reg <= place_group_last_reg;
-      merge_slot_reg       <= place_slot_reg;
-      merge_base_reg       <= place_base_reg;
-      merge_symbol_reg     <= place_symbol_reg;
-      merge_prb_reg        <= place_prb_reg;
-      merge_last_step_reg  <= place_end_reg ? {STEP_W{1'b0}} : place_last_step;
-      merge_on_reg         <= place_on_reg;
-      merge_full_reg       <= place_full;
-      merge_spill_reg      <= place_spill;
-      merge_writes_reg     <= place_writes;
-    end
-  end
-
-  // Hold the pipeline while the pass's beat writes take more than one cycle
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      hold_reg       <= 1'b0;
-      merge_step_reg <= {STEP_W{1'b0}};
-    end else if (advance) begin
-      hold_reg       <= place_valid_reg && !place_end_reg && (place_last_step != {STEP_W{1'b0}});
-      merge_step_reg <= {STEP_W{1'b0}};
-    end else begin
-      hold_reg       <= (merge_step_reg + 1'b1 != merge_last_step_reg);
-      merge_step_reg <= merge_step_reg + 1'b1;
-    end
-  end
-
-  // Update the partial beats once, in the pass's last cycle
-  wire merge_data = merge_valid_reg && !merge_end_reg && advance;
-
-  genvar gu;
-  generate
-    for (gu = 0; gu < 16; gu = gu + 1) begin : g_partial
-      reg [DATA_W-1:0] partial_reg;
-      reg              hit;
-      reg [DATA_W-1:0] update;
-
-      // Take the one lane that holds this UE, if any
-      always @(*) begin : lane_hit
-        integer k;
-        hit    = 1'b0;
-        update = partial_reg;
-        for (k = 0; k < LANES; k = k + 1) begin
-          if (merge_on_reg[k] && (merge_ue_reg[k] == gu)) begin
-            hit = 1'b1;
-            if (!merge_full_reg[k]) update = merged[k];
-            else if (merge_spill_reg[k]) update = merge_data_reg[k];
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (merge_data && hit) partial_reg <= update;
-      end
-
-      assign partial_flat[gu] = partial_reg;
-    end
-  endgenerate
-
-  // Write one beat per cycle, the write whose rank in the list equals the step
-  reg                write_any_next;
-  reg [STAGE_AW-1:0] write_addr;
-  reg [  DATA_W-1:0] write_data;
-  reg [  STEP_W-1:0] write_rank;
-
-  always @(*) begin : write_select
-    integer k;
-    write_any_next = 1'b0;
-    write_addr     = merge_addr_reg[0];
-    write_data     = merged[0];
-    write_rank     = {STEP_W{1'b0}};
-    for (k = 0; k < WRITES; k = k + 1) begin
-      if (merge_writes_reg[k]) begin
-        if (write_rank == merge_step_reg) begin
-          write_any_next = 1'b1;
-          write_addr     = merge_addr_reg[k/2] + {{(STAGE_AW - 1) {1'b0}}, k[0]};
-          write_data     = k[0] ? merge_data_reg[k/2] : merged[k/2];
-        end
-        write_rank = write_rank + 1'b1;
-      end
-    end
-  end
-
-  wire write_any = merge_valid_reg && !merge_end_reg && write_any_next;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -525,31 +441,71 @@ module vmd_wr_stage #(
 
   always @(posedge clk) begin
     if (write_any) begin
-      stage_wr_addr <= write_addr;
-      stage_wr_data <= write_data;
+      stage_wr_addr <= pick_addr;
+      stage_wr_data <= pick_data;
     end
   end
 
-  // Queue finished groups and job ends
-  wire group_push = advance && merge_valid_reg && (merge_end_reg || merge_group_last_reg);
+  // Return a lane's credit with its write
+  always @(posedge clk) begin : credit_update
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (!rst_n || flush) begin
+        credit_used_reg[k] <= {CREDIT_W{1'b0}};
+      end else begin
+        credit_used_reg[k] <= credit_used_reg[k] +
+            (accept ? {{(CREDIT_W - 2) {1'b0}}, lane_need[2*k+:2]} : {CREDIT_W{1'b0}}) -
+            {{(CREDIT_W - 1) {1'b0}}, pop[k]};
+      end
+    end
+  end
 
-  vmd_fifo #(
-      .WIDTH(GROUP_W),
-      .DEPTH(GROUP_DEPTH)
-  ) u_group_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (group_push),
-      .in_ready (unused_group_in_ready),
-      .in_data  ({merge_slot_reg, merge_base_reg, merge_symbol_reg, merge_prb_reg, merge_end_reg}),
-      .out_valid(group_valid),
-      .out_ready(group_ready),
-      .out_data ({group_slot, group_base, group_symbol, group_prb, group_job_end}),
-      .count    (unused_group_count)
-  );
+  // Group table, in word order; a group leaves once all its beats are written
+  reg            entry_job_end_reg  [0:GROUP_DEPTH-1];
+  reg [`VMD_SLOT_W-1:0] entry_slot_reg [0:GROUP_DEPTH-1];
+  reg [STAGE_AW-1:0] entry_base_reg [0:GROUP_DEPTH-1];
+  reg [`VMD_SYM_W-1:0] entry_symbol_reg [0:GROUP_DEPTH-1];
+  reg [`VMD_PRB_W-1:0] entry_prb_reg [0:GROUP_DEPTH-1];
+  reg [       5:0] entry_remaining_reg[0:GROUP_DEPTH-1];
 
-  assign group_pop = group_valid && group_ready;
-  assign idle = !head_valid && !seg_valid_reg && !place_valid_reg && !merge_valid_reg;
+  wire group_pop = group_valid && group_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      table_head_reg  <= {TAG_W{1'b0}};
+      table_tail_reg  <= {TAG_W{1'b0}};
+      table_count_reg <= {(TAG_W + 1) {1'b0}};
+    end else begin
+      table_head_reg  <= table_head_reg + {{(TAG_W - 1) {1'b0}}, group_pop};
+      table_tail_reg  <= table_tail_reg + {{(TAG_W - 1) {1'b0}}, alloc};
+      table_count_reg <= table_count_reg + {{TAG_W{1'b0}}, alloc} - {{TAG_W{1'b0}}, group_pop};
+    end
+  end
+
+  always @(posedge clk) begin : entry_update
+    integer e;
+    for (e = 0; e < GROUP_DEPTH; e = e + 1) begin
+      if (alloc && (table_tail_reg == e[TAG_W-1:0])) begin
+        entry_job_end_reg[e]   <= d2_job_end_reg;
+        entry_slot_reg[e]      <= d2_slot_reg;
+        entry_base_reg[e]      <= next_base_reg;
+        entry_symbol_reg[e]    <= d2_symbol_reg;
+        entry_prb_reg[e]       <= d2_prb_reg;
+        entry_remaining_reg[e] <= d2_job_end_reg ? 6'd0 : d2_group_beats_reg;
+      end else if (write_any && (pick_tag == e[TAG_W-1:0])) begin
+        entry_remaining_reg[e] <= entry_remaining_reg[e] - 6'd1;
+      end
+    end
+  end
+
+  assign group_valid = (table_count_reg != {(TAG_W + 1) {1'b0}}) &&
+      (entry_job_end_reg[table_head_reg] || (entry_remaining_reg[table_head_reg] == 6'd0));
+  assign group_slot = entry_slot_reg[table_head_reg];
+  assign group_base = entry_base_reg[table_head_reg];
+  assign group_symbol = entry_symbol_reg[table_head_reg];
+  assign group_prb = entry_prb_reg[table_head_reg];
+  assign group_job_end = entry_job_end_reg[table_head_reg];
+
+  assign idle = !head_valid && !d1_valid_reg && !d2_valid_reg && (&idle_lane) && !stage_wr_en;
 
 endmodule

@@ -2,7 +2,8 @@
 
 module vmd_axi_wr_checker #(
     parameter int BURST_BEATS = 16,
-    parameter int MAX_OUTSTANDING = 32
+    parameter int MAX_OUTSTANDING = 32,
+    parameter int RING_BEATS = 128
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -48,7 +49,7 @@ module vmd_axi_wr_checker #(
     input logic         beat_full,
     // Staging ring
     input logic         ring_claim,
-    input logic [6:0]   ring_used,
+    input logic [7:0]   ring_used,
     input logic         ring_release,
     input logic [4:0]   release_beats
 );
@@ -59,7 +60,9 @@ module vmd_axi_wr_checker #(
   } burst_t;
 
   burst_t aw_queue[$];
+  burst_t w_queue[$];
   int     w_beat = 0;
+  logic [63:0] w_first_strobe = '0;
   int     outstanding = 0;
   int     bursts_written = 0;
   int     responses = 0;
@@ -104,9 +107,9 @@ module vmd_axi_wr_checker #(
   a_group: assert property (@(posedge clk) disable iff (!rst_n) group_push |-> !group_full);
   a_end: assert property (@(posedge clk) disable iff (!rst_n) end_push |-> !end_full);
   a_beat: assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> !beat_full);
-  a_ring_bound: assert property (@(posedge clk) disable iff (!rst_n) ring_used <= 7'd64);
+  a_ring_bound: assert property (@(posedge clk) disable iff (!rst_n) ring_used <= RING_BEATS);
   a_ring_release: assert property (@(posedge clk) disable iff (!rst_n)
-      ring_release |-> release_beats != 0 && {2'b00, release_beats} <= ring_used);
+      ring_release |-> release_beats != 0 && {3'b000, release_beats} <= ring_used);
 
   // A job's SINR records precede its end marker, which closes the job's data writes
   logic [3:0] ended = '0;
@@ -123,38 +126,43 @@ module vmd_axi_wr_checker #(
   a_sinr_before_end: assert property (@(posedge clk) disable iff (!rst_n)
       sinr_valid && sinr_ready |-> !ended[sinr_slot]);
 
-  // Pair W beats and responses with their addresses
-  always @(posedge clk) begin
+  // Pair W bursts with their addresses in order; W may run ahead of AW
+  always @(posedge clk) begin : pair_bursts
+    burst_t address;
+    burst_t data;
     if (!rst_n) begin
       aw_queue.delete();
+      w_queue.delete();
       w_beat = 0;
       outstanding = 0;
       bursts_written = 0;
       responses = 0;
     end else begin
       if (w_fire) begin
-        if (aw_queue.size() == 0) begin
-          $error("W beat without an earlier AW");
+        if (w_beat == 0) w_first_strobe = wstrb;
+        if (wlast) begin
+          w_queue.push_back('{address: {w_first_strobe}, beats: w_beat + 1});
+          w_beat = 0;
         end else begin
-          if (wlast != (w_beat == aw_queue[0].beats - 1))
-            $error("WLAST %0d on beat %0d of a %0d-beat burst at %h", wlast, w_beat,
-                   aw_queue[0].beats, aw_queue[0].address);
-          if (w_beat == 0 && (wstrb & ~({64{1'b1}} << aw_queue[0].address[5:0])) != 0)
-            $error("WSTRB %h below the start address %h", wstrb, aw_queue[0].address);
-          if (w_beat == aw_queue[0].beats - 1) begin
-            void'(aw_queue.pop_front());
-            w_beat = 0;
-            bursts_written++;
-          end else begin
-            w_beat++;
-          end
+          w_beat++;
+          if (w_beat > BURST_BEATS) $error("W burst of more than %0d beats", BURST_BEATS);
         end
+      end
+      if (aw_fire) aw_queue.push_back('{address: awaddr, beats: awlen + 1});
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        address = aw_queue.pop_front();
+        data = w_queue.pop_front();
+        if (data.beats != address.beats)
+          $error("W burst of %0d beats for a %0d-beat AW at %h", data.beats, address.beats,
+                 address.address);
+        if ((data.address & ~({64{1'b1}} << address.address[5:0])) != 0)
+          $error("WSTRB %h below the start address %h", data.address, address.address);
+        bursts_written++;
       end
       if (b_fire) begin
         responses++;
-        if (responses > bursts_written) $error("B response before its burst's last W beat");
+        if (responses > bursts_written) $error("B response before its burst's AW and last W beat");
       end
-      if (aw_fire) aw_queue.push_back('{address: awaddr, beats: awlen + 1});
       outstanding += aw_fire - b_fire;
       if (outstanding > MAX_OUTSTANDING)
         $error("%0d bursts outstanding, limit %0d", outstanding, MAX_OUTSTANDING);

@@ -2,7 +2,8 @@
 
 bind vmd_wr_engine vmd_axi_wr_checker #(
     .BURST_BEATS    (BURST_BEATS),
-    .MAX_OUTSTANDING(MAX_OUTSTANDING)
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .RING_BEATS     (STAGE_DEPTH)
 ) u_axi_wr_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -38,8 +39,8 @@ bind vmd_wr_engine vmd_axi_wr_checker #(
     .b_rec_full     (!u_axi.u_b_fifo.in_ready),
     .cmd_push       (u_addr.u_cmd_fifo.in_valid),
     .cmd_full       (!u_addr.u_cmd_fifo.in_ready),
-    .group_push     (u_stage.u_group_fifo.in_valid),
-    .group_full     (!u_stage.u_group_fifo.in_ready),
+    .group_push     (u_stage.alloc),
+    .group_full     (u_stage.table_count_reg == 3'd4),
     .end_push       (u_axi.u_end_fifo.in_valid),
     .end_full       (!u_axi.u_end_fifo.in_ready),
     .beat_push      (u_axi.u_beat_fifo.in_valid),
@@ -48,4 +49,42 @@ bind vmd_wr_engine vmd_axi_wr_checker #(
     .ring_used      (u_stage.ring_used_reg),
     .ring_release   (u_stage.release_valid),
     .release_beats  (u_stage.release_beats)
+);
+
+bind vmd_wr_stage vmd_wr_engine_checker #(
+    .UE_BYTES_W (UE_BYTES_W),
+    .STAGE_AW   (STAGE_AW),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_wr_engine_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .llr_valid    (llr_valid),
+    .llr_ready    (llr_ready),
+    .llr_job_end  (llr_job_end),
+    .d2_take      (d2_take),
+    .d2_valid     (d2_valid_reg),
+    .accept       (accept),
+    .group_start  (group_start),
+    .fill_flat    ({fill_reg[15], fill_reg[14], fill_reg[13], fill_reg[12], fill_reg[11],
+                    fill_reg[10], fill_reg[9], fill_reg[8], fill_reg[7], fill_reg[6],
+                    fill_reg[5], fill_reg[4], fill_reg[3], fill_reg[2], fill_reg[1],
+                    fill_reg[0]}),
+    .lane_need    (lane_need),
+    .credit_flat  ({credit_used_reg[7], credit_used_reg[6], credit_used_reg[5],
+                    credit_used_reg[4], credit_used_reg[3], credit_used_reg[2],
+                    credit_used_reg[1], credit_used_reg[0]}),
+    .queue_count  (queue_count_lane),
+    .head_valid   (head_valid_lane),
+    .pop          (pop),
+    .double_push  (double_push_lane),
+    .alloc        (alloc),
+    .table_count  (table_count_reg),
+    .write_any    (write_any),
+    .pick_tag     (pick_tag),
+    .remaining    ({entry_remaining_reg[3], entry_remaining_reg[2], entry_remaining_reg[1],
+                    entry_remaining_reg[0]}),
+    .group_valid  (group_valid),
+    .group_ready  (group_ready),
+    .group_fields ({group_slot, group_base, group_symbol, group_prb, group_job_end})
 );

@@ -259,9 +259,7 @@ module tb_wr_engine;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_stage.advance && dut.u_stage.merge_valid_reg &&
-          (dut.u_stage.merge_writes_reg & 8'hAA) != 0)
-        spill_writes++;
+      if (dut.u_stage.double_push_lane != 0) spill_writes++;
       if (dut.u_axi.marker_push) markers++;
       if (dut.u_axi.burst_go && !dut.u_axi.burst_last && dut.u_axi.beats != BURST_BEATS) page_splits++;
       if (dut.u_axi.burst_go && dut.u_axi.cur_kind_reg == 2'd1 && dut.u_axi.cur_total_reg == 2)
@@ -831,9 +829,9 @@ module tb_wr_engine;
   endtask
 
   // Cycles per 16-layer group with LLR words back to back, 24 PRBs of 2 symbols, against the
-  // array's 48. The full run covers 1 to 16 UEs of 256QAM and 16 UEs of mixed modulation; the
-  // array run covers 16 one-layer UEs at byte lane 24 and at lane 40, where half the groups need
-  // 48 W beats.
+  // array's 48. The full run covers 1 to 16 UEs of 256QAM and 16 UEs of mixed modulation at byte
+  // lane 24; the array run covers 16 one-layer UEs at lanes 40 and 57, where groups of 48 W beats
+  // alternate with groups of 32.
   task automatic test_rate(bit array_only);
     localparam int GROUPS = 48;
     localparam int ARRAY_GROUP_CYCLES = 48;
@@ -843,13 +841,14 @@ module tb_wr_engine;
     int lanes[$];
     real per_group;
     longint span;
+    string modulation;
     llr_gap = 0;
     full_words = 1;
     mem.set_backpressure(0);
     if (array_only) begin
       ue_counts = '{16, 16};
-      mixes = '{0, 0};
-      lanes = '{24, 40};
+      mixes = '{0, 1};
+      lanes = '{40, 57};
     end else begin
       ue_counts = '{1, 2, 4, 8, 16, 16};
       mixes = '{0, 0, 0, 0, 0, 1};
@@ -863,9 +862,9 @@ module tb_wr_engine;
       wait_completed(i + 1, 100000);
       span = last_w - first_w + 1;
       per_group = real'(span) / real'(GROUPS);
-      $display("rate, 16 layers, %0d UEs %s, LLR_BASE at byte lane %0d: %0d W beats in %0d cycles, %.1f cycles per group",
-               ue_counts[i], mixes[i] ? "of mixed modulation" : "of 256QAM", lanes[i], w_beats, span,
-               per_group);
+      modulation = mixes[i] ? "mixed" : "256QAM";
+      $display("rate, 16 layers, %0d UEs, %s, LLR_BASE at byte lane %0d: %0d W beats in %0d cycles, %.1f cycles per group",
+               ue_counts[i], modulation, lanes[i], w_beats, span, per_group);
       if (per_group > ARRAY_GROUP_CYCLES)
         fail($sformatf("%0d UEs take %.1f cycles per group, the array %0d", ue_counts[i], per_group,
                        ARRAY_GROUP_CYCLES));

@@ -1,0 +1,76 @@
+// Write engine gather and staging checker
+
+module vmd_wr_engine_checker #(
+    parameter int UE_BYTES_W = 11,
+    parameter int STAGE_AW = 7,
+    parameter int QUEUE_DEPTH = 4
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           flush,
+    input logic                           llr_valid,
+    input logic                           llr_ready,
+    input logic                           llr_job_end,
+    input logic                           d2_take,
+    input logic                           d2_valid,
+    input logic                           accept,
+    input logic                           group_start,
+    input logic [16*UE_BYTES_W-1:0]       fill_flat,
+    input logic [15:0]                    lane_need,
+    input logic [8*$clog2(QUEUE_DEPTH+1)-1:0] credit_flat,
+    input logic [8*($clog2(QUEUE_DEPTH)+1)-1:0] queue_count,
+    input logic [7:0]                     head_valid,
+    input logic [7:0]                     pop,
+    input logic [7:0]                     double_push,
+    input logic                           alloc,
+    input logic [2:0]                     table_count,
+    input logic                           write_any,
+    input logic [1:0]                     pick_tag,
+    input logic [23:0]                    remaining,
+    input logic                           group_valid,
+    input logic                           group_ready,
+    input logic [2+STAGE_AW+4+9+1-1:0]    group_fields
+);
+
+  localparam int CREDIT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+
+  // Handshakes of the input port and the group output
+  a_ready_known: assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(llr_ready));
+  a_take_valid: assert property (@(posedge clk) disable iff (!rst_n) d2_take |-> d2_valid);
+  a_accept_take: assert property (@(posedge clk) disable iff (!rst_n) accept |-> d2_take);
+  a_group_hold: assert property (@(posedge clk) disable iff (!rst_n || flush)
+      group_valid && !group_ready |=> group_valid && $stable(group_fields));
+
+  // Every chunk ends inside its group, so a group starts with every fill at zero
+  a_fill_zero: assert property (@(posedge clk) disable iff (!rst_n)
+      accept && group_start |-> fill_flat == '0);
+
+  // Lane queues stay inside their credits, and a write pops exactly one valid head
+  generate
+    for (genvar m = 0; m < 8; m++) begin : g_lane
+      wire [CREDIT_W-1:0] credit = credit_flat[CREDIT_W*m+:CREDIT_W];
+      wire [COUNT_W-1:0] count = queue_count[COUNT_W*m+:COUNT_W];
+      a_credit_bound: assert property (@(posedge clk) disable iff (!rst_n)
+          credit <= QUEUE_DEPTH);
+      a_queue_credit: assert property (@(posedge clk) disable iff (!rst_n) count <= credit);
+      a_pop_head: assert property (@(posedge clk) disable iff (!rst_n) pop[m] |-> head_valid[m]);
+      a_need: assert property (@(posedge clk) disable iff (!rst_n)
+          accept |-> lane_need[2*m+:2] <= 2'd2);
+    end
+  endgenerate
+
+  a_pop_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop));
+  a_write_pop: assert property (@(posedge clk) disable iff (!rst_n)
+      write_any == (head_valid != 8'd0) && write_any == (pop != 8'd0));
+
+  // Group table: no overflow, and no write beyond a group's beat count
+  a_table_room: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> table_count < 3'd4);
+  a_table_bound: assert property (@(posedge clk) disable iff (!rst_n) table_count <= 3'd4);
+  a_remaining: assert property (@(posedge clk) disable iff (!rst_n)
+      write_any |-> remaining[6*pick_tag+:6] != 6'd0);
+
+  // Coverage of the two-beat chunk end
+  c_double_push: cover property (@(posedge clk) disable iff (!rst_n) double_push != 8'd0);
+
+endmodule
