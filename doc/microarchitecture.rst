@@ -330,7 +330,8 @@ never longer than the 48 cycles of a 64-antenna one.
 
 The write engine takes one LLR word a cycle and needs at most 48 cycles
 for a 16-layer group in any grouping into UEs (see Write engine), so it
-never binds the rate. A slot of 273 PRBs at 13 data
+never binds the rate. At 16 layers it measures 25.0 cycles per group with
+one UE and 40.5 with 16 one-layer UEs of 256QAM (``wr_rate``). A slot of 273 PRBs at 13 data
 symbols with 16 single-layer UEs at 256QAM has 3,549 groups of 16 chunks
 of 96 bytes: 56,784 write bursts and 113,568 W beats (141,960 when LLR_BASE
 is not 32-byte aligned), under 60 percent of the slot.
@@ -749,14 +750,16 @@ chunk that is dropped when the W channel reaches its marker.
 
 The assembler's flops:
 
-=================== ======================================= ==========
-Storage             Content                                 Bits
-=================== ======================================= ==========
-Partial beats       one per UE, 16 x 512                    8,192
-Lane queues         8 lanes x 4 beats x (512 + 7 + 2)       16,672
-Compaction          8 lanes x 512 bits and lane fields      about 4,200
-Decode and accept   three copies of the word and its fields about 1,600
-=================== ======================================= ==========
+=================== ============================================ ==========
+Storage             Content                                      Bits
+=================== ============================================ ==========
+Partial beats       one per UE, 16 x 512                         8,192
+Lane queues         8 lanes x 4 beats x (512 + 7 + 2)            16,672
+Lane stages         8 lanes x (compacted segment and fields)     about 4,500
+Decode and accept   three copies of the word, lane fields, fill  about 2,200
+                    counts, credits, group table
+Staging write       registered RAM write                         520
+=================== ============================================ ==========
 
 Chunks and bursts
 ~~~~~~~~~~~~~~~~~
@@ -859,6 +862,12 @@ W beats. The bounds hold for any layout. A UE of ``L`` layers has at most
 writes (32 at 16 UEs) and ``24 + 3U/2`` W beats (48 at 16 UEs), and any
 mix of one-layer 64QAM and 256QAM UEs can reach 48 in a group. AW carries
 at most 32 bursts in a group, one a cycle.
+
+``wr_rate`` sends the rows of the table with LLR words back to back and
+measures, from the first to the last W beat of 48 groups, 25.0, 26.0,
+28.0, 32.0, 40.5 and 30.5 cycles per group, with the write port busy in
+at least 98 percent of the cycles. ``wr_rate_array`` measures 40.2 cycles
+for 16 UEs of 256QAM at byte lane 40 and 32.2 for 16 mixed UEs at lane 57.
 
 Contracts between units
 -----------------------

@@ -7,31 +7,31 @@ module vmd_wr_lane #(
     parameter TAG_W = 2,
     parameter QUEUE_DEPTH = 4
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       flush,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         flush,
     // Segment accepted in stage A
-    input  wire                       issue,
-    input  wire                       issue_ue_high,
-    input  wire [                2:0] issue_first,
-    input  wire [                3:0] issue_qm,
-    input  wire [                5:0] issue_pos,
-    input  wire                       issue_full,
-    input  wire                       issue_write0,
-    input  wire                       issue_write1,
-    input  wire [       STAGE_AW-1:0] issue_addr,
-    input  wire [          TAG_W-1:0] issue_tag,
+    input  wire                         issue,
+    input  wire                         issue_ue_high,
+    input  wire [                  2:0] issue_first,
+    input  wire [                  3:0] issue_qm,
+    input  wire [                  5:0] issue_pos,
+    input  wire                         issue_full,
+    input  wire                         issue_write0,
+    input  wire                         issue_write1,
+    input  wire [         STAGE_AW-1:0] issue_addr,
+    input  wire [            TAG_W-1:0] issue_tag,
     // Word of the accepted segment, one cycle after the issue
-    input  wire [`VMD_AXI_DATA_W-1:0] word,
+    input  wire [  `VMD_AXI_DATA_W-1:0] word,
     // Beat queue head
-    output wire                       head_valid,
-    output wire [       STAGE_AW-1:0] head_addr,
-    output wire [          TAG_W-1:0] head_tag,
-    output wire [`VMD_AXI_DATA_W-1:0] head_data,
-    input  wire                       head_pop,
+    output wire                         head_valid,
+    output wire [         STAGE_AW-1:0] head_addr,
+    output wire [            TAG_W-1:0] head_tag,
+    output wire [  `VMD_AXI_DATA_W-1:0] head_data,
+    input  wire                         head_pop,
     output wire [$clog2(QUEUE_DEPTH):0] queue_count,
-    output wire                       double_push,
-    output wire                       idle
+    output wire                         double_push,
+    output wire                         idle
 );
 
   localparam DATA_W = `VMD_AXI_DATA_W;
@@ -124,13 +124,13 @@ module vmd_wr_lane #(
   end
 
   // Rotate the segment to its byte lanes and merge it below the partial beat's fill
-  reg  [DATA_W-1:0] partial_low_reg;
-  reg  [DATA_W-1:0] partial_high_reg;
+  reg [DATA_W-1:0] partial_low_reg;
+  reg [DATA_W-1:0] partial_high_reg;
 
   wire [DATA_W-1:0] rotated = (m_data_reg << (8 * m_pos_reg)) |
       (m_data_reg >> (DATA_W - 8 * m_pos_reg));
   wire [DATA_W-1:0] partial = m_ue_high_reg ? partial_high_reg : partial_low_reg;
-  wire [ BYTES-1:0] keep = ~({BYTES{1'b1}} << m_pos_reg);
+  wire [BYTES-1:0] keep = ~({BYTES{1'b1}} << m_pos_reg);
   wire [DATA_W-1:0] merged;
 
   generate
@@ -148,9 +148,9 @@ module vmd_wr_lane #(
   end
 
   // Beat queue: the merged beat first, then the spill beat that ends the chunk
-  reg  [  DATA_W-1:0] queue_data_reg [0:QUEUE_DEPTH-1];
-  reg  [STAGE_AW-1:0] queue_addr_reg [0:QUEUE_DEPTH-1];
-  reg  [   TAG_W-1:0] queue_tag_reg  [0:QUEUE_DEPTH-1];
+  reg  [  DATA_W-1:0] queue_data_reg                                            [0:QUEUE_DEPTH-1];
+  reg  [STAGE_AW-1:0] queue_addr_reg                                            [0:QUEUE_DEPTH-1];
+  reg  [   TAG_W-1:0] queue_tag_reg                                             [0:QUEUE_DEPTH-1];
   reg  [   PTR_W-1:0] write_ptr_reg;
   reg  [   PTR_W-1:0] read_ptr_reg;
   reg  [     PTR_W:0] count_reg;

@@ -163,16 +163,16 @@ module vmd_wr_stage #(
   end
 
   // Decode 2: the segment of every lane; lane m serves the word's UE u with u mod 8 = m
-  wire [           63:0] d1_ue_first_table = table_ue_first[64*d1_slot_reg+:64];
-  wire [           63:0] d1_ue_last_table = table_ue_last[64*d1_slot_reg+:64];
-  wire [           63:0] d1_ue_qm_table = table_ue_qm[64*d1_slot_reg+:64];
+  wire [                63:0] d1_ue_first_table = table_ue_first[64*d1_slot_reg+:64];
+  wire [                63:0] d1_ue_last_table = table_ue_last[64*d1_slot_reg+:64];
+  wire [                63:0] d1_ue_qm_table = table_ue_qm[64*d1_slot_reg+:64];
 
-  wire [      LANES-1:0] decode_on;
-  wire [    4*LANES-1:0] decode_ue;
-  wire [    3*LANES-1:0] decode_first;
-  wire [    4*LANES-1:0] decode_qm;
-  wire [    7*LANES-1:0] decode_length;
-  wire [    5*LANES-1:0] decode_offset;
+  wire [           LANES-1:0] decode_on;
+  wire [         4*LANES-1:0] decode_ue;
+  wire [         3*LANES-1:0] decode_first;
+  wire [         4*LANES-1:0] decode_qm;
+  wire [         7*LANES-1:0] decode_length;
+  wire [         5*LANES-1:0] decode_offset;
   wire [UE_BYTES_W*LANES-1:0] decode_bytes;
 
   genvar gm;
@@ -205,18 +205,18 @@ module vmd_wr_stage #(
   reg                         d2_valid_reg;
   reg                         d2_job_end_reg;
   reg                         d2_group_last_reg;
-  reg     [`VMD_SLOT_W-1:0]   d2_slot_reg;
-  reg     [ `VMD_PRB_W-1:0]   d2_prb_reg;
-  reg     [ `VMD_SYM_W-1:0]   d2_symbol_reg;
-  reg     [            5:0]   d2_group_beats_reg;
-  reg     [     DATA_W-1:0]   d2_word_reg;
-  reg     [      LANES-1:0]   d2_on_reg;
-  reg     [    4*LANES-1:0]   d2_ue_reg;
-  reg     [    3*LANES-1:0]   d2_first_reg;
-  reg     [    4*LANES-1:0]   d2_qm_reg;
-  reg     [    7*LANES-1:0]   d2_length_reg;
-  reg     [    5*LANES-1:0]   d2_offset_reg;
-  reg [UE_BYTES_W*LANES-1:0]  d2_bytes_reg;
+  reg  [     `VMD_SLOT_W-1:0] d2_slot_reg;
+  reg  [      `VMD_PRB_W-1:0] d2_prb_reg;
+  reg  [      `VMD_SYM_W-1:0] d2_symbol_reg;
+  reg  [                 5:0] d2_group_beats_reg;
+  reg  [          DATA_W-1:0] d2_word_reg;
+  reg  [           LANES-1:0] d2_on_reg;
+  reg  [         4*LANES-1:0] d2_ue_reg;
+  reg  [         3*LANES-1:0] d2_first_reg;
+  reg  [         4*LANES-1:0] d2_qm_reg;
+  reg  [         7*LANES-1:0] d2_length_reg;
+  reg  [         5*LANES-1:0] d2_offset_reg;
+  reg  [UE_BYTES_W*LANES-1:0] d2_bytes_reg;
 
   wire                        d2_take;
   wire                        d2_free = !d2_valid_reg || d2_take;
@@ -251,36 +251,36 @@ module vmd_wr_stage #(
   end
 
   // Acceptance state
-  reg  [UE_BYTES_W-1:0] fill_reg           [0:15];
-  reg  [  CREDIT_W-1:0] credit_used_reg    [0:LANES-1];
-  reg                   in_group_reg;
-  reg  [  STAGE_AW-1:0] next_base_reg;
-  reg  [  STAGE_AW-1:0] group_base_reg;
-  reg  [     TAG_W-1:0] group_tag_reg;
-  reg  [    STAGE_AW:0] ring_used_reg;
-  reg  [     TAG_W-1:0] table_head_reg;
-  reg  [     TAG_W-1:0] table_tail_reg;
-  reg  [       TAG_W:0] table_count_reg;
+  reg [UE_BYTES_W-1:0] fill_reg[0:15];
+  reg [CREDIT_W-1:0] credit_used_reg[0:LANES-1];
+  reg in_group_reg;
+  reg [STAGE_AW-1:0] next_base_reg;
+  reg [STAGE_AW-1:0] group_base_reg;
+  reg [TAG_W-1:0] group_tag_reg;
+  reg [STAGE_AW:0] ring_used_reg;
+  reg [TAG_W-1:0] table_head_reg;
+  reg [TAG_W-1:0] table_tail_reg;
+  reg [TAG_W:0] table_count_reg;
 
-  wire                  group_start = !d2_job_end_reg && !in_group_reg;
-  wire                  needs_entry = d2_job_end_reg || group_start;
-  wire                  entry_ok = !needs_entry || (table_count_reg != GROUP_ENTRIES);
-  wire [    STAGE_AW:0] ring_need = ring_used_reg + {{(STAGE_AW - 5) {1'b0}}, d2_group_beats_reg};
-  wire                  ring_ok = !group_start || (ring_need <= RING_BEATS);
-  wire [  STAGE_AW-1:0] word_base = group_start ? next_base_reg : group_base_reg;
-  wire [     TAG_W-1:0] word_tag = group_start ? table_tail_reg : group_tag_reg;
+  wire group_start = !d2_job_end_reg && !in_group_reg;
+  wire needs_entry = d2_job_end_reg || group_start;
+  wire entry_ok = !needs_entry || (table_count_reg != GROUP_ENTRIES);
+  wire [STAGE_AW:0] ring_need = ring_used_reg + {{(STAGE_AW - 5) {1'b0}}, d2_group_beats_reg};
+  wire ring_ok = !group_start || (ring_need <= RING_BEATS);
+  wire [STAGE_AW-1:0] word_base = group_start ? next_base_reg : group_base_reg;
+  wire [TAG_W-1:0] word_tag = group_start ? table_tail_reg : group_tag_reg;
 
   // Per lane: position in the chunk, beat writes and credits
-  wire [         LANES-1:0] lane_ok;
-  wire [         LANES-1:0] lane_full;
-  wire [         LANES-1:0] lane_end;
-  wire [         LANES-1:0] lane_write0;
-  wire [         LANES-1:0] lane_write1;
-  wire [       6*LANES-1:0] lane_pos;
-  wire [ STAGE_AW*LANES-1:0] lane_addr;
+  wire [LANES-1:0] lane_ok;
+  wire [LANES-1:0] lane_full;
+  wire [LANES-1:0] lane_end;
+  wire [LANES-1:0] lane_write0;
+  wire [LANES-1:0] lane_write1;
+  wire [6*LANES-1:0] lane_pos;
+  wire [STAGE_AW*LANES-1:0] lane_addr;
   wire [UE_BYTES_W*LANES-1:0] lane_sum;
-  wire [       2*LANES-1:0] lane_need;
-  wire                      accept;
+  wire [2*LANES-1:0] lane_need;
+  wire accept;
 
   generate
     for (gm = 0; gm < LANES; gm = gm + 1) begin : g_accept
@@ -355,17 +355,17 @@ module vmd_wr_stage #(
   end
 
   // Gather lanes
-  wire [            LANES-1:0] head_valid_lane;
-  wire [   STAGE_AW*LANES-1:0] head_addr_lane;
-  wire [      TAG_W*LANES-1:0] head_tag_lane;
-  wire [     DATA_W*LANES-1:0] head_data_lane;
+  wire [         LANES-1:0] head_valid_lane;
+  wire [STAGE_AW*LANES-1:0] head_addr_lane;
+  wire [   TAG_W*LANES-1:0] head_tag_lane;
+  wire [  DATA_W*LANES-1:0] head_data_lane;
   // Queue fills and two-beat pushes, read only by the checker and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    COUNT_W*LANES-1:0] queue_count_lane;
-  wire [            LANES-1:0] double_push_lane;
+  wire [ COUNT_W*LANES-1:0] queue_count_lane;
+  wire [         LANES-1:0] double_push_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [            LANES-1:0] idle_lane;
-  wire [            LANES-1:0] pop;
+  wire [         LANES-1:0] idle_lane;
+  wire [         LANES-1:0] pop;
 
   generate
     for (gm = 0; gm < LANES; gm = gm + 1) begin : g_lane
@@ -413,7 +413,7 @@ module vmd_wr_stage #(
   wire [LANES-1:0] candidates = (head_oldest != {LANES{1'b0}}) ? head_oldest : head_valid_lane;
   wire             write_any = (head_valid_lane != {LANES{1'b0}});
 
-  assign pop = candidates & ~(candidates - {{(LANES - 1) {1'b0}}, 1'b1});
+  assign pop = candidates & ~(candidates -{{(LANES - 1) {1'b0}}, 1'b1});
 
   reg [  DATA_W-1:0] pick_data;
   reg [STAGE_AW-1:0] pick_addr;
@@ -461,14 +461,14 @@ module vmd_wr_stage #(
   end
 
   // Group table, in word order; a group leaves once all its beats are written
-  reg            entry_job_end_reg  [0:GROUP_DEPTH-1];
-  reg [`VMD_SLOT_W-1:0] entry_slot_reg [0:GROUP_DEPTH-1];
-  reg [STAGE_AW-1:0] entry_base_reg [0:GROUP_DEPTH-1];
-  reg [`VMD_SYM_W-1:0] entry_symbol_reg [0:GROUP_DEPTH-1];
-  reg [`VMD_PRB_W-1:0] entry_prb_reg [0:GROUP_DEPTH-1];
-  reg [       5:0] entry_remaining_reg[0:GROUP_DEPTH-1];
+  reg                    entry_job_end_reg                      [0:GROUP_DEPTH-1];
+  reg  [`VMD_SLOT_W-1:0] entry_slot_reg                         [0:GROUP_DEPTH-1];
+  reg  [   STAGE_AW-1:0] entry_base_reg                         [0:GROUP_DEPTH-1];
+  reg  [ `VMD_SYM_W-1:0] entry_symbol_reg                       [0:GROUP_DEPTH-1];
+  reg  [ `VMD_PRB_W-1:0] entry_prb_reg                          [0:GROUP_DEPTH-1];
+  reg  [            5:0] entry_remaining_reg                    [0:GROUP_DEPTH-1];
 
-  wire group_pop = group_valid && group_ready;
+  wire                   group_pop = group_valid && group_ready;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

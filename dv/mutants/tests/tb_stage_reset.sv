@@ -5,7 +5,7 @@
 module tb_stage_reset;
 
   localparam UE_BYTES_W = 11;
-  localparam STAGE_AW = 6;
+  localparam STAGE_AW = 7;
   localparam DATA_W = `VMD_AXI_DATA_W;
   localparam CYCLES = 4000;
 
@@ -26,8 +26,9 @@ module tb_stage_reset;
   reg llr_group_last = 1'b0;
   reg llr_job_end = 1'b0;
   reg [3*64-1:0] table_layer_ue = 0;
-  reg [3*64-1:0] table_layer_end = 0;
-  reg [3*64-1:0] table_layer_qm = 0;
+  reg [3*64-1:0] table_ue_first = 0;
+  reg [3*64-1:0] table_ue_last = 0;
+  reg [3*64-1:0] table_ue_qm = 0;
   reg [3*16*UE_BYTES_W-1:0] table_ue_bytes = 0;
   reg [3*80-1:0] table_ue_offset = 0;
   reg [3*6-1:0] table_group_beats = 0;
@@ -67,8 +68,9 @@ module tb_stage_reset;
       .llr_group_last   (llr_group_last),
       .llr_job_end      (llr_job_end),
       .table_layer_ue   (table_layer_ue),
-      .table_layer_end  (table_layer_end),
-      .table_layer_qm   (table_layer_qm),
+      .table_ue_first   (table_ue_first),
+      .table_ue_last    (table_ue_last),
+      .table_ue_qm      (table_ue_qm),
       .table_ue_bytes   (table_ue_bytes),
       .table_ue_offset  (table_ue_offset),
       .table_group_beats(table_group_beats),
@@ -139,8 +141,9 @@ module tb_stage_reset;
       group_ready       <= $urandom;
       if (cycle % 500 == 0) begin
         table_layer_ue    <= random_bits();
-        table_layer_end   <= random_bits();
-        table_layer_qm    <= random_bits();
+        table_ue_first    <= random_bits();
+        table_ue_last     <= random_bits();
+        table_ue_qm       <= random_bits();
         table_ue_bytes    <= random_bits();
         table_ue_offset   <= random_bits();
         table_group_beats <= random_bits();
