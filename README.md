@@ -102,7 +102,8 @@ Other targets:
 | Sequencer PRB period with modelled units, 64 x 16 | 726 cycles | 722 planned | `make test` (array_seq_rate) |
 | Iterative control, 64 x 16, ITERS 2, one group per item, modelled array with its 24-cycle latency | 119 cycles per item | 122 aimed at | `make test` (iter_ctrl_rate) |
 | Read R-channel use, 300-cycle latency, groups of 8, 16 and 32 antennas | 98.5, 98.3, 98.3 percent | 90 percent | `make test` (rd_engine_stream_8ant, _16ant, _32ant) |
-| Write engine, 16 layers 256QAM, cycles per group with 1, 4 and 16 UEs | 25.0, 35.8, 71.5 | 48 (the array's) | `make test` (wr_rate) |
+| Slot, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, 16 one-layer UEs, one job | 204,473 cycles | 245,760 | `make long` (top_slot_16ues) |
+| Write engine, 16 layers, cycles per group with 1, 2, 4, 8 and 16 UEs of 256QAM and 16 UEs of mixed modulation | 25.0, 26.0, 28.0, 32.0, 40.5, 30.5 | 48 (the array's) | `make test` (wr_rate) |
 | Demapper, 16-layer group | 24.0 cycles | 24 (the array's 48 at two REs a cycle) | `make test` (demapper_rate) |
 | Mutants killed or proved equivalent | 31 killed by their tests and 8 proved equivalent of 41; M16 and M40 survive | every one, at most 2 waived | `make mutants` |
 
@@ -170,11 +171,13 @@ covered files).
   interval, and the table neither rounds PRBs to whole blocks nor allows
   for the start of a job (about 900 cycles to the first solve) and its
   end (about 650 cycles after the last).
-- A slot of 16 single-layer UEs (273 PRBs, 64 x 16, 256QAM, 13 symbols)
-  takes 257,832 cycles against 245,760 (`top_slot_16ues`, long suite),
-  because the write engine's staging takes one write a cycle and every
-  UE's beat fills in the same RE (71.5 cycles per group, `wr_rate_array`).
-  This is the best figure after two attempts.
+- The write engine holds at most MAX_OUTSTANDING (32) write bursts
+  without a response. With 16 one-layer UEs a group has about 16.4
+  bursts, so 48 cycles per group need every write response within about
+  94 cycles of its burst (the testbenches answer 50 cycles after WLAST).
+  A memory with slower write responses lowers the rate at 8 and 16 UEs.
+  The specification gives no write-response latency, and no test runs
+  one above 94 cycles at the full rate.
 - Iterative mode with one group per item at ITERS 1 and 2 takes 119
   cycles per item against 106 and 118 of array work, because the path
   from a Gram pass through the step sizes to the next MF pass needs 26
