@@ -801,9 +801,11 @@ of the next chunk.
 A burst counts as outstanding from its load into the AW register to its
 response. At 16 one-layer UEs a group has about 16.4 bursts, so 48 cycles
 per group need every response within about 94 cycles of its load
-(``32 x 48 / 16.4``). The testbenches answer 50 cycles after WLAST. A
-memory whose write responses take longer lowers the rate at 8 and 16 UEs,
-which is a known limitation.
+(``32 x 48 / 16.4``), which includes the burst's wait for the W channel.
+The testbenches answer 50 cycles after WLAST. With responses 90 cycles
+after WLAST the rows of ``wr_rate`` measure 25.0, 26.0, 28.0, 32.1, 49.7
+and 48.9 cycles per group (``wr_rate_slow_bresp``, a known failure), so a
+memory that slow lowers the rate at 16 UEs below the array's.
 
 Responses, errors and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -23,6 +23,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test")
     parser.add_argument("--seeds", default="1")
+    parser.add_argument("--plusargs", default="", help="extra plusargs, comma-separated")
     parser.add_argument("--small", action="store_true",
                         help="4-beat bursts and 4 outstanding, as in the proof build")
     args = parser.parse_args()
@@ -35,7 +36,8 @@ def main():
     seeds = [int(s) for s in args.seeds.split(",")]
     for seed in seeds:
         print(f"running {args.test} with seed {seed}", flush=True)
-        if simlib.run(binary, [f"+test={args.test}"], seed=seed) != 0:
+        extra = [p for p in args.plusargs.split(",") if p]
+        if simlib.run(binary, [f"+test={args.test}"] + extra, seed=seed) != 0:
             failed += 1
     if failed:
         print(f"FAIL: {failed} of {len(seeds)} runs of {args.test} failed")

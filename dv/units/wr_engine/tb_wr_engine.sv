@@ -842,9 +842,14 @@ module tb_wr_engine;
     real per_group;
     longint span;
     string modulation;
+    int latency;
     llr_gap = 0;
     full_words = 1;
     mem.set_backpressure(0);
+    if ($value$plusargs("wr_latency=%d", latency)) begin
+      mem.set_write_latency(latency);
+      $display("write responses %0d cycles after WLAST", latency);
+    end
     if (array_only) begin
       ue_counts = '{16, 16};
       mixes = '{0, 1};

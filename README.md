@@ -174,10 +174,11 @@ covered files).
 - The write engine holds at most MAX_OUTSTANDING (32) write bursts
   without a response. With 16 one-layer UEs a group has about 16.4
   bursts, so 48 cycles per group need every write response within about
-  94 cycles of its burst (the testbenches answer 50 cycles after WLAST).
-  A memory with slower write responses lowers the rate at 8 and 16 UEs.
-  The specification gives no write-response latency, and no test runs
-  one above 94 cycles at the full rate.
+  94 cycles of the burst's AW load; the testbenches answer 50 cycles
+  after WLAST. With responses 90 cycles after WLAST, 16 UEs take 49.7
+  cycles per group at 256QAM and 48.9 at mixed modulation
+  (`wr_rate_slow_bresp`). The specification gives no write-response
+  latency.
 - Iterative mode with one group per item at ITERS 1 and 2 takes 119
   cycles per item against 106 and 118 of array work, because the path
   from a Gram pass through the step sizes to the next MF pass needs 26
