@@ -674,15 +674,15 @@ Every UE has a fill count ``f`` (bytes of its current chunk taken so far)
 and a 64-byte partial beat. For the segment of UE ``u`` in a word, with
 ``n = layers x Qm`` bytes (1 to 64), the engine works out:
 
-================= ===========================================================
-Value             Meaning
-================= ===========================================================
-``pos = f mod 64`` Byte lane of the segment's first byte in the chunk's beat
-``k = f / 64``    Beat of the chunk that the segment starts in
-full              ``pos + n >= 64``: the beat is complete
-end               ``f + n`` equals the chunk's ``12 x layers_u x Qm_u`` bytes
-spill             ``pos + n > 64``: the segment runs into beat ``k + 1``
-================= ===========================================================
+=================== =========================================================
+Value               Meaning
+=================== =========================================================
+``pos = f mod 64``  Byte lane of the segment's first byte in the chunk's beat
+``k = f / 64``      Beat of the chunk that the segment starts in
+full                ``pos + n >= 64``: the beat is complete
+end                 ``f + n`` equals the chunk's ``12 x layers_u x Qm_u`` bytes
+spill               ``pos + n > 64``: the segment runs into beat ``k + 1``
+=================== =========================================================
 
 The merged beat takes bytes below ``pos`` from the partial beat and the
 rest from the segment, rotated to start at ``pos``. It is written to
@@ -745,8 +745,8 @@ allocated group by group. UE ``u``'s chunk takes ``ceil(N_u/64)`` beats from
 the group base plus the sum of the beats of the UEs before it, in chunk
 order: chunk byte ``64i + b`` is byte ``b`` of the chunk's beat ``i``. A group
 takes at most 32 beats (16 UEs of 65 to 96 bytes), so the ring holds four
-such groups. The W channel frees beats as it reads them, and the beats of a
-chunk that is dropped when the W channel reaches its marker.
+such groups. The W channel frees beats as it reads them, and the unread
+beats of a dropped chunk when it reaches the chunk's marker.
 
 The assembler's flops:
 
@@ -789,10 +789,11 @@ burst is loaded only while fewer than MAX_OUTSTANDING (32) bursts await a
 response and the W record queue has room. Loading a burst into the AW
 register pushes its W and B records, so its W beats can go before, with or
 after its AW, and WVALID never waits for AWREADY, as the AXI write
-dependency rules require. The W side reads one staging
-beat a cycle, rotates it from chunk order to the address's byte lanes,
-fills the low lanes from the chunk's previous beat and sets the strobes
-to the chunk's bytes. Beats reach ``m_axi_wdata`` through a four-beat queue
+dependency rules require.
+
+The W side reads one staging beat a cycle, rotates it from chunk order to
+the address's byte lanes, fills the low lanes from the chunk's previous
+beat and sets the strobes to the chunk's bytes. Beats reach ``m_axi_wdata`` through a four-beat queue
 whose credit counts the two stages in flight, so with WREADY high the W
 beats of consecutive bursts and chunks follow each other without a gap.
 A completion record is a one-beat chunk taken from its own register, ahead
