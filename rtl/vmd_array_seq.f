@@ -6,5 +6,6 @@ rtl/vmd_seq_equalize.v
 rtl/vmd_seq_iterate.v
 rtl/vmd_seq_slots.v
 rtl/vmd_seq_pass.v
+rtl/vmd_seq_gram.v
 rtl/vmd_seq_issue.v
 rtl/vmd_array_seq.v

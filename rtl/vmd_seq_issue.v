@@ -62,12 +62,12 @@ module vmd_seq_issue #(
     input  wire                       est_last,
 
     // Solver
-    output reg                        solve_valid,
+    output wire                       solve_valid,
     input  wire                       solve_ready,
-    output reg                        solve_buf,
-    output reg  [    `VMD_SLOT_W-1:0] solve_slot,
-    output reg  [   `VMD_LAYER_W-1:0] solve_layers,
-    output reg  [  `VMD_SIGMA2_W-1:0] solve_sigma2,
+    output wire                       solve_buf,
+    output wire [    `VMD_SLOT_W-1:0] solve_slot,
+    output wire [   `VMD_LAYER_W-1:0] solve_layers,
+    output wire [  `VMD_SIGMA2_W-1:0] solve_sigma2,
     input  wire                       solve_done_valid,
     input  wire                       solve_done_buf,
     input  wire                       solve_done_pivot,
@@ -76,12 +76,12 @@ module vmd_seq_issue #(
     output reg                        ainv_release_buf,
 
     // Iteration control
-    output reg                        it_item_valid,
+    output wire                       it_item_valid,
     input  wire                       it_item_ready,
-    output reg  [    `VMD_SLOT_W-1:0] it_item_slot,
-    output reg  [  `VMD_SIGMA2_W-1:0] it_item_sigma2,
-    output reg  [     `VMD_EXP_W-1:0] it_item_exp,
-    output reg  [                1:0] it_item_wslot,
+    output wire [    `VMD_SLOT_W-1:0] it_item_slot,
+    output wire [  `VMD_SIGMA2_W-1:0] it_item_sigma2,
+    output wire [     `VMD_EXP_W-1:0] it_item_exp,
+    output wire [                1:0] it_item_wslot,
     output wire                       it_group_valid,
     input  wire                       it_group_ready,
     output wire                       it_group_item_first,
@@ -109,25 +109,18 @@ module vmd_seq_issue #(
   localparam PRB_W = `VMD_PRB_W;
   localparam SLOTS = `VMD_W_SLOTS;
 
-  // Gram stage states
-  localparam G_IDLE = 2'd0;
-  localparam G_SOLVE = 2'd1;
-  localparam G_PASS = 2'd2;
-  localparam G_ITEM = 2'd3;
-
   // Item ring
   reg  [                        4*ITEM_W-1:0] ring_reg;
   reg  [                                 2:0] write_ptr_reg;
   reg  [                                 2:0] load_ptr_reg;
-  reg  [                                 2:0] gram_ptr_reg;
   reg  [                                 2:0] re_ptr_reg;
+  wire [                                 2:0] gram_ptr;
+  wire [                                 3:0] solved_item;
+  wire [                                 3:0] item_buf;
+  wire [                                 3:0] item_iter;
+  wire [                                 7:0] item_wslot;
   reg  [                                 3:0] loaded_item_reg;
   reg  [                                 3:0] item_hreg_reg;
-  reg  [                                 3:0] solved_item_reg;
-  reg  [                                 3:0] item_buf_reg;
-  reg  [                                 3:0] item_iter_reg;
-  reg  [                                 3:0] granted_reg;
-  reg  [                                 7:0] item_wslot_reg;
 
   // Shared resources
   reg                                         next_hreg_reg;
@@ -142,9 +135,6 @@ module vmd_seq_issue #(
   reg  [               2*`VMD_AINV_EXP_W-1:0] ainv_shift_reg;
   reg  [                                 1:0] ainv_pivot_reg;
 
-  // Stage state
-  reg  [                                 1:0] gram_state_reg;
-
   // Item views, each stage reading its own fields
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                          ITEM_W-1:0] load_item;
@@ -152,7 +142,6 @@ module vmd_seq_issue #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                          ITEM_W-1:0] re_item;
   wire                                        load_has;
-  wire                                        gram_has;
   wire                                        re_has;
   wire                                        ring_full;
 
@@ -163,29 +152,19 @@ module vmd_seq_issue #(
   wire                                        load_start;
   wire                                        load_fire;
 
-  wire                                        gram_queue;
-  wire                                        gram_failed;
   wire                                        gram_hreg;
-  wire                                        gram_gate;
-  wire                                        gram_skip;
   wire                                        gram_free_hreg;
-  wire                                        gram_ready;
   wire                                        gram_start;
-  wire                                        gram_iter;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                     `VMD_DESC_W-1:0] gram_desc;
   wire [                     `VMD_DESC_W-1:0] iter_desc;
   wire [                                 7:0] iter_layers_field;
   wire [                                 7:0] iter_antennas_field;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                        gram_iter_start;
-  wire                                        gram_done_now;
   wire                                        gram_offer;
   wire [                     `VMD_SLOT_W-1:0] gram_slot;
   wire [                    `VMD_LAYER_W-1:0] gram_layers;
   wire [                      `VMD_ANT_W-1:0] gram_antennas;
-  wire [                                 2:0] earlier;
-  wire                                        earlier_granted;
   wire [                           SLOTS-1:0] w_iter_free;
   wire [                                 1:0] w_pick;
 
@@ -267,26 +246,12 @@ module vmd_seq_issue #(
   wire                                        it_grp_item_first;
   wire                                        it_grp_drop;
 
-  // Unused job fields
-  wire [                                31:0] unused_tag;
-  wire [                                31:0] unused_stride;
-  wire [                                63:0] unused_sbase;
-  wire [                                63:0] unused_cbase;
-  wire [                      `VMD_PRB_W-1:0] unused_start;
-  wire [                      `VMD_PRB_W-1:0] unused_count;
-  wire [                    `VMD_SYMBOLS-1:0] unused_mask;
-  wire [                                 2:0] unused_bp;
-  wire [                                 2:0] unused_ec;
-  wire                                        unused_tm;
-  wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] unused_cfg;
-
   // Ring access
   assign load_item = ring_reg[load_ptr_reg[1:0]*ITEM_W+:ITEM_W];
-  assign gram_item = ring_reg[gram_ptr_reg[1:0]*ITEM_W+:ITEM_W];
+  assign gram_item = ring_reg[gram_ptr[1:0]*ITEM_W+:ITEM_W];
   assign re_item = ring_reg[re_ptr_reg[1:0]*ITEM_W+:ITEM_W];
   assign load_has = load_ptr_reg != write_ptr_reg;
-  assign gram_has = gram_ptr_reg != load_ptr_reg;
-  assign re_has = re_ptr_reg != gram_ptr_reg;
+  assign re_has = re_ptr_reg != gram_ptr;
   assign ring_full = (write_ptr_reg[1:0] == re_ptr_reg[1:0]) && (write_ptr_reg[2] != re_ptr_reg[2]);
   assign item_ready = !ring_full;
 
@@ -300,60 +265,68 @@ module vmd_seq_issue #(
                                 !hreg_busy_reg[next_hreg_reg] && !abort;
   assign load_fire = hload_valid && hload_ready;
 
-  // Gram stage
-  assign gram_queue = gram_item[`VMD_SEQ_F_QUEUE];
-  assign gram_failed = queue_fail[gram_queue];
-  assign gram_hreg = item_hreg_reg[gram_ptr_reg[1:0]];
-  assign gram_slot = gram_item[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W];
-  assign gram_desc = job_desc[gram_slot*`VMD_DESC_W+:`VMD_DESC_W];
-  assign gram_iter = gram_desc[`VMD_D_MODE] == `VMD_MODE_ITERATIVE;
-  assign gram_gate = gram_item[`VMD_SEQ_F_GROUP+:GROUP_W] < requested_groups[gram_queue*GROUP_W+:GROUP_W];
-  assign gram_skip            = gram_has && (gram_state_reg == G_IDLE) &&
-                                (gram_item[`VMD_SEQ_F_END] || !loaded_item_reg[gram_ptr_reg[1:0]] ||
-                                 (gram_failed && hreg_loaded_reg[gram_hreg]));
-  assign gram_free_hreg       = gram_has && (gram_state_reg == G_IDLE) && !gram_item[`VMD_SEQ_F_END] &&
-                                loaded_item_reg[gram_ptr_reg[1:0]] && gram_failed &&
-                                hreg_loaded_reg[gram_hreg];
-  assign gram_ready           = gram_has && (gram_state_reg == G_IDLE) && !gram_skip &&
-                                !gram_failed && gram_gate && !abort;
-  assign gram_start = gram_ready && hreg_loaded_reg[gram_hreg] && !gram_iter && !buf_busy_reg[next_buf_reg];
-  assign gram_offer = (gram_state_reg == G_PASS) || ((gram_state_reg == G_ITEM) && it_item_ready);
-
-  // An iterative item takes the lowest free W slot, after every earlier item has its slots
-  assign earlier = gram_ptr_reg - re_ptr_reg;
-  assign earlier_granted = ((earlier <= 3'd0) || granted_reg[re_ptr_reg[1:0]]) &&
-                           ((earlier <= 3'd1) || granted_reg[re_ptr_reg[1:0]+2'd1]) &&
-                           ((earlier <= 3'd2) || granted_reg[re_ptr_reg[1:0]+2'd2]) &&
-                           ((earlier <= 3'd3) || granted_reg[re_ptr_reg[1:0]+2'd3]);
-  assign w_pick = w_iter_free[0] ? 2'd0 : w_iter_free[1] ? 2'd1 : w_iter_free[2] ? 2'd2 : 2'd3;
-  // The item command may leave in the cycle its H register completes
-  assign gram_done_now = hload_done_valid && (hload_done_hreg == gram_hreg);
-  assign gram_iter_start = gram_ready && (hreg_loaded_reg[gram_hreg] || gram_done_now) && gram_iter &&
-                           earlier_granted && (w_iter_free != 4'b0000);
-
-  vmd_seq_job_fields gram_fields (
-      .job_desc     (job_desc),
-      .slot         (gram_slot),
-      .tag          (unused_tag),
-      .antennas     (gram_antennas),
-      .layers       (gram_layers),
-      .prb_start    (unused_start),
-      .prb_count    (unused_count),
-      .symbol_mask  (unused_mask),
-      .block_prbs   (unused_bp),
-      .time_mode    (unused_tm),
-      .est_count    (unused_ec),
-      .symbol_stride(unused_stride),
-      .sample_base  (unused_sbase),
-      .channel_base (unused_cbase),
-      .symbol_cfg   (unused_cfg)
+  // Solve or item command, then the Gram pass
+  vmd_seq_gram #(
+      .GROUP_W(GROUP_W),
+      .ITEM_W (ITEM_W)
+  ) gram (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .abort            (abort),
+      .job_desc         (job_desc),
+      .queue_fail       (queue_fail),
+      .requested_groups (requested_groups),
+      .gram_item        (gram_item),
+      .load_ptr         (load_ptr_reg),
+      .re_ptr           (re_ptr_reg),
+      .gram_ptr         (gram_ptr),
+      .loaded_item      (loaded_item_reg),
+      .item_hreg        (item_hreg_reg),
+      .hreg_loaded      (hreg_loaded_reg),
+      .hreg_exp         (hreg_exp_reg),
+      .hreg_sigma2      (hreg_sigma2_reg),
+      .hload_done_valid (hload_done_valid),
+      .hload_done_hreg  (hload_done_hreg),
+      .hload_done_exp   (hload_done_exp),
+      .hload_done_sigma2(hload_done_sigma2),
+      .next_buf         (next_buf_reg),
+      .buf_busy         (buf_busy_reg),
+      .w_iter_free      (w_iter_free),
+      .filter_grant     (take_re && filter_offer),
+      .w_pick           (w_pick),
+      .solved_item      (solved_item),
+      .item_buf         (item_buf),
+      .item_iter        (item_iter),
+      .item_wslot       (item_wslot),
+      .gram_offer       (gram_offer),
+      .take_gram        (take_gram),
+      .gram_start       (gram_start),
+      .gram_iter_start  (gram_iter_start),
+      .gram_free_hreg   (gram_free_hreg),
+      .gram_hreg        (gram_hreg),
+      .gram_slot        (gram_slot),
+      .gram_layers      (gram_layers),
+      .gram_antennas    (gram_antennas),
+      .solve_valid      (solve_valid),
+      .solve_ready      (solve_ready),
+      .solve_buf        (solve_buf),
+      .solve_slot       (solve_slot),
+      .solve_layers     (solve_layers),
+      .solve_sigma2     (solve_sigma2),
+      .it_item_valid    (it_item_valid),
+      .it_item_ready    (it_item_ready),
+      .it_item_slot     (it_item_slot),
+      .it_item_sigma2   (it_item_sigma2),
+      .it_item_exp      (it_item_exp),
+      .it_item_wslot    (it_item_wslot)
   );
 
   // Equalization stage
-  assign re_solved = solved_item_reg[re_ptr_reg[1:0]];
+  assign re_solved = solved_item[re_ptr_reg[1:0]];
   assign re_hreg   = item_hreg_reg[re_ptr_reg[1:0]];
-  assign re_buf    = item_buf_reg[re_ptr_reg[1:0]];
-  assign re_iter   = item_iter_reg[re_ptr_reg[1:0]];
+  assign re_buf    = item_buf[re_ptr_reg[1:0]];
+  assign re_iter   = item_iter[re_ptr_reg[1:0]];
   assign mf_offer  = group_offer && re_iter;
   assign re_offer  = filter_offer || (group_offer && !re_iter && !iter_busy);
 
@@ -435,7 +408,7 @@ module vmd_seq_issue #(
       .mf_symbol_index (re_symbol_index),
       .mf_item_first   (re_first),
       .mf_item_last    (re_last_group),
-      .mf_wslot        (item_wslot_reg[re_ptr_reg[1:0]*2+:2]),
+      .mf_wslot        (item_wslot[re_ptr_reg[1:0]*2+:2]),
       .iter_x_ready    (iter_x_ready),
       .iter_offer      (iter_offer),
       .take_iter       (take_iter),
@@ -492,8 +465,8 @@ module vmd_seq_issue #(
       .gram_hreg    (gram_hreg),
       .gram_layers  (gram_layers),
       .gram_antennas(gram_antennas),
-      .gram_buf     (item_buf_reg[gram_ptr_reg[1:0]]),
-      .gram_iter    (item_iter_reg[gram_ptr_reg[1:0]]),
+      .gram_buf     (item_buf[gram_ptr[1:0]]),
+      .gram_iter    (item_iter[gram_ptr[1:0]]),
       .re_offer     (re_offer),
       .filter_offer (filter_offer),
       .re_slot      (re_slot),
@@ -541,7 +514,7 @@ module vmd_seq_issue #(
   // slot once the array and the iterations are idle
   assign idle_free_hreg = (re_item_done && re_solved && re_iter && !take_mf) ? (2'b01 << re_hreg) : 2'b00;
   assign idle_free_w = (re_item_done && re_solved && re_iter && !take_mf) ?
-                       (4'b0001 << item_wslot_reg[re_ptr_reg[1:0]*2+:2]) : {SLOTS{1'b0}};
+                       (4'b0001 << item_wslot[re_ptr_reg[1:0]*2+:2]) : {SLOTS{1'b0}};
 
   vmd_seq_slots slots (
       .clk            (clk),
@@ -677,90 +650,6 @@ module vmd_seq_issue #(
       hload_weight     <= load_item[`VMD_SEQ_F_WEIGHT+:16];
       hload_hreg       <= next_hreg_reg;
       hload_release    <= load_item[`VMD_SEQ_F_RELEASE];
-    end
-  end
-
-  // Solve or item command, then the Gram pass
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      gram_state_reg  <= G_IDLE;
-      gram_ptr_reg    <= 3'd0;
-      solved_item_reg <= 4'd0;
-      item_buf_reg    <= 4'd0;
-      item_iter_reg   <= 4'd0;
-      granted_reg     <= 4'd0;
-      item_wslot_reg  <= 8'd0;
-      solve_valid     <= 1'b0;
-      it_item_valid   <= 1'b0;
-    end else begin
-      if (take_re && filter_offer) granted_reg[re_ptr_reg[1:0]] <= 1'b1;
-      case (gram_state_reg)
-        G_IDLE: begin
-          if (gram_skip) begin
-            solved_item_reg[gram_ptr_reg[1:0]] <= 1'b0;
-            item_iter_reg[gram_ptr_reg[1:0]]   <= 1'b0;
-            granted_reg[gram_ptr_reg[1:0]]     <= 1'b1;
-            gram_ptr_reg                       <= gram_ptr_reg + 3'd1;
-          end else if (gram_start) begin
-            solved_item_reg[gram_ptr_reg[1:0]] <= 1'b1;
-            item_iter_reg[gram_ptr_reg[1:0]]   <= 1'b0;
-            granted_reg[gram_ptr_reg[1:0]]     <= 1'b0;
-            item_buf_reg[gram_ptr_reg[1:0]]    <= next_buf_reg;
-            solve_valid                        <= 1'b1;
-            gram_state_reg                     <= G_SOLVE;
-          end else if (gram_iter_start) begin
-            solved_item_reg[gram_ptr_reg[1:0]]     <= 1'b1;
-            item_iter_reg[gram_ptr_reg[1:0]]       <= 1'b1;
-            granted_reg[gram_ptr_reg[1:0]]         <= 1'b1;
-            item_wslot_reg[gram_ptr_reg[1:0]*2+:2] <= w_pick;
-            it_item_valid                          <= 1'b1;
-            gram_state_reg                         <= G_ITEM;
-          end
-        end
-        G_SOLVE: begin
-          if (solve_ready) begin
-            solve_valid    <= 1'b0;
-            gram_state_reg <= G_PASS;
-          end
-        end
-        G_ITEM: begin
-          if (it_item_ready) begin
-            it_item_valid <= 1'b0;
-            if (take_gram) begin
-              gram_ptr_reg   <= gram_ptr_reg + 3'd1;
-              gram_state_reg <= G_IDLE;
-            end else begin
-              gram_state_reg <= G_PASS;
-            end
-          end
-        end
-        G_PASS: begin
-          if (take_gram) begin
-            gram_ptr_reg   <= gram_ptr_reg + 3'd1;
-            gram_state_reg <= G_IDLE;
-          end
-        end
-        default: gram_state_reg <= G_IDLE;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gram_start) begin
-      solve_buf    <= next_buf_reg;
-      solve_slot   <= gram_slot;
-      solve_layers <= gram_layers;
-      solve_sigma2 <= hreg_sigma2_reg[gram_hreg*`VMD_SIGMA2_W+:`VMD_SIGMA2_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gram_iter_start) begin
-      it_item_slot <= gram_slot;
-      it_item_sigma2 <= gram_done_now ? hload_done_sigma2 :
-                                        hreg_sigma2_reg[gram_hreg*`VMD_SIGMA2_W+:`VMD_SIGMA2_W];
-      it_item_exp    <= gram_done_now ? hload_done_exp : hreg_exp_reg[gram_hreg*`VMD_EXP_W+:`VMD_EXP_W];
-      it_item_wslot <= w_pick;
     end
   end
 

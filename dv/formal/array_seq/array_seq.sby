@@ -12,8 +12,8 @@ bound: depth 70
 smtbmc yices
 
 [script]
-order: read_slang -I . -G BOUND=0 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
-bound: read_slang -I . -G BOUND=60 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+order: read_slang -I . -G BOUND=0 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+bound: read_slang -I . -G BOUND=60 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
 hierarchy -top array_seq_formal
 flatten
 opt_clean -purge
@@ -33,6 +33,7 @@ stat
 ../../../rtl/vmd_seq_iterate.v
 ../../../rtl/vmd_seq_slots.v
 ../../../rtl/vmd_seq_pass.v
+../../../rtl/vmd_seq_gram.v
 ../../../rtl/vmd_seq_issue.v
 ../../../rtl/vmd_array_seq.v
 array_seq_formal.sv

@@ -1314,8 +1314,8 @@ module tb_array_seq;
       $display("  passes in flight %0d, reservations %0d, sample beats %0d", flight.size(),
                resv.size(), sb_beats);
       $display("  ring write %0d load %0d gram %0d re %0d, gram state %0d, re state %0d",
-               dut.issue.write_ptr_reg, dut.issue.load_ptr_reg, dut.issue.gram_ptr_reg,
-               dut.issue.re_ptr_reg, dut.issue.gram_state_reg, dut.issue.equalize.re_state_reg);
+               dut.issue.write_ptr_reg, dut.issue.load_ptr_reg, dut.issue.gram_ptr,
+               dut.issue.re_ptr_reg, dut.issue.gram.state_reg, dut.issue.equalize.re_state_reg);
       $display("  hreg busy %b loaded %b, buf busy %b ready %b, w busy %b, flight %0d",
                dut.issue.hreg_busy_reg, dut.issue.hreg_loaded_reg, dut.issue.buf_busy_reg,
                dut.issue.ainv_ready_reg, dut.issue.w_busy, dut.issue.flight_fill);
