@@ -9,7 +9,6 @@ lint_off -rule SYMRSVDWORD -file "*" -match "*abort*"
 // feed the array's bound checker. The solver and conditioner report quiet and
 // zero-block state that the abort and pivot paths get another way (flush
 // clears the solver, a zero block reports zero sigma^2).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'solver_quiet'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'pass_done_type'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'pass_done_hreg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vmd_top.v" -match "*'hreg_busy'*"

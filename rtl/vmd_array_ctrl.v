@@ -11,6 +11,9 @@ module vmd_array_ctrl #(
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                           abort,
+    /* verilator lint_on SYMRSVDWORD */
     // Pass command
     input  wire                           pass_valid,
     output wire                           pass_ready,
@@ -224,7 +227,8 @@ module vmd_array_ctrl #(
   reg  [BOOK_W-1:0] book_left_reg;
   wire              accept = pass_valid && pass_ready;
 
-  assign pass_ready = rst_n && (book_left_reg == {BOOK_W{1'b0}});
+  // Refuse passes under abort, so that none starts after the flush has been asked for
+  assign pass_ready = rst_n && !abort && (book_left_reg == {BOOK_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -22,6 +22,11 @@ module vmd_array_seq #(
     input  wire                              flush,
     output wire                              seq_quiet,
 
+    // Quiet levels of the units that return pass results
+    input wire array_quiet,
+    input wire solver_quiet,
+    input wire iter_quiet,
+
     // Channel read requests
     output reg                        chan_req_valid,
     input  wire                       chan_req_ready,
@@ -159,6 +164,7 @@ module vmd_array_seq #(
 
   // Between the walks and issue
   wire [                       2*GROUP_W-1:0] requested_groups;
+  wire                                        issue_quiet;
   /* verilator lint_off UNUSEDSIGNAL */
   // Per-job counts kept for the bound checker
   wire                                        item_valid;
@@ -397,10 +403,13 @@ module vmd_array_seq #(
       .grp_drop           (grp_drop),
       .grp_job_end        (grp_job_end),
       .grp_pivot          (grp_pivot),
-      .quiet              (seq_quiet),
+      .quiet              (issue_quiet),
       .committed_beats    (committed_beats),
       .issued_groups      (issued_groups),
       .retired_groups     (retired_groups)
   );
+
+  // Quiet once no accepted pass has a result still to come from any unit
+  assign seq_quiet = issue_quiet && array_quiet && solver_quiet && iter_quiet;
 
 endmodule

@@ -63,7 +63,7 @@ module vmd_iter_ctrl (
     output wire [`VMD_MAX_LAYERS*`VMD_LLRSCALE_W-1:0] iter_item_llr_scale,
     output wire [             `VMD_MAX_LAYERS*32-1:0] iter_item_sinr,
     output wire                                       iter_item_pivot,
-    // No Gram, MF or ITER pass of the array in flight
+    // No pass result, estimate or item report still to come
     output wire                                       iter_quiet
 );
 
@@ -131,7 +131,6 @@ module vmd_iter_ctrl (
     end
   end
 
-  assign iter_quiet = (flight_reg == 6'd0) && !pass_take;
 
   wire gram_keep = gram_valid && gram_iter && !stale;
   wire [`VMD_EST_PORTS-1:0] sum_keep = sum_valid & {`VMD_EST_PORTS{!stale}};
@@ -440,6 +439,7 @@ module vmd_iter_ctrl (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CTX-1:0] ctx_first;
   wire [CTX-1:0] ctx_final;
+  wire [CTX-1:0] ctx_draining;
   wire [CTX-1:0] ctx_pivot;
   wire [CTX*`VMD_LAYER_W-1:0] ctx_layers;
   wire [CTX*7-1:0] ctx_shift;
@@ -461,6 +461,7 @@ module vmd_iter_ctrl (
       assign ctx_gamma[g*`VMD_ITER_GAMMA_W+:`VMD_ITER_GAMMA_W] = item_gamma_reg[tag];
       assign ctx_a[g*N*A_W+:N*A_W] = item_a_reg[tag];
       assign ctx_n[g*N*NB_W+:N*NB_W] = item_n_reg[tag];
+      assign ctx_draining[g] = ctx_busy_reg[g] && ({1'b0, ctx_results_reg[g]} > {1'b0, item_iters_reg[tag]});
       assign iter_x_ready[g] = ctx_busy_reg[g] && ctx_complete_reg[g] && item_aq_reg[tag] &&
           ((ctx_accepted_reg[g] == 3'd0) || item_gamma_done_reg[tag]);
     end
@@ -534,6 +535,21 @@ module vmd_iter_ctrl (
   assign iter_item_llr_scale = report_llr;
   assign iter_item_unbias = report_unbias;
   assign iter_item_pivot = report_pivot;
+
+  // Quiet once no pass result, final estimate or item report is still to come. An item
+  // whose Gram pass never ran has no report to come.
+  wire [ITEMS-1:0] item_computing;
+
+  genvar r;
+  generate
+    for (r = 0; r < ITEMS; r = r + 1) begin : g_item_quiet
+      assign item_computing[r] = item_live_reg[r] && item_early_reg[r] &&
+          ((item_sinr_count_reg[r] != 3'd4) || (item_unbias_count_reg[r] != 3'd4));
+    end
+  endgenerate
+
+  assign iter_quiet = (flight_reg == 6'd0) && !pass_take && (ctx_draining == {CTX{1'b0}}) &&
+      (item_computing == {ITEMS{1'b0}});
 
   // True when a busy context still belongs to the item
   function ctx_uses;

@@ -261,7 +261,8 @@ module vmd_ldl_solver (
   assign item_sinr = item_out[`VMD_MAX_LAYERS*(`VMD_UNBIAS_W+`VMD_LLRSCALE_W)+:`VMD_MAX_LAYERS*SINR_W];
   assign item_pivot = item_out[ITEM_W-1];
 
-  // quiet once no solve is in progress
-  assign solver_quiet = !active_reg;
+  // Quiet while no solve runs or reports. A complete matrix that waits for its A^-1
+  // buffer or for item space has no output to come until one of them frees.
+  assign solver_quiet = !core_start && !active_reg && !solve_done_valid;
 
 endmodule

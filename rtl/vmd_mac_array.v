@@ -8,6 +8,9 @@ module vmd_mac_array #(
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                                    abort,
+    /* verilator lint_on SYMRSVDWORD */
     // Pass command
     input  wire                                    pass_valid,
     output wire                                    pass_ready,
@@ -71,7 +74,10 @@ module vmd_mac_array #(
     output wire [    `VMD_EST_PORTS*`VMD_RE_W-1:0] sum_re,
     output wire [`VMD_EST_PORTS*LAYER_INDEX_W-1:0] sum_layer,
     output wire [ `VMD_EST_PORTS*2*`VMD_SUM_W-1:0] sum_data,
-    output reg                                     sum_last
+    output reg                                     sum_last,
+
+    // No accepted pass has an output still to come
+    output wire array_quiet
 );
 
   localparam BCAST_STAGES = 2;
@@ -86,6 +92,7 @@ module vmd_mac_array #(
   localparam OP_READ_DELAY = `VMD_AINV_RD_LATENCY + BCAST_STAGES;
   localparam PE_DELAY = 3;
   localparam TAG_DELAY = OP_READ_DELAY + PE_DELAY + LEVELS;
+  localparam FLIGHT_W = 6;
 
   // Op bus fields, from the least significant bit
   localparam OP_SPAN = 0;
@@ -147,6 +154,7 @@ module vmd_mac_array #(
   ) u_ctrl (
       .clk(clk),
       .rst_n(rst_n),
+      .abort(abort),
       .pass_valid(pass_valid),
       .pass_ready(pass_ready),
       .pass_type(pass_type),
@@ -562,6 +570,27 @@ module vmd_mac_array #(
     sum_iter <= tag_iter_pass;
     sum_ctx <= tag_ctx;
   end
+
+  // Count passes from acceptance to their last output. Every pass has one last-op tag,
+  // and an RE pass's last estimate leaves two cycles after it, the latest of any pass.
+  reg                pass_out_reg;
+  reg                pass_end_reg;
+  reg [FLIGHT_W-1:0] flight_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_out_reg <= 1'b0;
+      pass_end_reg <= 1'b0;
+      flight_reg   <= {FLIGHT_W{1'b0}};
+    end else begin
+      pass_out_reg <= tag_valid && tag_last;
+      pass_end_reg <= pass_out_reg;
+      flight_reg   <= flight_reg + {{(FLIGHT_W - 1) {1'b0}}, pass_valid && pass_ready} -
+                      {{(FLIGHT_W - 1) {1'b0}}, pass_end_reg};
+    end
+  end
+
+  assign array_quiet = flight_reg == {FLIGHT_W{1'b0}};
 
   reg [`VMD_EST_PORTS*`VMD_RE_W-1:0] est_re_reg;
   reg [`VMD_EST_PORTS*LAYER_INDEX_W-1:0] est_layer_reg;

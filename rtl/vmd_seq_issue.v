@@ -653,7 +653,8 @@ module vmd_seq_issue #(
     end
   end
 
-  // Quiet once every accepted pass has finished with the samples and its results
-  assign quiet = abort && !pass_valid && drained;
+  // Quiet once every accepted pass has reported pass_done. A pass still presented is
+  // refused by the array under abort and withdrawn at flush.
+  assign quiet = abort && drained;
 
 endmodule

@@ -44,7 +44,7 @@ module vmd_seq_pass (
     output wire take_re,
     output wire take_any,
 
-    output reg                        pass_valid,
+    output wire                       pass_valid,
     input  wire                       pass_ready,
     output reg  [    `VMD_PASS_W-1:0] pass_type,
     output reg  [    `VMD_SLOT_W-1:0] pass_slot,
@@ -60,6 +60,7 @@ module vmd_seq_pass (
 
   localparam BOOK_W = 7;
 
+  reg               pass_valid_reg;
   reg  [BOOK_W-1:0] book_left_reg;
   wire              pass_fire;
   wire              pass_load;
@@ -104,11 +105,14 @@ module vmd_seq_pass (
   // While groups iterate, a pass is chosen in the cycle before the array frees, so that
   // an ITER pass whose operand completes meanwhile is not queued behind another pass.
   // The count only times the choice; pass_ready still gates acceptance.
+  // Withdraw a presented pass at flush. The array refuses passes while abort is high,
+  // and abort has fallen in the flush cycle.
+  assign pass_valid = pass_valid_reg && !flush;
   assign pass_fire = pass_valid && pass_ready;
   assign pass_book = book_cycles(pass_type, pass_layers, pass_antennas);
   assign book_soon = book_left_reg == 7'd1;
-  assign pass_load = !abort && (iter_live ? (!pass_valid && (pass_ready || book_soon)) :
-                                            (!pass_valid || pass_ready));
+  assign pass_load = !abort && (iter_live ? (!pass_valid_reg && (pass_ready || book_soon)) :
+                                            (!pass_valid_reg || pass_ready));
   assign take_iter = pass_load && iter_offer;
   assign take_mf = pass_load && !iter_offer && mf_offer;
   assign take_gram = pass_load && !iter_offer && !mf_offer && gram_offer;
@@ -117,13 +121,13 @@ module vmd_seq_pass (
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      pass_valid    <= 1'b0;
-      book_left_reg <= {BOOK_W{1'b0}};
+      pass_valid_reg <= 1'b0;
+      book_left_reg  <= {BOOK_W{1'b0}};
     end else begin
       if (take_any) begin
-        pass_valid <= 1'b1;
+        pass_valid_reg <= 1'b1;
       end else if (pass_fire) begin
-        pass_valid <= 1'b0;
+        pass_valid_reg <= 1'b0;
       end
       if (pass_fire) begin
         book_left_reg <= (pass_book == {BOOK_W{1'b0}}) ? {BOOK_W{1'b0}} :

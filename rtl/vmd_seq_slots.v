@@ -44,7 +44,6 @@ module vmd_seq_slots (
   localparam FLIGHT_DEPTH = 16;
   localparam FLIGHT_PTR_W = 4;
   localparam COUNT_W = 5;
-  localparam DRAIN = 6'd32;
 
   reg  [             RECORD_W-1:0] pass_record_reg;
   reg  [FLIGHT_DEPTH*RECORD_W-1:0] flight_record_reg;
@@ -58,7 +57,6 @@ module vmd_seq_slots (
   reg  [        SLOTS*COUNT_W-1:0] w_readers_reg;
   reg  [                      1:0] idle_hreg_reg;
   reg  [                SLOTS-1:0] idle_w_reg;
-  reg  [                      5:0] drain_reg;
 
   wire [             RECORD_W-1:0] take_record;
   wire [             RECORD_W-1:0] done_record;
@@ -152,21 +150,8 @@ module vmd_seq_slots (
     end
   end
 
-  // Count the array's tail after the last pass_done. Its last sums leave 9 cycles after
-  // pass_done and the iteration control's last estimates 13 cycles after those, so a
-  // flush must wait for them. MF passes pop samples before their estimate FIFO entry
-  // is reserved, so no other unit's quiet covers them.
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      drain_reg <= 6'd0;
-    end else if (pass_fire || pass_done_valid) begin
-      drain_reg <= DRAIN;
-    end else if (drain_reg != 6'd0) begin
-      drain_reg <= drain_reg - 6'd1;
-    end
-  end
-
-  assign drained = (flight_fill_reg == {(FLIGHT_PTR_W + 1) {1'b0}}) && (drain_reg == 6'd0);
+  // The array, the solver and the iterative control report their own tails
+  assign drained = flight_fill_reg == {(FLIGHT_PTR_W + 1) {1'b0}};
   assign w_busy = w_busy_reg;
   assign w_filter_busy = w_busy_reg | w_iter_open_reg;
   assign w_iter_free = ~(w_busy_reg | w_iter_hold_reg | reading);

@@ -131,6 +131,7 @@ module vmd_top #(
   wire                                       dem_quiet;
   wire                                       wr_quiet;
   wire                                       solver_quiet;
+  wire                                       array_quiet;
   wire                                       pivot_valid;
   wire [                    `VMD_SLOT_W-1:0] pivot_slot;
 
@@ -501,7 +502,7 @@ module vmd_top #(
       .abort                 (abort_req),
       .abort_flush_next      (abort_flush_next),
       .rd_quiet              (rd_quiet),
-      .seq_quiet             (seq_quiet && iter_quiet),
+      .seq_quiet             (seq_quiet),
       .dem_quiet             (dem_quiet),
       .wr_quiet              (wr_quiet),
       .flush                 (flush)
@@ -601,6 +602,9 @@ module vmd_top #(
       .abort             (abort_req),
       .flush             (flush),
       .seq_quiet         (seq_quiet),
+      .array_quiet       (array_quiet),
+      .solver_quiet      (solver_quiet),
+      .iter_quiet        (iter_quiet),
       .chan_req_valid    (chan_req_valid),
       .chan_req_ready    (chan_req_ready),
       .chan_req_addr     (chan_req_addr),
@@ -723,6 +727,7 @@ module vmd_top #(
   ) u_mac_array (
       .clk            (clk),
       .rst_n          (rst_sync_n),
+      .abort          (abort_req),
       .pass_valid     (pass_valid),
       .pass_ready     (pass_ready),
       .pass_type      (pass_type),
@@ -777,7 +782,8 @@ module vmd_top #(
       .sum_re         (sum_re),
       .sum_layer      (sum_layer),
       .sum_data       (sum_data),
-      .sum_last       (sum_last)
+      .sum_last       (sum_last),
+      .array_quiet    (array_quiet)
   );
 
   // Iterative control, only in the 64-PE build because the ITER pass needs

@@ -35,5 +35,9 @@ bind vmd_mac_array vmd_mac_array_checker u_mac_array_checker (
     .op_type(u_ctrl.op_type),
     .op_wslot(u_ctrl.op_wslot),
     .op_write(u_ctrl.op_write),
-    .op_pass_last(u_ctrl.op_pass_last)
+    .op_pass_last(u_ctrl.op_pass_last),
+    .abort(abort),
+    .array_quiet(array_quiet),
+    .flight(flight_reg),
+    .pass_end(pass_end_reg)
 );

@@ -40,21 +40,42 @@ module vmd_mac_array_checker #(
     input logic [        `VMD_PASS_W-1:0] op_type,
     input logic [                    1:0] op_wslot,
     input logic                           op_write,
-    input logic                           op_pass_last
+    input logic                           op_pass_last,
+    input logic                           abort,
+    input logic                           array_quiet,
+    input logic [                    5:0] flight,
+    input logic                           pass_end
 );
+
+  // A pass books at least one cycle and is counted for its cycles plus 24, so at most
+  // 25 passes can be in flight
+  localparam int FLIGHT_MAX = 25;
 
   wire [`VMD_PASS_W+`VMD_SLOT_W+1+`VMD_LAYER_W+`VMD_ANT_W+1+`VMD_SHIFT_W-1:0] payload = {
     pass_type, pass_slot, pass_hreg, pass_layers, pass_antennas, pass_ainv_buf, pass_shift
   };
   wire accept = pass_valid && pass_ready;
 
-  // Pass command handshake
+  // Pass command handshake. A pass refused under abort is withdrawn at flush.
   a_pass_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_valid && !pass_ready |=> pass_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid && !pass_ready && !abort |=> pass_valid);
   a_pass_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_valid && !pass_ready |=> $stable(
-      payload
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid && !pass_ready && !abort |=> !pass_valid || $stable(payload));
+  a_pass_abort_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !accept);
+
+  // Passes in flight, from acceptance to their last output
+  a_flight_max :
+  assert property (@(posedge clk) disable iff (!rst_n) flight <= FLIGHT_MAX);
+  a_flight_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> flight != 6'd0);
+  a_quiet_no_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_quiet |-> !gram_valid && est_valid == 16'd0 && sum_valid == 16'd0);
+  a_quiet_no_op :
+  assert property (@(posedge clk) disable iff (!rst_n) array_quiet |-> !op_valid);
   a_pass_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pass_valid));
   a_pass_fields :

@@ -97,12 +97,14 @@ module tb_mac_array;
   wire    [            63:0] sum_layer;
   wire    [          1279:0] sum_data;
   wire                       sum_last;
+  wire                       array_quiet;
 
   vmd_mac_array #(
       .PE_COUNT(PE_COUNT)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .abort(1'b0),
       .pass_valid(pass_valid),
       .pass_ready(pass_ready),
       .pass_type(pass_type),
@@ -157,7 +159,8 @@ module tb_mac_array;
       .sum_re(sum_re),
       .sum_layer(sum_layer),
       .sum_data(sum_data),
-      .sum_last(sum_last)
+      .sum_last(sum_last),
+      .array_quiet(array_quiet)
   );
 
   vmd_data_lane u_lane (
@@ -614,6 +617,12 @@ module tb_mac_array;
     end
     if (sb_queue.size() != 0) begin
       $display("FAIL: %0d sample beats left in the buffer", sb_queue.size());
+      errors++;
+    end
+    // The array is quiet once every result has left
+    repeat (4) @(posedge clk);
+    if (!array_quiet) begin
+      $display("FAIL: array not quiet after its last result");
       errors++;
     end
     report_cycles();
