@@ -556,14 +556,118 @@ direct FILTER takes its slots as before, once the final ITER pass of
 every iterative item holding one of them has been accepted, since the
 FILTER writes W after its own issue cycles.
 
-A direct job followed by an iterative one hands over at the group
-command. The sequencer raises ``it_group_valid`` for an iterative job
-only after the last RE pass of every earlier job has been accepted, which
-mirrors the ``iter_busy`` rule for RE passes. Without it a direct item
-with 12 or fewer layers, whose FILTER leaves W slots free, could let the
-iterative job's first group take a context between its own RE passes,
-and ``iter_busy`` would then hold back the rest of them. The item command
-and the Gram pass of the iterative job can still run early.
+Job hand-over
+~~~~~~~~~~~~~
+
+A job ends in the sequencer with its end marker, the estimate FIFO
+command with ``grp_job_end``. The marker is sent as soon as every group
+command of the job has been sent, in either mode, and the equalization
+stage then starts the next job's first item. The marker frees the job's
+entry in the sequencer's two-entry job queue, so the next job can be
+taken in as well. A job's groups therefore never wait for the previous
+job's estimates, and jobs overlap in the array and in ``vmd_iter_ctrl``
+exactly as the items of one job do. Before this rule the marker waited
+until the last estimate of the job had left the estimate port, so every
+hand-over drained the array and, for an iterative job, the whole
+recurrence of its last group.
+
+The estimate FIFO fills in group command order, so group commands must
+be sent, and estimates must arrive, in group order across jobs:
+
+* A direct group command is sent by the equalization stage before its RE
+  pass, and an iterative one by the iteration stage before the group's
+  final ITER pass, in context order. The marker of a job waits until no
+  open group context is without its command. No group of the next job
+  can have opened by then, because the equalization stage takes the next
+  job's first MF or RE pass only after the marker. A direct group
+  command waits while an open iterative group has no command.
+* RE passes, and the estimates of one pass source, leave in acceptance
+  order. Final ITER passes are accepted in group order, and this rule
+  spans jobs, because contexts are handed out in turn whatever the job.
+  Jobs with different ITERS can therefore finish a later group's
+  recurrence first, and its final pass waits for the final pass of every
+  earlier group.
+* An RE pass is accepted only while ``iter_busy`` is low, so its
+  estimates never precede those of an earlier iterative group, and the
+  two estimate ports are never valid in the same cycle. An iterative
+  group's first estimate leaves at least a MF pass and ITERS + 1
+  recurrences after its MF pass, which the array accepts only after the
+  last RE pass of every earlier job.
+
+After its marker a job is known to the sequencer only by its job slot,
+which stays valid until its completion record is written. Its group
+contexts keep the fail level they read when their group commands were
+sent, and its passes still in flight need nothing from the job queue.
+
+What may overlap at each hand-over:
+
+=================== ===========================================================
+Hand-over           Overlap
+=================== ===========================================================
+direct to direct    The next job's Gram, solve and FILTER run behind the last
+                    RE pass, as between two items of a job
+iterative to        The next job's item command, Gram and MF passes, and its
+iterative           ITER passes, interleave with the ITER passes of the
+                    previous job's open groups
+direct to           The iterative item command and Gram run early; the first
+iterative           MF pass may follow the direct job's last RE pass
+iterative to        The direct Gram, solve and FILTER run while the iterative
+direct              groups still iterate; the FILTER waits for the final ITER
+                    pass of every item that holds one of its W slots, and the
+                    RE passes wait for ``iter_busy`` to fall
+=================== ===========================================================
+
+W slots and group contexts carry no job. Slots are granted in item order
+across jobs under the rules above, so an iterative item of the next job
+takes a slot only after every earlier item, direct or iterative, has its
+slots, and a direct FILTER above 12 layers holds back every later item
+until it has all four. An iterative slot is handed to a direct FILTER
+when the final ITER pass of its item has been accepted, and a direct
+slot to an iterative item command once the last RE pass of its item has
+reported ``pass_done``. Contexts are taken in turn by the groups of all
+jobs, and each context reads ITERS and the item entry of its own group,
+so ``vmd_iter_ctrl`` can hold groups of up to four jobs. Its item entries
+and item reports stay in item order across jobs, and the demapper takes
+each group's item from the source of its job's mode.
+
+The hand-over cost is worked out below at 64 antennas and 16 layers for
+jobs of one 1-PRB block and one data symbol (one item and one group per
+job), from the latencies of this chapter. ``T`` is the acceptance of the
+last pass of job ``n`` (the final ITER pass, or the last RE pass), and
+the next job's item is taken to be solved or its item command sent by
+then. Before the change the marker left two cycles after the last
+estimate, and the next job's first pass came three cycles after the
+marker. After it, a figure of ``T + 48`` or ``T + 12`` is the end of the
+last pass's issue cycles, when the array takes the next pass at the
+earliest.
+
+====================== ====================================== ======================================
+Hand-over              Before                                 After
+====================== ====================================== ======================================
+iterative to           Last estimate at ``T + 47``, next MF   Item period of the Schedule section,
+iterative, ITERS 2     at ``T + 52``, next final ITER pass at 119 cycles per job, and 108 cycles
+                       ``T + 208``, and 197 cycles from last  from last to first estimate
+                       to first estimate
+direct to iterative    MF at ``T + 77`` (last RE estimate at  MF at ``T + 48``, when the array has
+                       ``T + 72``)                            issued the RE pass
+iterative to direct    FILTER at ``T + 51``, first RE pass at FILTER at ``T + 12``, first RE pass
+                       ``T + 116``                            at ``T + 77``
+direct to direct       FILTER at ``T + 76``                   FILTER at ``T + 48``
+====================== ====================================== ======================================
+
+Before the change the iterative period is ``128 + 40 ITERS`` cycles per
+job: 52 cycles from the final ITER pass to the next MF pass, 47 cycles
+of MF issue, and per ITER pass a 29-cycle recurrence and 11 further issue
+cycles. A slot of 16 such jobs at ITERS 2 therefore spends about 3,330
+cycles where the overlapped schedule spends about 1,900. At the top
+level the next job must also have its channel block and samples read and
+its whitening weights ready (159 cycles after dispatch) before its
+first pass. With two jobs in the sequencer and a 300-cycle read
+latency, a job of one item is dispatched only about two item periods
+ahead of its first pass, so there the fetch latency, not the iterative
+pipeline, bounds the period of jobs this small.
+``array_seq_handover_cost`` measures the periods against the unit
+testbench's modelled units.
 
 Group contexts and storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -606,16 +710,12 @@ operand, and ``X_k`` and ``X_(k-1)`` for the update). The state holds
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,
 the update lanes, the pending item reports, the group contexts, their
-ITER pass counts and ``iter_x_ready``. An item whose
-parameters are still in flight when the flush comes is dropped with the
-job. The array is not flushed, and the Gram entries and sums of passes
-accepted before the flush can arrive up to a pass length plus 24 cycles
-later, and a MF pass pops samples until shortly before its last sum. ``vmd_iter_ctrl`` counts the Gram, MF and ITER passes in flight
-(accepted, last entry or sum not yet arrived) and raises ``iter_quiet``
-while there are none. The top ANDs it into the sequencer's quiet, so the
-scheduler's flush waits for the array's tail. If a flush comes anyway,
-``vmd_iter_ctrl`` drops the entries and sums of as many passes as were in
-flight.
+ITER pass counts and ``iter_x_ready``. An item whose parameters are
+still in flight when the flush comes is dropped with the job. The flush
+waits for ``iter_quiet`` (see Flush and results in flight), so no Gram
+entry or sum of an earlier pass arrives after it. ``vmd_iter_ctrl``
+still drops the entries and sums of as many passes as were in flight
+at a flush, which the top-level checker holds at zero.
 
 Pivot rule
 ~~~~~~~~~~
@@ -662,6 +762,54 @@ the write engine pass through the scheduler's ``abort_flush_next`` into
 the read engine's ready registers. Both start and end at registers, and
 their logic depth and slack have not been measured in synthesis yet.
 
+Flush and results in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The array is not flushed, so a pass accepted before a flush could
+deliver its results into the next job. Every unit that returns results
+of passes therefore counts what it has in flight and reports a quiet
+level, and the sequencer's ``seq_quiet`` is the AND of its own quiet and
+these levels. The scheduler raises ``flush`` only while ``seq_quiet`` is
+high, so at a flush no result of an accepted pass is still to come.
+
+================ ============================================================ ================
+Unit             In flight                                                    Level
+================ ============================================================ ================
+vmd_seq_*        Passes from acceptance to their ``pass_done``                (own part of
+                                                                              ``seq_quiet``)
+vmd_mac_array    Passes from acceptance to their last output: the last Gram   ``array_quiet``
+                 entry, estimate or MF or ITER sum, or the W write of a
+                 FILTER pass
+vmd_ldl_solver   A started solve until its ``solve_done_valid``, which        ``solver_quiet``
+                 follows its item push
+vmd_iter_ctrl    Gram, MF and ITER passes until their last entry or sum;      ``iter_quiet``
+                 groups whose final ITER pass was accepted until their
+                 estimates have left; items whose Gram entries are in until
+                 their report is complete
+================ ============================================================ ================
+
+The array counts in a 6-bit register. Every pass has one last op, whose
+tag leaves the trees with the pass's last sums, and the count falls two
+cycles after that tag, in the cycle of an RE pass's last estimate and
+one cycle after the last output of the other passes. A pass books at
+least one cycle and stays counted for its cycles plus 24, so at most 25
+passes are in flight. A complete solver matrix that waits for its A^-1
+buffer or for item space is not counted. It can start only when a FILTER
+or the demapper frees one, and its count rises before any output, so a
+flush that comes first clears it.
+
+No pass is accepted from the abort request to the flush. The array holds
+``pass_ready`` low while ``abort`` is high, and the sequencer withdraws a
+pass it still presents in the cycle of ``flush``, in which ``abort`` has
+already fallen.
+
+``vmd_top_checker`` holds every consumer to the rule: the solver's and
+``vmd_iter_ctrl``'s Gram inputs, ``vmd_iter_ctrl``'s sum input and the
+estimate FIFO input take a result only outside the flush cycle and
+while its producer's count is nonzero, and ``flush`` comes only while
+every level is high. ``vmd_mac_array_checker`` bounds the array's count
+to 0 to 25.
+
 Registers and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -704,7 +852,8 @@ pivot_valid       dem>sched  A pivot-flagged item, with ``pivot_slot``, one cycl
 abort             sched>all  Level from the abort request until flush
 abort_flush_next  sched>rd   ``abort`` or ``flush`` will be high in the next cycle
 rd_quiet          rd>sched   The read engine has drained every outstanding burst
-seq_quiet         seq>sched  The sequencer has nothing in flight
+seq_quiet         seq>sched  No accepted pass has a result still to come
+                             (sequencer, array, solver and iterative control)
 dem_quiet         dem>sched  The demapper has nothing in flight
 wr_quiet          wr>sched   Every issued write burst has its response
 flush             sched>all  One-cycle pulse while every unit is quiet; empties
@@ -864,7 +1013,7 @@ Array passes
 
 The sequencer starts a pass with ``pass_valid``/``pass_ready``. The array
 raises ``pass_ready`` when it can begin the issue cycles of another pass,
-whatever the next pass is. A pass never stalls once started. The
+whatever the next pass is, and never while ``abort`` is high. A pass never stalls once started. The
 sequencer starts a pass only when its inputs are present (a whole group
 of samples in the sample buffer, H in the PEs, A^-1 ready, free W slots)
 and the space for its results is reserved.

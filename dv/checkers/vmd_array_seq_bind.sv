@@ -75,5 +75,17 @@ bind vmd_array_seq vmd_array_seq_checker #(
     .re_buf            (issue.re_buf),
     .re_present        (issue.equalize.re_present),
     .gram_start        (issue.gram_start),
-    .next_buf          (issue.next_buf_reg)
+    .next_buf          (issue.next_buf_reg),
+    .abort             (abort),
+    .pass_layers       (pass_layers),
+    .it_item_wslot     (it_item_wslot),
+    .iter_valid        (issue.iterate.valid_reg),
+    .iter_blocked      (issue.iterate.blocked_reg),
+    .iter_final_next   (issue.iterate.final_next),
+    .iter_eligible     (issue.iterate.eligible),
+    .iter_head         (issue.iterate.head_reg),
+    .iter_slots        (issue.iterate.slot_reg),
+    .re_state          (issue.equalize.re_state_reg),
+    .re_ainv_ready     (issue.equalize.re_ainv_ready),
+    .w_iter_open       (issue.slots.w_iter_open_reg)
 );

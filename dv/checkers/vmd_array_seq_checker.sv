@@ -74,7 +74,21 @@ module vmd_array_seq_checker #(
     input logic                         re_buf,
     input logic                         re_present,
     input logic                         gram_start,
-    input logic                         next_buf
+    input logic                         next_buf,
+
+    // Cross-job rules, for the covers
+    input logic                         abort,
+    input logic [     `VMD_LAYER_W-1:0] pass_layers,
+    input logic [                  1:0] it_item_wslot,
+    input logic [    `VMD_ITER_CTX-1:0] iter_valid,
+    input logic [    `VMD_ITER_CTX-1:0] iter_blocked,
+    input logic [    `VMD_ITER_CTX-1:0] iter_final_next,
+    input logic [    `VMD_ITER_CTX-1:0] iter_eligible,
+    input logic [`VMD_ITER_CTX_W-1:0]   iter_head,
+    input logic [`VMD_ITER_CTX*`VMD_SLOT_W-1:0] iter_slots,
+    input logic [                  2:0] re_state,
+    input logic                         re_ainv_ready,
+    input logic [     `VMD_W_SLOTS-1:0] w_iter_open
 );
 
   // Handshakes hold valid and payload until ready
@@ -274,5 +288,81 @@ module vmd_array_seq_checker #(
       grp_valid && grp_ready && grp_job_end |-> jobs_open > 0);
   a_two_jobs :
   assert property (@(posedge clk) disable iff (!rst_n || flush) jobs_open <= 2);
+
+  // A final ITER pass ready to go but held for an earlier group of another job
+  logic final_held_across;
+  always_comb begin
+    final_held_across = 1'b0;
+    for (int c = 0; c < `VMD_ITER_CTX; c++) begin
+      if (iter_valid[c] && iter_x_ready[c] && !iter_blocked[c] && iter_final_next[c] && !iter_eligible[c] &&
+          iter_valid[iter_head] &&
+          iter_slots[c*`VMD_SLOT_W+:`VMD_SLOT_W] != iter_slots[iter_head*`VMD_SLOT_W+:`VMD_SLOT_W]) begin
+        final_held_across = 1'b1;
+      end
+    end
+  end
+  c_final_held_across_jobs :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) final_held_across);
+
+  // A FILTER whose A^-1 is ready waits only for the ITER item holding one of its W slots
+  c_filter_held_by_iter :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      re_state == 3'd1 && re_ainv_ready && (w_busy & w_need) == '0 && (w_iter_open & w_need) != '0);
+
+  // Passes between acceptance and pass_done, by type
+  int flight_types[$];
+  int flight_count[8];
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      flight_types.delete();
+      for (int t = 0; t < 8; t++) flight_count[t] = 0;
+    end else begin
+      if (pass_done_valid && flight_types.size() != 0) begin
+        flight_count[flight_types[0]]--;
+        void'(flight_types.pop_front());
+      end
+      if (pass_fire) begin
+        flight_count[pass_type]++;
+        flight_types.push_back(int'(pass_type));
+      end
+    end
+  end
+
+  // Abort with passes of each kind in flight. RE and ITER passes are never in flight
+  // together, because an RE pass waits for iter_busy to fall.
+  c_abort_filter_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(abort) && flight_count[`VMD_PASS_FILTER] != 0);
+  c_abort_re_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(abort) && flight_count[`VMD_PASS_RE] != 0);
+  c_abort_iter_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(abort) && flight_count[`VMD_PASS_ITER] != 0);
+  c_abort_filter_iter_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $rose(abort) && flight_count[`VMD_PASS_FILTER] != 0 && flight_count[`VMD_PASS_ITER] != 0);
+
+  // W slots handed from a direct FILTER to an iterative item and back
+  logic [`VMD_W_SLOTS-1:0] w_last_iter;
+  logic [`VMD_W_SLOTS-1:0] w_last_direct;
+  logic [`VMD_W_SLOTS-1:0] filter_need;
+  assign filter_need = (pass_layers > 5'd12) ? 4'b1111 : (pass_layers > 5'd8) ? 4'b0111 :
+                       (pass_layers > 5'd4) ? 4'b0011 : 4'b0001;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      w_last_iter   <= '0;
+      w_last_direct <= '0;
+    end else if (it_item_valid && it_item_ready) begin
+      w_last_iter[it_item_wslot]   <= 1'b1;
+      w_last_direct[it_item_wslot] <= 1'b0;
+    end else if (pass_fire && pass_type == `VMD_PASS_FILTER) begin
+      w_last_iter   <= w_last_iter & ~filter_need;
+      w_last_direct <= w_last_direct | filter_need;
+    end
+  end
+  c_wslot_direct_to_iter :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      it_item_valid && it_item_ready && w_last_direct[it_item_wslot]);
+  c_wslot_iter_to_direct :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      pass_fire && pass_type == `VMD_PASS_FILTER && (w_last_iter & filter_need) != '0);
 
 endmodule

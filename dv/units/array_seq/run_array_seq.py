@@ -29,6 +29,9 @@ def main():
                         help="hold iter_x_ready high from a group command to its MF pass")
     parser.add_argument("--handover", action="store_true",
                         help="direct 64 x 8 jobs of 13 held groups per item, iterative 64 x 16")
+    parser.add_argument("--cost", action="store_true",
+                        help="jobs of one 64 x 16 item of one PRB and one data symbol, no stalls; "
+                             "print the hand-over cost")
     args = parser.parse_args()
 
     binary = simlib.build("array_seq", "tb_array_seq",
@@ -42,7 +45,8 @@ def main():
                                    f"+solve={args.solve}", f"+iter={args.iter}",
                                    f"+iters={args.iters}", f"+block={args.block}",
                                    f"+time={args.time}", f"+stale_x={int(args.stale_x)}",
-                                   f"+handover={int(args.handover)}"], seed=seed)
+                                   f"+handover={int(args.handover)}",
+                                   f"+cost={int(args.cost)}"], seed=seed)
         failed += code != 0
     if failed:
         print(f"FAIL: {failed} runs of mode {args.mode} failed")

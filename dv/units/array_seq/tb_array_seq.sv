@@ -33,6 +33,7 @@ module tb_array_seq;
   logic [`VMD_SLOT_W-1:0] job_start_slot;
   logic [`VMD_SLOTS-1:0] job_fail;
   logic fetch_hint, abort, flush, seq_quiet;
+  logic array_quiet, solver_quiet, iter_quiet;
   logic chan_req_valid, chan_req_ready;
   logic [63:0] chan_req_addr;
   logic [15:0] chan_req_len;
@@ -97,6 +98,9 @@ module tb_array_seq;
       .abort             (abort),
       .flush             (flush),
       .seq_quiet         (seq_quiet),
+      .array_quiet       (array_quiet),
+      .solver_quiet      (solver_quiet),
+      .iter_quiet        (iter_quiet),
       .chan_req_valid    (chan_req_valid),
       .chan_req_ready    (chan_req_ready),
       .chan_req_addr     (chan_req_addr),
@@ -185,6 +189,7 @@ module tb_array_seq;
   int time_fixed;
   int stale_x;
   int handover;
+  int cost;
   int errors = 0;
   longint cycle = 0;
 
@@ -242,6 +247,8 @@ module tb_array_seq;
   bit     job_failed    [MAX_JOBS];
   longint fail_cycle    [MAX_JOBS];
   longint start_cycle   [MAX_JOBS];
+  longint est_first_at  [MAX_JOBS];
+  longint est_final_at  [MAX_JOBS];
   longint end_cycle     [MAX_JOBS];
 
   // Walk a job the way the specification orders it
@@ -338,6 +345,16 @@ module tb_array_seq;
         j_est_count[j] = 1;
         j_block[j] = 0;
       end
+      if (cost) begin
+        // One 64 x 16 item of one PRB and one data symbol per job
+        j_ant[j] = 64;
+        j_layers[j] = 16;
+        j_prb_count[j] = 1;
+        j_mask[j] = 14'h0008;
+        j_time[j] = 0;
+        j_est_count[j] = 1;
+        j_block[j] = 0;
+      end
       if (block_fixed >= 0) j_block[j] = block_fixed;
       if (time_fixed >= 0) begin
         j_time[j] = time_fixed;
@@ -379,6 +396,12 @@ module tb_array_seq;
       desc[`VMD_D_SYMBOL_CFG_LSB+16*s+:16] = j_cfg[j][s][15:0];
     end
     return desc;
+  endfunction
+
+  // First and last estimates of each job, for the hand-over cost
+  function automatic void note_estimates(input int j);
+    if (est_first_at[j] < 0) est_first_at[j] = cycle;
+    est_final_at[j] = cycle;
   endfunction
 
   // Scheduler model
@@ -697,7 +720,8 @@ module tb_array_seq;
   int     passes_total = 0;
   longint filter_at[$];
 
-  assign pass_ready = rst_n && book == 0;
+  // The array refuses passes under abort and counts every pass until its last output
+  assign pass_ready = rst_n && book == 0 && !abort;
 
   function automatic int pass_cycles(input int kind, input int layers, input int ant);
     if (kind == `VMD_PASS_GRAM) return (layers * (layers + 1) / 2 + 3) / 4;
@@ -729,6 +753,23 @@ module tb_array_seq;
   localparam UPDATE_LATENCY = 4;
   localparam FINAL_LATENCY = 13;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  longint array_out[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      array_out.delete();
+      array_quiet <= 1'b1;
+    end else begin
+      if (pass_valid && pass_ready) begin
+        array_out.push_back(cycle + pass_cycles(pass_type, pass_layers, pass_antennas) + SUM_LATENCY);
+      end
+      while (array_out.size() != 0 && cycle >= array_out[0]) void'(array_out.pop_front());
+      array_quiet <= array_out.size() == 0 && !(pass_valid && pass_ready);
+    end
+  end
+
+  assign solver_quiet = !solving;
 
   bit     it_live       [4];
   bit     it_reported   [4];
@@ -804,6 +845,7 @@ module tb_array_seq;
       final_order.delete();
       iter_x_ready <= '0;
       iter_busy <= 1'b0;
+      iter_quiet <= 1'b1;
       it_item_ready <= 1'b0;
       group_ready_first <= 1'b0;
       group_ready_next <= 1'b0;
@@ -871,6 +913,7 @@ module tb_array_seq;
       for (c = 0; c < 4; c++) begin
         if (ctx_busy[c] && cycle >= ctx_out_at[c]) begin
           ctx_busy[c] = 0;
+          note_estimates(ctx_job[c]);
           iter_est_valid <= 16'hFFFF;
           iter_est_last <= 1'b1;
           drain_done.push_back(cycle + 1 + 24);
@@ -889,6 +932,8 @@ module tb_array_seq;
         iter_x_ready[c] <= x_ready(c) || (ctx_busy[c] && ctx_stale[c] && cycle < ctx_stale_end[c]);
       end
       iter_busy <= ctx_busy[0] || ctx_busy[1] || ctx_busy[2] || ctx_busy[3];
+      iter_quiet <= !((ctx_busy[0] && ctx_out_at[0] != NEVER) || (ctx_busy[1] && ctx_out_at[1] != NEVER) ||
+                      (ctx_busy[2] && ctx_out_at[2] != NEVER) || (ctx_busy[3] && ctx_out_at[3] != NEVER));
       if (iter_mode != ITER_NONE) begin
         it_item_ready <= !it_live[it_alloc] && cycle + 1 >= gram_busy_until && !stall();
         group_ready_first <= !ctx_busy[next_ctx] && it_live[it_next_group_tag] &&
@@ -1098,6 +1143,7 @@ module tb_array_seq;
         if (p.kind == `VMD_PASS_FILTER) hreg_state[p.hreg] = 0;
         if (p.kind == `VMD_PASS_MF && p.last) hreg_state[p.hreg] = 0;
         if (p.kind == `VMD_PASS_RE) begin
+          note_estimates(p.job);
           est_valid <= 16'h000F;
           est_last <= 1'b1;
           drain_done.push_back(cycle + 1 + 24);
@@ -1106,18 +1152,36 @@ module tb_array_seq;
     end
   end
 
-  // Demapper model
+  // Demapper model. An end marker waits in the command queue behind the groups reserved
+  // before it, and the job's slot is free once they have drained.
   assign grp_ready = rst_n && (resv.size() < 2) && go[4];
+  longint resv_taken = 0;
+  longint resv_drained = 0;
+  typedef struct {
+    int     slot;
+    longint after;
+  } end_t;
+  end_t   ends[$];
 
   always @(posedge clk) begin
     int j, g;
     if (!rst_n || flush) begin
       resv.delete();
       drain_done.delete();
+      ends.delete();
+      resv_taken = 0;
+      resv_drained = 0;
     end else begin
       if (drain_done.size() > 0 && cycle >= drain_done[0]) begin
         void'(drain_done.pop_front());
         void'(resv.pop_front());
+        resv_drained++;
+      end
+      if (ends.size() != 0 && resv_drained >= ends[0].after) begin
+        jobs_done++;
+        slot_job[ends[0].slot] = -1;
+        slot_free_at[ends[0].slot] = cycle + 20 + $urandom % 100;
+        void'(ends.pop_front());
       end
       if (grp_valid && grp_ready) begin
         j = job_of(grp_slot);
@@ -1140,11 +1204,10 @@ module tb_array_seq;
           end
           job_ended[j] = 1;
           end_cycle[j] = cycle;
-          jobs_done++;
-          slot_job[grp_slot] = -1;
-          slot_free_at[grp_slot] = cycle + 20 + $urandom % 100;
+          ends.push_back('{slot: int'(grp_slot), after: resv_taken});
         end else begin
           resv_t r;
+          resv_taken++;
           g = seen_groups[j];
           if (g >= j_groups[j]) fail_check($sformatf("job %0d: extra group", j));
           else if (grp_prb_index != g_prb[j][g] || grp_symbol_index != g_dsym[j][g] ||
@@ -1253,7 +1316,12 @@ module tb_array_seq;
     if (!$value$plusargs("time=%d", time_fixed)) time_fixed = -1;
     if (!$value$plusargs("stale_x=%d", stale_x)) stale_x = 0;
     if (!$value$plusargs("handover=%d", handover)) handover = 0;
-    if (mode == MODE_RATE) stall_pct = 0;
+    if (!$value$plusargs("cost=%d", cost)) cost = 0;
+    if (mode == MODE_RATE || cost) stall_pct = 0;
+    for (j = 0; j < MAX_JOBS; j++) begin
+      est_first_at[j] = -1;
+      est_final_at[j] = -1;
+    end
     $display("array_seq: mode %0d, %0d jobs, %0d%% stalls, read latency %0d, iterative jobs %0d, ITERS %0d",
              mode, jobs_total, stall_pct, read_latency, iter_mode, iters_fixed);
     for (j = 0; j < jobs_total; j++) make_job(j);
@@ -1348,6 +1416,7 @@ module tb_array_seq;
     if (iter_mode != ITER_NONE) begin
       $display("array_seq: %0d iterative items cut short by a failure", early_iter_ends);
     end
+    if (cost) report_cost();
     if (mode == MODE_RATE) begin
       longint period, array_bound;
       for (j = 0; j < jobs_total; j++) begin
@@ -1375,6 +1444,29 @@ module tb_array_seq;
         if (period > array_bound) fail_check("the schedule leaves the array idle in steady state");
       end
     end
+  endtask
+
+  // Cycles from the last estimate of each job to the first of the next, and the span
+  task automatic report_cost();
+    longint gap, gap_min, gap_max, gap_sum;
+    int j;
+    gap_min = NEVER;
+    gap_max = 0;
+    gap_sum = 0;
+    for (j = 1; j < jobs_total; j++) begin
+      if (est_first_at[j] < 0 || est_final_at[j-1] < 0) begin
+        fail_check($sformatf("job %0d or %0d has no estimates", j - 1, j));
+        return;
+      end
+      gap = est_first_at[j] - est_final_at[j-1];
+      $display("hand-over: job %0d (%s) to job %0d (%s): %0d cycles from last to first estimate", j - 1,
+               j_iter[j-1] ? "iterative" : "direct", j, j_iter[j] ? "iterative" : "direct", gap);
+      gap_sum += gap;
+      if (gap < gap_min) gap_min = gap;
+      if (gap > gap_max) gap_max = gap;
+    end
+    $display("hand-over cost: %0d jobs, last to first estimate min %0d mean %0d max %0d cycles; span %0d cycles from the first job start to the last estimate",
+             jobs_total, gap_min, gap_sum / (jobs_total - 1), gap_max, est_final_at[jobs_total-1] - start_cycle[0]);
   endtask
 
 endmodule
