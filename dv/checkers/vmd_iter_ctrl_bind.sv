@@ -42,5 +42,7 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
       ctx_accepted_reg[2] > item_iters_reg[ctx_tag_reg[2]],
       ctx_accepted_reg[1] > item_iters_reg[ctx_tag_reg[1]],
       ctx_accepted_reg[0] > item_iters_reg[ctx_tag_reg[0]]
-    })
+    }),
+    .iter_quiet(iter_quiet),
+    .flight(flight_reg)
 );

@@ -39,7 +39,9 @@ module vmd_iter_ctrl_checker (
     input logic [                 1:0] done_ctx,
     input logic                        pass_end,
     input logic                        flight_zero,
-    input logic [                 3:0] ctx_final_taken
+    input logic [                 3:0] ctx_final_taken,
+    input logic                        iter_quiet,
+    input logic [                 5:0] flight
 );
 
   // A MF sum of layer quad q needs the first q + 1 step quads of its item
@@ -198,5 +200,14 @@ module vmd_iter_ctrl_checker (
   a_est_last :
   assert property (@(posedge clk) disable iff (!rst_n || flush) iter_est_last |-> iter_est_valid[0])
   else $error("last estimate beat without layer 0");
+
+  // The quiet level covers every estimate still to leave, and the pass count stays
+  // within the passes the array can hold
+  a_quiet_no_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) iter_quiet |-> iter_est_valid == '0 && !iter_est_last)
+  else $error("estimate while the iterative control is quiet");
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flight <= 6'd25)
+  else $error("more passes in flight than the array can hold");
 
 endmodule

@@ -23,7 +23,7 @@ KINDS = [
     ("Broadcast copies", r"^(bus_|root_valid|group_valid|aq_)"),
     ("Adder trees", r"u_tree\."),
     ("Op and tag alignment", r"^u_(op_align|span_pipe|tag_pipe)\."),
-    ("Pass control", r"^u_ctrl\."),
+    ("Pass control", r"^(u_ctrl\.|flight_reg|pass_out_reg|pass_end_reg)"),
     ("Result staging", r"^(g_port\[|round_|est_|sum_|gram_)"),
 ]
 
