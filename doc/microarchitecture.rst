@@ -235,9 +235,10 @@ Broadcast copies       Root and group registers of the op, operand, 2,310   2,31
                        sample, H row and Aq buses
 Adder trees            Eight trees and their copy-split control     848     4,536   19,280
 Op and tag alignment   Op delay to the A^-1 read, result tags       502     582     662
-Pass control           Booking, op generator, pops, ``pass_done``   524     524     524
+Pass control           Booking, op generator, pops, ``pass_done``,  532     532     532
+                       passes in flight
 Result staging         Rounding, estimate, Gram and sum outputs     748     1,196   2,124
-Total                                                               15,675  52,065  201,836
+Total                                                               15,683  52,073  201,844
 ====================== ============================================ ======= ======= =======
 
 Storage (H, W and samples) is half of the total at 64 PEs, and storage
@@ -560,57 +561,59 @@ Job hand-over
 ~~~~~~~~~~~~~
 
 A job ends in the sequencer with its end marker, the estimate FIFO
-command with ``grp_job_end``. The marker is sent as soon as every group
-command of the job has been sent, in either mode, and the equalization
-stage then starts the next job's first item. The marker frees the job's
-entry in the sequencer's two-entry job queue, so the next job can be
-taken in as well. A job's groups therefore never wait for the previous
-job's estimates, and jobs overlap in the array and in ``vmd_iter_ctrl``
-exactly as the items of one job do. Before this rule the marker waited
-until the last estimate of the job had left the estimate port, so every
-hand-over drained the array and, for an iterative job, the whole
-recurrence of its last group.
+command with ``grp_job_end``. Once the equalization stage has taken the
+last pass of a job, it leaves the marker pending and starts the next
+job's first item at once. The pending marker is sent as soon as every
+group of its job has its FIFO command, its last RE pass has been
+accepted and the FIFO has room, and it
+frees the job's entry in the sequencer's two-entry job queue. One marker
+is pending at a time, so a job that ends while the previous marker is
+still pending waits for it. Jobs therefore overlap in the array and in
+``vmd_iter_ctrl`` as the items of one job do. Before this rule the marker
+waited for the last estimate of its job and the next job started only
+after the marker, so every hand-over drained the array and, for an
+iterative job, the whole recurrence of its last group.
 
-The estimate FIFO fills in group command order, so group commands must
-be sent, and estimates must arrive, in group order across jobs:
+The estimate FIFO fills in command order, so group commands must be
+sent, and estimates must arrive, in group order across jobs:
 
-* A direct group command is sent by the equalization stage before its RE
-  pass, and an iterative one by the iteration stage before the group's
-  final ITER pass, in context order. The marker of a job waits until no
-  open group context is without its command. No group of the next job
-  can have opened by then, because the equalization stage takes the next
-  job's first MF or RE pass only after the marker. A direct group
-  command waits while an open iterative group has no command.
-* RE passes, and the estimates of one pass source, leave in acceptance
-  order. Final ITER passes are accepted in group order, and this rule
-  spans jobs, because contexts are handed out in turn whatever the job.
-  Jobs with different ITERS can therefore finish a later group's
+* A group of the next job may open while the marker is pending, but its
+  FIFO command follows the marker. A direct group command waits in the
+  equalization stage. An iterative group that opens at its MF pass while
+  the marker is pending is marked in the iteration stage, and its command
+  is sent only after the marker. The marker waits only for the unmarked
+  groups, which belong to its own job, so neither waits for the other.
+* Iterative FIFO commands are sent in context order, before each group's
+  final ITER pass. Final ITER passes are accepted in group order, and
+  this rule spans jobs, because contexts are handed out in turn whatever
+  the job. Jobs with different ITERS can therefore finish a later group's
   recurrence first, and its final pass waits for the final pass of every
   earlier group.
-* An RE pass is accepted only while ``iter_busy`` is low, so its
-  estimates never precede those of an earlier iterative group, and the
-  two estimate ports are never valid in the same cycle. An iterative
-  group's first estimate leaves at least a MF pass and ITERS + 1
-  recurrences after its MF pass, which the array accepts only after the
-  last RE pass of every earlier job.
+* An RE pass is accepted only while ``iter_busy`` is low, so its estimates
+  never precede those of an earlier iterative group, and the two
+  estimate ports are never valid in the same cycle. The sequencer raises
+  ``it_group_valid`` only while no RE pass waits for acceptance, because
+  the group command makes ``iter_busy`` high and would hold that pass
+  back. An iterative group's first estimate leaves at least a MF pass and
+  ITERS + 1 recurrences after its MF pass, which follows the last RE pass
+  of every earlier job.
 
-After its marker a job is known to the sequencer only by its job slot,
-which stays valid until its completion record is written. Its group
-contexts keep the fail level they read when their group commands were
-sent, and its passes still in flight need nothing from the job queue.
-
-What may overlap at each hand-over:
+Once its marker is sent, a job is known to the sequencer only by its job
+slot, which stays valid until its completion record is written. By then
+every group command of the job has read the job's fail level, so the
+queue entry can take the job after next.
 
 =================== ===========================================================
 Hand-over           Overlap
 =================== ===========================================================
 direct to direct    The next job's Gram, solve and FILTER run behind the last
                     RE pass, as between two items of a job
-iterative to        The next job's item command, Gram and MF passes, and its
-iterative           ITER passes, interleave with the ITER passes of the
-                    previous job's open groups
-direct to           The iterative item command and Gram run early; the first
-iterative           MF pass may follow the direct job's last RE pass
+iterative to        The next job's item command, Gram, group commands and MF
+iterative           passes, and its ITER passes, interleave with the ITER
+                    passes of the previous job's open groups
+direct to           The iterative item command and Gram run early while a W
+iterative           slot is free, and the first MF pass may follow the direct
+                    job's last RE pass
 iterative to        The direct Gram, solve and FILTER run while the iterative
 direct              groups still iterate; the FILTER waits for the final ITER
                     pass of every item that holds one of its W slots, and the
@@ -625,21 +628,22 @@ until it has all four. An iterative slot is handed to a direct FILTER
 when the final ITER pass of its item has been accepted, and a direct
 slot to an iterative item command once the last RE pass of its item has
 reported ``pass_done``. Contexts are taken in turn by the groups of all
-jobs, and each context reads ITERS and the item entry of its own group,
-so ``vmd_iter_ctrl`` can hold groups of up to four jobs. Its item entries
-and item reports stay in item order across jobs, and the demapper takes
-each group's item from the source of its job's mode.
+jobs, and each context reads ITERS and the item entry of its own group.
+Groups of at most three jobs are open at once, because a job keeps its
+slot of the three-entry job table until its completion record. The item
+entries and item reports of ``vmd_iter_ctrl`` stay in item order across
+jobs, and the demapper takes each group's item from the source of its
+job's mode.
 
 The hand-over cost is worked out below at 64 antennas and 16 layers for
 jobs of one 1-PRB block and one data symbol (one item and one group per
 job), from the latencies of this chapter. ``T`` is the acceptance of the
-last pass of job ``n`` (the final ITER pass, or the last RE pass), and
-the next job's item is taken to be solved or its item command sent by
-then. Before the change the marker left two cycles after the last
-estimate, and the next job's first pass came three cycles after the
-marker. After it, a figure of ``T + 48`` or ``T + 12`` is the end of the
-last pass's issue cycles, when the array takes the next pass at the
-earliest.
+last pass of job ``n`` (the final ITER pass, or the last RE pass), and the
+next job's item is taken to be solved or its item command sent by then.
+Before the change the marker left two cycles after the last estimate,
+and the next job's first pass was accepted three cycles after the marker.
+After it, ``T + 48`` and ``T + 12`` are the ends of the last pass's issue
+cycles, when the array takes the next pass at the earliest.
 
 ====================== ====================================== ======================================
 Hand-over              Before                                 After
@@ -648,26 +652,49 @@ iterative to           Last estimate at ``T + 47``, next MF   Item period of the
 iterative, ITERS 2     at ``T + 52``, next final ITER pass at 119 cycles per job, and 108 cycles
                        ``T + 208``, and 197 cycles from last  from last to first estimate
                        to first estimate
-direct to iterative    MF at ``T + 77`` (last RE estimate at  MF at ``T + 48``, when the array has
-                       ``T + 72``)                            issued the RE pass
-iterative to direct    FILTER at ``T + 51``, first RE pass at FILTER at ``T + 12``, first RE pass
-                       ``T + 116``                            at ``T + 77``
-direct to direct       FILTER at ``T + 76``                   FILTER at ``T + 48``
+direct to iterative,   MF at ``T + 77`` (last RE estimate at  MF at ``T + 48``
+at most 12 layers      ``T + 72``)
+direct to iterative,   MF at ``T + 106 + d`` at the earliest, unchanged
+16 layers              with ``d`` the cycles from the last
+                       issue cycle to ``pass_done``, because
+                       the item command waits for a W slot
+iterative to direct    FILTER at ``T + 52``, first RE pass at FILTER at ``T + 12``, first RE pass
+                       ``T + 117``                            at ``T + 77``
+direct to direct       FILTER at ``T + 77``                   FILTER at ``T + 48``
 ====================== ====================================== ======================================
 
 Before the change the iterative period is ``128 + 40 ITERS`` cycles per
 job: 52 cycles from the final ITER pass to the next MF pass, 47 cycles
 of MF issue, and per ITER pass a 29-cycle recurrence and 11 further issue
-cycles. A slot of 16 such jobs at ITERS 2 therefore spends about 3,330
-cycles where the overlapped schedule spends about 1,900. At the top
-level the next job must also have its channel block and samples read and
-its whitening weights ready (159 cycles after dispatch) before its
-first pass. With two jobs in the sequencer and a 300-cycle read
-latency, a job of one item is dispatched only about two item periods
-ahead of its first pass, so there the fetch latency, not the iterative
-pipeline, bounds the period of jobs this small.
-``array_seq_handover_cost`` measures the periods against the unit
-testbench's modelled units.
+cycles. At 16 layers the direct-to-iterative hand-over is bound by the W
+slots, not by the marker. Taking the item command without a slot and
+binding the slot at the first Aq column would remove that wait, and is
+not built.
+
+``array_seq_handover_cost`` runs 16 such iterative jobs at ITERS 2 against
+the sequencer testbench's modelled units (60-cycle reads, no stalls) and
+prints the cycles from each job's last estimate to the next job's first.
+``array_seq_handover_cost_mixed`` alternates direct and iterative jobs.
+The figures before the change come from the same tests run on the
+sequencer without the pending marker.
+
+=========================== ==================== ====================
+Measure                     Before               After
+=========================== ==================== ====================
+Iterative, last to first    214 and 286 in turn, 111 or 119, and 387
+estimate                    mean 247             to 400 at every third
+                                                 job, mean 200
+Iterative, span of 16 jobs  4,190                3,516
+Mixed, last to first, mean  289                  257
+Mixed, span of 16 jobs      4,829                4,348
+=========================== ==================== ====================
+
+Within a window of three jobs the iterative hand-over now costs the
+worked-out 108 cycles and a few more. Every third job waits for a job
+slot, which the testbench frees 20 to 120 cycles after the groups of the
+job two places earlier have drained, and then for its channel block and
+H load, so the job table, not the sequencer, bounds a run of jobs this
+small. The mixed run is bound by the modelled solves of 50 to 450 cycles.
 
 Group contexts and storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

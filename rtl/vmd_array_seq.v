@@ -75,8 +75,6 @@ module vmd_array_seq #(
     output wire [`VMD_ITER_CTX_W-1:0] pass_ctx,
     output wire [                1:0] pass_wslot,
     input  wire                       pass_done_valid,
-    input  wire [ `VMD_EST_PORTS-1:0] est_valid,
-    input  wire                       est_last,
 
     // Solver
     output wire                       solve_valid,
@@ -171,8 +169,6 @@ module vmd_array_seq #(
   wire                                        item_ready;
   wire [                          ITEM_W-1:0] item_data;
   wire [              $clog2(SB_DEPTH+1)+6:0] committed_beats;
-  wire [                       2*GROUP_W-1:0] issued_groups;
-  wire [                       2*GROUP_W-1:0] retired_groups;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Take jobs in descriptor order, at most two at a time
@@ -368,8 +364,6 @@ module vmd_array_seq #(
       .pass_ctx           (pass_ctx),
       .pass_wslot         (pass_wslot),
       .pass_done_valid    (pass_done_valid),
-      .est_valid          (est_valid),
-      .est_last           (est_last),
       .solve_valid        (solve_valid),
       .solve_ready        (solve_ready),
       .solve_buf          (solve_buf),
@@ -404,9 +398,7 @@ module vmd_array_seq #(
       .grp_job_end        (grp_job_end),
       .grp_pivot          (grp_pivot),
       .quiet              (issue_quiet),
-      .committed_beats    (committed_beats),
-      .issued_groups      (issued_groups),
-      .retired_groups     (retired_groups)
+      .committed_beats    (committed_beats)
   );
 
   // Quiet once no accepted pass has a result still to come from any unit

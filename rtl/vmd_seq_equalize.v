@@ -54,11 +54,12 @@ module vmd_seq_equalize #(
     output wire [     `VMD_SYM_W-1:0] re_symbol_index,
     output wire                       re_first,
     output wire                       re_queue,
-    input  wire [ `VMD_EST_PORTS-1:0] est_valid,
-    input  wire                       est_last,
 
-    // Group command of an iterative item
+    // Group command of an iterative item, and the end marker pending before the next job
     input  wire                       grp_hold,
+    input  wire                       re_waiting,
+    output wire                       marker_pending,
+    output wire                       marker_fire,
     output reg                        it_group_valid,
     input  wire                       it_group_ready,
     output reg                        it_group_item_first,
@@ -75,9 +76,7 @@ module vmd_seq_equalize #(
     output reg                    grp_job_end,
     output reg                    grp_pivot,
 
-    output wire [$clog2(SB_DEPTH+1)+6:0] committed_beats,
-    output wire [         2*GROUP_W-1:0] issued_groups,
-    output wire [         2*GROUP_W-1:0] retired_groups
+    output wire [$clog2(SB_DEPTH+1)+6:0] committed_beats
 );
 
   localparam SYM_W = `VMD_SYM_W;
@@ -103,11 +102,10 @@ module vmd_seq_equalize #(
   reg  [                    `VMD_SHIFT_W-1:0] re_shift_reg;
   reg                                         re_pivot_reg;
   reg  [                        CREDIT_W-1:0] committed_reg;
-  reg  [                       2*GROUP_W-1:0] issued_reg;
-  reg  [                       2*GROUP_W-1:0] retired_reg;
-  reg  [                                 7:0] flight_queue_reg;
-  reg  [                                 3:0] flight_count_reg;
   reg  [                 `VMD_ITER_CTX_W-1:0] re_ctx_reg;
+  reg                                         end_pending_reg;
+  reg  [                     `VMD_SLOT_W-1:0] end_slot_reg;
+  reg                                         end_queue_reg;
 
   wire                                        re_failed;
   wire [                    `VMD_SYMBOLS-1:0] re_mask;
@@ -138,11 +136,9 @@ module vmd_seq_equalize #(
   wire                                        shift_pivot;
   wire                                        item_pivot;
   wire [                    `VMD_SHIFT_W-1:0] est_shift;
-  wire                                        est_done;
   wire                                        grp_fire;
   wire                                        item_group_fire;
-  wire                                        retire_fire;
-  wire                                        re_all_retired;
+  wire                                        end_take;
 
   // Job of the item
   assign re_queue = re_item[`VMD_SEQ_F_QUEUE];
@@ -218,11 +214,13 @@ module vmd_seq_equalize #(
   assign item_pivot = shift_pivot || re_ainv_pivot;
   assign re_pass_shift = !filter_offer ? re_shift_reg : item_pivot ? {`VMD_SHIFT_W{1'b1}} : filter_shift;
 
-  // Filter, then the groups of the item, then the job end marker
+  // Filter, then the groups of the item. At the job's end the marker is left pending
+  // and the next job starts at once; its group commands follow the marker.
   assign grp_fire = grp_valid && grp_ready;
-  assign retire_fire = grp_fire && grp_job_end;
-  assign re_advance  = (re_item_done && !re_item[`VMD_SEQ_F_JOB_LAST]) ||
-                       ((re_state_reg == R_END) && grp_fire);
+  assign marker_fire = grp_fire && grp_job_end;
+  assign marker_pending = end_pending_reg;
+  assign end_take = (re_state_reg == R_END) && !end_pending_reg;
+  assign re_advance = (re_item_done && !re_item[`VMD_SEQ_F_JOB_LAST]) || end_take;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -245,7 +243,25 @@ module vmd_seq_equalize #(
       it_group_valid      <= 1'b0;
       it_group_item_first <= 1'b0;
       re_ctx_reg          <= {`VMD_ITER_CTX_W{1'b0}};
+      end_pending_reg     <= 1'b0;
+      end_slot_reg        <= {`VMD_SLOT_W{1'b0}};
+      end_queue_reg       <= 1'b0;
     end else begin
+      // Send the pending end marker once every group of its job has its command and its
+      // last RE pass has been accepted
+      if (marker_fire) begin
+        grp_valid       <= 1'b0;
+        grp_job_end     <= 1'b0;
+        end_pending_reg <= 1'b0;
+      end else if (end_pending_reg && !grp_valid && !grp_hold && !re_waiting) begin
+        grp_valid      <= 1'b1;
+        grp_slot       <= end_slot_reg;
+        grp_drop       <= 1'b0;
+        grp_pivot      <= 1'b0;
+        grp_job_end    <= 1'b1;
+        grp_item_first <= 1'b0;
+      end
+
       case (re_state_reg)
         R_IDLE: begin
           if (re_has) begin
@@ -272,11 +288,14 @@ module vmd_seq_equalize #(
           end
         end
         R_GROUP: begin
-          if (re_requested && re_present && !abort && re_solved && re_iter) begin
+          // An iterative group opens only after every earlier RE pass is accepted, because
+          // an RE pass is refused while a group context is in use
+          if (re_requested && re_present && !abort && re_solved && re_iter && !re_waiting) begin
             it_group_valid      <= 1'b1;
             it_group_item_first <= re_first_reg;
             re_state_reg        <= R_ITEM_GROUP;
-          end else if (re_requested && re_present && !abort && !grp_hold && !(re_solved && re_iter)) begin
+          end else if (re_requested && re_present && !abort && !grp_hold && !end_pending_reg &&
+                       !(re_solved && re_iter)) begin
             grp_valid        <= 1'b1;
             grp_slot         <= re_slot;
             grp_prb_index    <= re_item[`VMD_SEQ_F_BLOCK_PRB+:PRB_W] + {7'd0, re_prb_reg};
@@ -320,17 +339,11 @@ module vmd_seq_equalize #(
           end
         end
         R_END: begin
-          if (!grp_valid && re_all_retired) begin
-            grp_valid   <= 1'b1;
-            grp_slot    <= re_slot;
-            grp_drop    <= 1'b0;
-            grp_pivot   <= 1'b0;
-            grp_job_end <= 1'b1;
-            grp_item_first <= 1'b0;
-          end else if (grp_fire) begin
-            grp_valid    <= 1'b0;
-            grp_job_end  <= 1'b0;
-            re_state_reg <= R_IDLE;
+          if (end_take) begin
+            end_pending_reg <= 1'b1;
+            end_slot_reg    <= re_slot;
+            end_queue_reg   <= re_queue;
+            re_state_reg    <= R_IDLE;
           end
         end
         default: re_state_reg <= R_IDLE;
@@ -338,58 +351,20 @@ module vmd_seq_equalize #(
     end
   end
 
-  // The end marker follows the estimates of every group of the job
-  assign re_all_retired = issued_reg[re_queue*GROUP_W+:GROUP_W] ==
-                          retired_reg[re_queue*GROUP_W+:GROUP_W];
-  assign job_retire = retire_fire ? (2'b01 << re_queue) : 2'b00;
+  // The job leaves its queue entry with its marker
+  assign job_retire = marker_fire ? (2'b01 << end_queue_reg) : 2'b00;
 
-  // Count reserved samples not yet popped, and groups issued and retired per job
-  assign est_done = est_last && |est_valid;
-
+  // Count reserved samples not yet popped
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      committed_reg    <= {CREDIT_W{1'b0}};
-      issued_reg       <= {2 * GROUP_W{1'b0}};
-      retired_reg      <= {2 * GROUP_W{1'b0}};
-      flight_queue_reg <= 8'd0;
-      flight_count_reg <= 4'd0;
+      committed_reg <= {CREDIT_W{1'b0}};
     end else begin
       committed_reg <= committed_reg +
                        ((take_re && group_offer) ? {{(CREDIT_W - 7) {1'b0}}, re_beats} : {CREDIT_W{1'b0}}) -
                        {{(CREDIT_W - 1) {1'b0}}, sb_rd_en};
-      if (retire_fire) begin
-        issued_reg[re_queue*GROUP_W+:GROUP_W]  <= {GROUP_W{1'b0}};
-        retired_reg[re_queue*GROUP_W+:GROUP_W] <= {GROUP_W{1'b0}};
-      end
-      if (take_re && group_offer) begin
-        issued_reg[re_queue*GROUP_W+:GROUP_W] <= issued_reg[re_queue*GROUP_W+:GROUP_W] + 1'b1;
-      end
-      if (est_done) begin
-        retired_reg[flight_queue_reg[0]*GROUP_W+:GROUP_W] <=
-            retired_reg[flight_queue_reg[0]*GROUP_W+:GROUP_W] + 1'b1;
-      end
-      case ({
-        take_re && group_offer, est_done
-      })
-        2'b10: begin
-          flight_queue_reg[flight_count_reg[2:0]] <= re_queue;
-          flight_count_reg                        <= flight_count_reg + 4'd1;
-        end
-        2'b01: begin
-          flight_queue_reg <= {1'b0, flight_queue_reg[7:1]};
-          flight_count_reg <= flight_count_reg - 4'd1;
-        end
-        2'b11: begin
-          flight_queue_reg <= {1'b0, flight_queue_reg[7:1]};
-          flight_queue_reg[flight_count_reg[2:0]-3'd1] <= re_queue;
-        end
-        default: ;
-      endcase
     end
   end
 
   assign committed_beats = committed_reg;
-  assign issued_groups   = issued_reg;
-  assign retired_groups  = retired_reg;
 
 endmodule

@@ -58,8 +58,6 @@ module vmd_seq_issue #(
     output wire [`VMD_ITER_CTX_W-1:0] pass_ctx,
     output wire [                1:0] pass_wslot,
     input  wire                       pass_done_valid,
-    input  wire [ `VMD_EST_PORTS-1:0] est_valid,
-    input  wire                       est_last,
 
     // Solver
     output wire                       solve_valid,
@@ -101,9 +99,7 @@ module vmd_seq_issue #(
     output wire                   grp_pivot,
 
     output wire                          quiet,
-    output wire [$clog2(SB_DEPTH+1)+6:0] committed_beats,
-    output wire [         2*GROUP_W-1:0] issued_groups,
-    output wire [         2*GROUP_W-1:0] retired_groups
+    output wire [$clog2(SB_DEPTH+1)+6:0] committed_beats
 );
 
   localparam PRB_W = `VMD_PRB_W;
@@ -201,6 +197,8 @@ module vmd_seq_issue #(
   wire [                           SLOTS-1:0] iter_close;
   wire                                        iter_live;
   wire                                        iter_grp_pending;
+  wire                                        marker_pending;
+  wire                                        marker_fire;
   wire [                    `VMD_LAYER_W-1:0] iter_layers;
   wire [                      `VMD_ANT_W-1:0] iter_antennas;
 
@@ -371,9 +369,10 @@ module vmd_seq_issue #(
       .re_symbol_index    (re_symbol_index),
       .re_first           (re_first),
       .re_queue           (re_queue),
-      .est_valid          (est_valid),
-      .est_last           (est_last),
       .grp_hold           (iter_grp_pending || it_grp_valid),
+      .re_waiting         (pass_valid && (pass_type == `VMD_PASS_RE)),
+      .marker_pending     (marker_pending),
+      .marker_fire        (marker_fire),
       .it_group_valid     (it_group_valid),
       .it_group_ready     (it_group_ready),
       .it_group_item_first(it_group_item_first),
@@ -387,9 +386,7 @@ module vmd_seq_issue #(
       .grp_drop           (dir_grp_drop),
       .grp_job_end        (dir_grp_job_end),
       .grp_pivot          (dir_grp_pivot),
-      .committed_beats    (committed_beats),
-      .issued_groups      (issued_groups),
-      .retired_groups     (retired_groups)
+      .committed_beats    (committed_beats)
   );
 
   // Issue the ITER passes of iterating groups
@@ -409,6 +406,8 @@ module vmd_seq_issue #(
       .mf_item_first   (re_first),
       .mf_item_last    (re_last_group),
       .mf_wslot        (item_wslot[re_ptr_reg[1:0]*2+:2]),
+      .marker_pending  (marker_pending),
+      .marker_fire     (marker_fire),
       .iter_x_ready    (iter_x_ready),
       .iter_offer      (iter_offer),
       .take_iter       (take_iter),

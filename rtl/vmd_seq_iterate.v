@@ -23,6 +23,10 @@ module vmd_seq_iterate (
     input wire                       mf_item_last,
     input wire [                1:0] mf_wslot,
 
+    // End marker of the previous job, which the commands of later groups follow
+    input wire marker_pending,
+    input wire marker_fire,
+
     // ITER pass offered to the arbiter
     input  wire [  `VMD_ITER_CTX-1:0] iter_x_ready,
     output wire                       iter_offer,
@@ -53,6 +57,7 @@ module vmd_seq_iterate (
   reg  [             CTX-1:0] valid_reg;
   reg  [             CTX-1:0] blocked_reg;
   reg  [             CTX-1:0] grp_sent_reg;
+  reg  [             CTX-1:0] after_marker_reg;
   reg  [             CTX-1:0] queue_reg;
   reg  [             CTX-1:0] item_first_reg;
   reg  [             CTX-1:0] item_last_reg;
@@ -113,18 +118,23 @@ module vmd_seq_iterate (
   assign open_mask = mf_take ? (4'b0001 << mf_ctx) : 4'b0000;
   assign grp_fire = grp_valid && grp_ready;
   assign live = |valid_reg;
-  assign grp_pending = |(valid_reg & ~grp_sent_reg);
+  // Groups of the ended job still without a command hold its marker
+  assign grp_pending = |(valid_reg & ~grp_sent_reg & ~after_marker_reg);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      valid_reg    <= {CTX{1'b0}};
-      blocked_reg  <= {CTX{1'b0}};
-      grp_sent_reg <= {CTX{1'b0}};
+      valid_reg        <= {CTX{1'b0}};
+      blocked_reg      <= {CTX{1'b0}};
+      grp_sent_reg     <= {CTX{1'b0}};
+      after_marker_reg <= {CTX{1'b0}};
       passes_reg   <= {CTX * `VMD_ITERS_W{1'b0}};
       head_reg     <= {CTX_W{1'b0}};
       grp_ptr_reg  <= {CTX_W{1'b0}};
     end else begin
-      // Open a group at its MF pass
+      // Open a group at its MF pass. A group of the next job opened while the previous
+      // job's end marker is pending sends its command only after the marker.
+      after_marker_reg <= (marker_fire ? {CTX{1'b0}} : after_marker_reg) |
+                          ((mf_take && marker_pending && !marker_fire) ? open_mask : {CTX{1'b0}});
       if (mf_take) begin
         valid_reg[mf_ctx]                             <= 1'b1;
         grp_sent_reg[mf_ctx]                          <= 1'b0;
@@ -176,7 +186,8 @@ module vmd_seq_iterate (
       grp_drop         <= 1'b0;
     end else if (grp_fire) begin
       grp_valid <= 1'b0;
-    end else if (!grp_valid && valid_reg[grp_ptr_reg] && !grp_sent_reg[grp_ptr_reg] && !abort) begin
+    end else if (!grp_valid && valid_reg[grp_ptr_reg] && !grp_sent_reg[grp_ptr_reg] &&
+                 !after_marker_reg[grp_ptr_reg] && !abort) begin
       grp_valid        <= 1'b1;
       grp_slot         <= slot_reg[grp_ptr_reg*`VMD_SLOT_W+:`VMD_SLOT_W];
       grp_prb_index    <= prb_reg[grp_ptr_reg*`VMD_PRB_W+:`VMD_PRB_W];

@@ -644,8 +644,6 @@ module vmd_top #(
       .pass_ctx          (pass_ctx),
       .pass_wslot        (pass_wslot),
       .pass_done_valid   (pass_done_valid),
-      .est_valid         (est_valid),
-      .est_last          (est_last),
       .solve_valid       (solve_valid),
       .solve_ready       (solve_ready),
       .solve_buf         (solve_buf),

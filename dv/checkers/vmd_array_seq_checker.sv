@@ -365,4 +365,37 @@ module vmd_array_seq_checker #(
   cover property (@(posedge clk) disable iff (!rst_n || flush)
       pass_fire && pass_type == `VMD_PASS_FILTER && (w_last_iter & filter_need) != '0);
 
+  // Count the cover hits for the testbench, which can require some of them
+  localparam int COVERS = 8;
+  int cover_hits[COVERS];
+  string cover_names[COVERS] = '{"final ITER pass held for another job's group",
+                                 "FILTER held for an iterative item's W slot",
+                                 "abort with a FILTER pass in flight", "abort with an RE pass in flight",
+                                 "abort with an ITER pass in flight",
+                                 "W slot from a direct FILTER to an iterative item",
+                                 "W slot from an iterative item to a direct FILTER",
+                                 "abort with FILTER and ITER passes in flight"};
+  logic abort_last;
+  always @(posedge clk) begin
+    abort_last <= abort;
+    if (rst_n && !flush) begin
+      if (final_held_across) cover_hits[0]++;
+      if (re_state == 3'd1 && re_ainv_ready && (w_busy & w_need) == '0 && (w_iter_open & w_need) != '0) begin
+        cover_hits[1]++;
+      end
+      if (it_item_valid && it_item_ready && w_last_direct[it_item_wslot]) cover_hits[5]++;
+      if (pass_fire && pass_type == `VMD_PASS_FILTER && (w_last_iter & filter_need) != '0) cover_hits[6]++;
+    end
+    if (rst_n && abort && !abort_last) begin
+      if (flight_count[`VMD_PASS_FILTER] != 0) cover_hits[2]++;
+      if (flight_count[`VMD_PASS_RE] != 0) cover_hits[3]++;
+      if (flight_count[`VMD_PASS_ITER] != 0) cover_hits[4]++;
+      if (flight_count[`VMD_PASS_FILTER] != 0 && flight_count[`VMD_PASS_ITER] != 0) cover_hits[7]++;
+    end
+  end
+
+  final begin
+    for (int k = 0; k < COVERS; k++) $display("cover %0d, %s: %0d", k, cover_names[k], cover_hits[k]);
+  end
+
 endmodule

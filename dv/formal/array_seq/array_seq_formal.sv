@@ -177,8 +177,6 @@ module array_seq_formal #(
       .pass_ctx          (),
       .pass_wslot        (),
       .pass_done_valid   (pass_done_valid),
-      .est_valid         ({15'd0, est_last}),
-      .est_last          (est_last),
       .solve_valid       (solve_valid),
       .solve_ready       (solve_ready),
       .solve_buf         (solve_buf),

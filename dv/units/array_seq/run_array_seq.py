@@ -32,6 +32,10 @@ def main():
     parser.add_argument("--cost", action="store_true",
                         help="jobs of one 64 x 16 item of one PRB and one data symbol, no stalls; "
                              "print the hand-over cost")
+    parser.add_argument("--covers", type=int, default=0,
+                        help="bit mask of the sequencer checker's covers that each run must reach")
+    parser.add_argument("--abort-kind", type=int, default=-1,
+                        help="abort mode: wait for a pass of this type in flight (5: FILTER and ITER)")
     args = parser.parse_args()
 
     binary = simlib.build("array_seq", "tb_array_seq",
@@ -46,7 +50,8 @@ def main():
                                    f"+iters={args.iters}", f"+block={args.block}",
                                    f"+time={args.time}", f"+stale_x={int(args.stale_x)}",
                                    f"+handover={int(args.handover)}",
-                                   f"+cost={int(args.cost)}"], seed=seed)
+                                   f"+cost={int(args.cost)}", f"+covers={args.covers}",
+                                   f"+abort_kind={args.abort_kind}"], seed=seed)
         failed += code != 0
     if failed:
         print(f"FAIL: {failed} runs of mode {args.mode} failed")

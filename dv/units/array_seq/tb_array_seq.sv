@@ -140,8 +140,6 @@ module tb_array_seq;
       .pass_ctx          (pass_ctx),
       .pass_wslot        (pass_wslot),
       .pass_done_valid   (pass_done_valid),
-      .est_valid         (est_valid | iter_est_valid),
-      .est_last          (est_last | iter_est_last),
       .solve_valid       (solve_valid),
       .solve_ready       (solve_ready),
       .solve_buf         (solve_buf),
@@ -190,6 +188,7 @@ module tb_array_seq;
   int stale_x;
   int handover;
   int cost;
+  int abort_kind;
   int errors = 0;
   longint cycle = 0;
 
@@ -1152,6 +1151,12 @@ module tb_array_seq;
     end
   end
 
+  // A pass of the kind is between acceptance and pass_done
+  function automatic bit in_flight(input int kind);
+    foreach (flight[k]) if (flight[k].kind == kind) return 1;
+    return 0;
+  endfunction
+
   // Demapper model. An end marker waits in the command queue behind the groups reserved
   // before it, and the job's slot is free once they have drained.
   assign grp_ready = rst_n && (resv.size() < 2) && go[4];
@@ -1317,6 +1322,7 @@ module tb_array_seq;
     if (!$value$plusargs("stale_x=%d", stale_x)) stale_x = 0;
     if (!$value$plusargs("handover=%d", handover)) handover = 0;
     if (!$value$plusargs("cost=%d", cost)) cost = 0;
+    if (!$value$plusargs("abort_kind=%d", abort_kind)) abort_kind = -1;
     if (mode == MODE_RATE || cost) stall_pct = 0;
     for (j = 0; j < MAX_JOBS; j++) begin
       est_first_at[j] = -1;
@@ -1339,6 +1345,15 @@ module tb_array_seq;
       if (iter_mode != ITER_NONE) begin
         j = 0;
         while (!(ctx_busy[0] || ctx_busy[1] || ctx_busy[2] || ctx_busy[3]) && j < 20000) begin
+          @(posedge clk);
+          j++;
+        end
+      end
+      // Optionally abort only once passes of a given kind are in flight (5: FILTER and ITER)
+      if (abort_kind >= 0) begin
+        j = 0;
+        while (!(abort_kind == 5 ? (in_flight(`VMD_PASS_FILTER) && in_flight(`VMD_PASS_ITER)) :
+                 in_flight(abort_kind)) && j < 200000) begin
           @(posedge clk);
           j++;
         end
@@ -1400,6 +1415,14 @@ module tb_array_seq;
     end
     report();
     if (mode == MODE_FAIL && dropped_requests == 0) fail_check("no failure met a request in the address pipeline");
+    // Covers the run must reach, a bit mask over the checker's cover list
+    if ($value$plusargs("covers=%d", j)) begin
+      for (int k = 0; k < dut.u_array_seq_checker.COVERS; k++) begin
+        if (j[k] && dut.u_array_seq_checker.cover_hits[k] == 0) begin
+          fail_check($sformatf("cover %0d (%s) not reached", k, dut.u_array_seq_checker.cover_names[k]));
+        end
+      end
+    end
     if (errors == 0) $display("PASS: array_seq mode %0d, %0d jobs", mode, jobs_total);
     $finish;
   end
