@@ -235,9 +235,10 @@ Broadcast copies       Root and group registers of the op, operand, 2,310   2,31
                        sample, H row and Aq buses
 Adder trees            Eight trees and their copy-split control     848     4,536   19,280
 Op and tag alignment   Op delay to the A^-1 read, result tags       502     582     662
-Pass control           Booking, op generator, pops, ``pass_done``   524     524     524
+Pass control           Booking, op generator, pops, ``pass_done``,  532     532     532
+                       passes in flight
 Result staging         Rounding, estimate, Gram and sum outputs     748     1,196   2,124
-Total                                                               15,675  52,065  201,836
+Total                                                               15,683  52,073  201,844
 ====================== ============================================ ======= ======= =======
 
 Storage (H, W and samples) is half of the total at 64 PEs, and storage
@@ -553,14 +554,144 @@ direct FILTER takes its slots as before, once the final ITER pass of
 every iterative item holding one of them has been accepted, since the
 FILTER writes W after its own issue cycles.
 
-A direct job followed by an iterative one hands over at the group
-command. The sequencer raises ``it_group_valid`` for an iterative job
-only after the last RE pass of every earlier job has been accepted, which
-mirrors the ``iter_busy`` rule for RE passes. Without it a direct item
-with 12 or fewer layers, whose FILTER leaves W slots free, could let the
-iterative job's first group take a context between its own RE passes,
-and ``iter_busy`` would then hold back the rest of them. The item command
-and the Gram pass of the iterative job can still run early.
+Job hand-over
+~~~~~~~~~~~~~
+
+A job ends in the sequencer with its end marker, the estimate FIFO
+command with ``grp_job_end``. Once the equalization stage has taken the
+last pass of a job, it leaves the marker pending and starts the next
+job's first item at once. The pending marker is sent as soon as every
+group of its job has its FIFO command, its last RE pass has been
+accepted and the FIFO has room, and it
+frees the job's entry in the sequencer's two-entry job queue. One marker
+is pending at a time, so a job that ends while the previous marker is
+still pending waits for it. Jobs therefore overlap in the array and in
+``vmd_iter_ctrl`` as the items of one job do. Before this rule the marker
+waited for the last estimate of its job and the next job started only
+after the marker, so every hand-over drained the array and, for an
+iterative job, the whole recurrence of its last group.
+
+The estimate FIFO fills in command order, so group commands must be
+sent, and estimates must arrive, in group order across jobs:
+
+* A group of the next job may open while the marker is pending, but its
+  FIFO command follows the marker. A direct group command waits in the
+  equalization stage. An iterative group that opens at its MF pass while
+  the marker is pending is marked in the iteration stage, and its command
+  is sent only after the marker. The marker waits only for the unmarked
+  groups, which belong to its own job, so neither waits for the other.
+* Iterative FIFO commands are sent in context order, before each group's
+  final ITER pass. Final ITER passes are accepted in group order, and
+  this rule spans jobs, because contexts are handed out in turn whatever
+  the job. Jobs with different ITERS can therefore finish a later group's
+  recurrence first, and its final pass waits for the final pass of every
+  earlier group.
+* An RE pass is accepted only while ``iter_busy`` is low, so its estimates
+  never precede those of an earlier iterative group, and the two
+  estimate ports are never valid in the same cycle. The sequencer raises
+  ``it_group_valid`` only while no RE pass waits for acceptance, because
+  the group command makes ``iter_busy`` high and would hold that pass
+  back. An iterative group's first estimate leaves at least a MF pass and
+  ITERS + 1 recurrences after its MF pass, which follows the last RE pass
+  of every earlier job.
+
+Once its marker is sent, a job is known to the sequencer only by its job
+slot, which stays valid until its completion record is written. By then
+every group command of the job has read the job's fail level, so the
+queue entry can take the job after next.
+
+=================== ===========================================================
+Hand-over           Overlap
+=================== ===========================================================
+direct to direct    The next job's Gram, solve and FILTER run behind the last
+                    RE pass, as between two items of a job
+iterative to        The next job's item command, Gram, group commands and MF
+iterative           passes, and its ITER passes, interleave with the ITER
+                    passes of the previous job's open groups
+direct to           The iterative item command and Gram run early while a W
+iterative           slot is free, and the first MF pass may follow the direct
+                    job's last RE pass
+iterative to        The direct Gram, solve and FILTER run while the iterative
+direct              groups still iterate; the FILTER waits for the final ITER
+                    pass of every item that holds one of its W slots, and the
+                    RE passes wait for ``iter_busy`` to fall
+=================== ===========================================================
+
+W slots and group contexts carry no job. Slots are granted in item order
+across jobs under the rules above, so an iterative item of the next job
+takes a slot only after every earlier item, direct or iterative, has its
+slots, and a direct FILTER above 12 layers holds back every later item
+until it has all four. An iterative slot is handed to a direct FILTER
+when the final ITER pass of its item has been accepted, and a direct
+slot to an iterative item command once the last RE pass of its item has
+reported ``pass_done``. Contexts are taken in turn by the groups of all
+jobs, and each context reads ITERS and the item entry of its own group.
+Groups of at most three jobs are open at once, because a job keeps its
+slot of the three-entry job table until its completion record. The item
+entries and item reports of ``vmd_iter_ctrl`` stay in item order across
+jobs, and the demapper takes each group's item from the source of its
+job's mode.
+
+The hand-over cost is worked out below at 64 antennas and 16 layers for
+jobs of one 1-PRB block and one data symbol (one item and one group per
+job), from the latencies of this chapter. ``T`` is the acceptance of the
+last pass of job ``n`` (the final ITER pass, or the last RE pass), and the
+next job's item is taken to be solved or its item command sent by then.
+Before the change the marker left two cycles after the last estimate,
+and the next job's first pass was accepted three cycles after the marker.
+After it, ``T + 48`` and ``T + 12`` are the ends of the last pass's issue
+cycles, when the array takes the next pass at the earliest.
+
+====================== ====================================== ======================================
+Hand-over              Before                                 After
+====================== ====================================== ======================================
+iterative to           Last estimate at ``T + 47``, next MF   Item period of the Schedule section,
+iterative, ITERS 2     at ``T + 52``, next final ITER pass at 119 cycles per job, and 108 cycles
+                       ``T + 208``, and 197 cycles from last  from last to first estimate
+                       to first estimate
+direct to iterative,   MF at ``T + 77`` (last RE estimate at  MF at ``T + 48``
+at most 12 layers      ``T + 72``)
+direct to iterative,   MF at ``T + 106 + d`` at the earliest, unchanged
+16 layers              with ``d`` the cycles from the last
+                       issue cycle to ``pass_done``, because
+                       the item command waits for a W slot
+iterative to direct    FILTER at ``T + 52``, first RE pass at FILTER at ``T + 12``, first RE pass
+                       ``T + 117``                            at ``T + 77``
+direct to direct       FILTER at ``T + 77``                   FILTER at ``T + 48``
+====================== ====================================== ======================================
+
+Before the change the iterative period is ``128 + 40 ITERS`` cycles per
+job: 52 cycles from the final ITER pass to the next MF pass, 47 cycles
+of MF issue, and per ITER pass a 29-cycle recurrence and 11 further issue
+cycles. At 16 layers the direct-to-iterative hand-over is bound by the W
+slots, not by the marker. Taking the item command without a slot and
+binding the slot at the first Aq column would remove that wait, and is
+not built.
+
+``array_seq_handover_cost`` runs 16 such iterative jobs at ITERS 2 against
+the sequencer testbench's modelled units (60-cycle reads, no stalls) and
+prints the cycles from each job's last estimate to the next job's first.
+``array_seq_handover_cost_mixed`` alternates direct and iterative jobs.
+The figures before the change come from the same tests run on the
+sequencer without the pending marker.
+
+=========================== ==================== ====================
+Measure                     Before               After
+=========================== ==================== ====================
+Iterative, last to first    214 and 286 in turn, 111 or 119, and 387
+estimate                    mean 247             to 400 at every third
+                                                 job, mean 200
+Iterative, span of 16 jobs  4,190                3,516
+Mixed, last to first, mean  289                  257
+Mixed, span of 16 jobs      4,829                4,348
+=========================== ==================== ====================
+
+Within a window of three jobs the iterative hand-over now costs the
+worked-out 108 cycles and a few more. Every third job waits for a job
+slot, which the testbench frees 20 to 120 cycles after the groups of the
+job two places earlier have drained, and then for its channel block and
+H load, so the job table, not the sequencer, bounds a run of jobs this
+small. The mixed run is bound by the modelled solves of 50 to 450 cycles.
 
 Group contexts and storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -634,16 +765,12 @@ holds 97,803 flop bits (``make elab``, ``iter_ctrl_flops``), against
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,
 the update lanes, the pending item reports, the group contexts, their
-ITER pass counts and ``iter_x_ready``. An item whose
-parameters are still in flight when the flush comes is dropped with the
-job. The array is not flushed, and the Gram entries and sums of passes
-accepted before the flush can arrive up to a pass length plus 24 cycles
-later, and a MF pass pops samples until shortly before its last sum. ``vmd_iter_ctrl`` counts the Gram, MF and ITER passes in flight
-(accepted, last entry or sum not yet arrived) and raises ``iter_quiet``
-while there are none. The top ANDs it into the sequencer's quiet, so the
-scheduler's flush waits for the array's tail. If a flush comes anyway,
-``vmd_iter_ctrl`` drops the entries and sums of as many passes as were in
-flight.
+ITER pass counts and ``iter_x_ready``. An item whose parameters are
+still in flight when the flush comes is dropped with the job. The flush
+waits for ``iter_quiet`` (see Flush and results in flight), so no Gram
+entry or sum of an earlier pass arrives after it. ``vmd_iter_ctrl``
+still drops the entries and sums of as many passes as were in flight
+at a flush, which the top-level checker holds at zero.
 
 Pivot rule
 ~~~~~~~~~~
@@ -938,6 +1065,54 @@ the write engine pass through the scheduler's ``abort_flush_next`` into
 the read engine's ready registers. Both start and end at registers, and
 their logic depth and slack have not been measured in synthesis yet.
 
+Flush and results in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The array is not flushed, so a pass accepted before a flush could
+deliver its results into the next job. Every unit that returns results
+of passes therefore counts what it has in flight and reports a quiet
+level, and the sequencer's ``seq_quiet`` is the AND of its own quiet and
+these levels. The scheduler raises ``flush`` only while ``seq_quiet`` is
+high, so at a flush no result of an accepted pass is still to come.
+
+================ ============================================================ ================
+Unit             In flight                                                    Level
+================ ============================================================ ================
+vmd_seq_*        Passes from acceptance to their ``pass_done``                (own part of
+                                                                              ``seq_quiet``)
+vmd_mac_array    Passes from acceptance to their last output: the last Gram   ``array_quiet``
+                 entry, estimate or MF or ITER sum, or the W write of a
+                 FILTER pass
+vmd_ldl_solver   A started solve until its ``solve_done_valid``, which        ``solver_quiet``
+                 follows its item push
+vmd_iter_ctrl    Gram, MF and ITER passes until their last entry or sum;      ``iter_quiet``
+                 groups whose final ITER pass was accepted until their
+                 estimates have left; items whose Gram entries are in until
+                 their report is complete
+================ ============================================================ ================
+
+The array counts in a 6-bit register. Every pass has one last op, whose
+tag leaves the trees with the pass's last sums, and the count falls two
+cycles after that tag, in the cycle of an RE pass's last estimate and
+one cycle after the last output of the other passes. A pass books at
+least one cycle and stays counted for its cycles plus 24, so at most 25
+passes are in flight. A complete solver matrix that waits for its A^-1
+buffer or for item space is not counted. It can start only when a FILTER
+or the demapper frees one, and its count rises before any output, so a
+flush that comes first clears it.
+
+No pass is accepted from the abort request to the flush. The array holds
+``pass_ready`` low while ``abort`` is high, and the sequencer withdraws a
+pass it still presents in the cycle of ``flush``, in which ``abort`` has
+already fallen.
+
+``vmd_top_checker`` holds every consumer to the rule: the solver's and
+``vmd_iter_ctrl``'s Gram inputs, ``vmd_iter_ctrl``'s sum input and the
+estimate FIFO input take a result only outside the flush cycle and
+while its producer's count is nonzero, and ``flush`` comes only while
+every level is high. ``vmd_mac_array_checker`` bounds the array's count
+to 0 to 25.
+
 Registers and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -980,7 +1155,8 @@ pivot_valid       dem>sched  A pivot-flagged item, with ``pivot_slot``, one cycl
 abort             sched>all  Level from the abort request until flush
 abort_flush_next  sched>rd   ``abort`` or ``flush`` will be high in the next cycle
 rd_quiet          rd>sched   The read engine has drained every outstanding burst
-seq_quiet         seq>sched  The sequencer has nothing in flight
+seq_quiet         seq>sched  No accepted pass has a result still to come
+                             (sequencer, array, solver and iterative control)
 dem_quiet         dem>sched  The demapper has nothing in flight
 wr_quiet          wr>sched   Every issued write burst has its response
 flush             sched>all  One-cycle pulse while every unit is quiet; empties
@@ -1140,7 +1316,7 @@ Array passes
 
 The sequencer starts a pass with ``pass_valid``/``pass_ready``. The array
 raises ``pass_ready`` when it can begin the issue cycles of another pass,
-whatever the next pass is. A pass never stalls once started. The
+whatever the next pass is, and never while ``abort`` is high. A pass never stalls once started. The
 sequencer starts a pass only when its inputs are present (a whole group
 of samples in the sample buffer, H in the PEs, A^-1 ready, free W slots)
 and the space for its results is reserved.
