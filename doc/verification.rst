@@ -473,13 +473,11 @@ scheduler counted the items whose pass shifts fall out of range: its LLR
 and SINR bytes equalled the model, but both records carried FLAGS 0 and
 PIVOT_BLOCKS 0 where the model counts 8 and 2 flagged items.
 
-top_slot_16ues fails its cycle budget. It held one slot until it was
-made two back-to-back slots, as top_throughput is. Its bytes equal the
-model, but the two jobs take 257,832 and 258,745 cycles against 245,760
-each, with 115,891 write bursts of 227,684 beats in a span of 514,000
-cycles. With one slot and the write engine before it split four UE
-segments a cycle, the job took 399,173 cycles. The same slots with one
-UE (top_throughput) take 201,697 and 202,080 cycles.
+top_slot_16ues passes. It held one slot until it was made two
+back-to-back slots, as top_throughput is. The two jobs take 204,533 and
+204,874 cycles against 245,760 each, with every byte equal to the model.
+Before the write engine gathered each UE's bytes into whole staging beats
+the same slots took 257,832 and 258,745 cycles.
 
 top_rate_hold_two misses by 144 cycles. Its bytes equal the model, and
 205 PRBs with two hold intervals take 245,904 cycles against the 245,760
