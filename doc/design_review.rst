@@ -391,3 +391,153 @@ faults below were found.
      - iter_ctrl unit tests (the checker asserts that ``iter_x_ready``
        is never high for a free context); sequencer checker (an ITER
        pass only on a complete operand)
+
+Write engine with per-UE beat assembly
+--------------------------------------
+
+The write engine was redesigned so that it keeps up with the array for
+every grouping of 16 layers into UEs: eight gather lanes build each UE's
+staging beats, and the staging RAM is written only with whole beats. The
+changed chapter was reviewed before its RTL by a reviewer who was given
+only the requirements, the chapter and the output formats of the
+interface specification. The reviewer checked the gather rule with a
+byte-level script over every listed layout and 3,000 random ones and
+found it correct, and worked the queues and the AXI side by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - An abort after 10 words of a 16-UE group leaves every UE's fill
+       count at 40 bytes. The flush cleared the group table and the ring
+       but not the fill counts, so every chunk of the next job would
+       carry 40 stale bytes. A group's first word held in the accept
+       stage for ring room was neither taken nor dropped, so
+       ``wr_quiet`` would never rise.
+     - High
+     - Under abort the accept stage consumes every word it does not
+       take, and the flush clears every fill count, lane queue and
+       credit with the group table and the ring. The checker asserts
+       that every fill count is zero at a group's first word.
+     - wr_abort, mutant_stage_reset; top_abort_flight_direct_1 to _3
+       and top_abort_flight_iter_1 to _3
+   * - 28
+     - With 32 write bursts outstanding and 16 one-layer UEs (about 16
+       bursts per group), 48 cycles per group need every write response
+       within about 94 cycles of the burst's AW load. At a 300-cycle
+       write response the 16-UE slot would take about 547,000 cycles.
+     - High
+     - Not changed. MAX_OUTSTANDING stays 32, because the specification
+       fixes only the read latency, and the testbench memory answers a
+       write 50 cycles after WLAST. The chapter gives the bound, and the
+       README lists slower write responses as a known issue.
+     - wr_rate_slow_bresp (listed known failure, 49.7 cycles per group
+       at 90 cycles after WLAST); top_slot_16ues
+   * - 29
+     - W and B records were to be pushed at the AW handshake, so WVALID
+       waited for AWREADY. A subordinate that waits for WVALID before
+       AWREADY, which AXI allows, would hang the engine and any abort.
+     - High
+     - W and B records are pushed when a burst is loaded into the AW
+       register, and the AXI write checker accepts W beats ahead of
+       their AW.
+     - wr_stall, top_wr_ues_mixed (AW, W and B stalled separately)
+   * - 30
+     - A 1,536-byte chunk goes out as bursts of 16 and 8 beats. If an
+       error arrives between them, either the second burst is written
+       after the error, or the whole chunk is dropped and 16 of its
+       staging beats are freed twice.
+     - Medium
+     - The drop is decided per burst, and the marker frees only the
+       staging beats that no loaded burst reads. The chapter now says
+       so.
+     - wr_error_mid, top_wr_ues_stall_bresp, top_wr_ues_stall_decerr
+   * - 31
+     - The chapter gave SINR records neither storage nor a place in the
+       command order, so a job end could pass an SINR write not yet
+       issued, and the completion record could precede it.
+     - Medium
+     - The chapter now describes the SINR path, which already had its
+       own command and payload queues ahead of the job end: the end
+       marker takes at least four cycles through decode and the group
+       table after the last record, so that record's burst is
+       outstanding when the end is checked.
+     - wr_errors, top_slverr_sinr, top_iter_slverr_sinr
+   * - 32
+     - The rate table gave job means as per-group figures, and its burst
+       rule missed the 16-beat split.
+     - Low
+     - The table gives per-group ranges and means, and the bound of
+       ``24 + 3U/2`` W beats per group.
+     - wr_rate, wr_rate_array
+
+Iterative job hand-over
+-----------------------
+
+Back-to-back jobs were allowed to overlap in the array and in
+``vmd_iter_ctrl``, iterative ones included, instead of draining the
+recurrence at every job boundary. The new subsection of the iterative
+chapter was reviewed before its RTL by a reviewer who was given only the
+requirements and the iterative chapter with the contracts it relies on.
+The reviewer recomputed the cost table by hand and with a small cycle
+model of the schedule rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - Iterative job n with one group at ITERS 4, then iterative job
+       n+1. The group command of n+1 opens a context while n still
+       iterates. The end marker of n waits for that context's FIFO
+       command, which waits for the final ITER pass of n+1, which waits
+       for MF(n+1), which waits for the marker of n.
+     - High
+     - The marker waits only for the FIFO commands of its own job's
+       groups. A direct group command waits for a pending marker, and an
+       iterative group opened while a marker is pending sends its FIFO
+       command after it.
+     - array_seq_cross_job_order, array_seq_handover_cost;
+       top_iter_handover_16
+   * - 34
+     - Under the rule as first written the iterative-to-iterative
+       hand-over could not reach the 119-cycle item period, because the
+       marker waited for the FIFO room of the job before.
+     - Low
+     - With the fix of row 33 the gaps are 111 and 119 cycles within
+       each run of three jobs; the chapter gives the measured mean,
+       because every third job waits for a job-table slot.
+     - array_seq_handover_cost
+   * - 35
+     - At 16 layers a direct FILTER holds all four W slots, so the next
+       iterative item command waits for the last RE pass's
+       ``pass_done``, and its MF pass cannot start at ``T + 48`` as the
+       table said.
+     - Low
+     - The table is split by layer count: ``T + 48`` at 12 layers or
+       fewer, ``T + 106 + d`` at 16 layers, before and after the change.
+       Taking the Aq slot at its first column write instead is not
+       built.
+     - array_seq_cross_job_wslots, top_direct_then_iterative
+   * - 36
+     - Two of the table's earlier FILTER figures were one cycle short.
+     - Low
+     - Corrected to ``T + 52``, ``T + 117`` and ``T + 77``.
+     - array_seq_handover_cost_mixed
+   * - 37
+     - The chapter said ``vmd_iter_ctrl`` can hold groups of four jobs,
+       but every open group needs a live job slot, and there are three.
+     - Low
+     - The chapter says at most three jobs.
+     - iter_ctrl unit tests
