@@ -1,0 +1,2 @@
+dv/checkers/vmd_cover_checker.sv
+dv/checkers/vmd_cover_bind.sv
