@@ -18,15 +18,16 @@ export VMD_BUILD := $(abspath $(BUILD))
 
 all: ci
 
-# One run of every CI suite with one closing count
+# One run of every CI suite with one closing count. The top-level tests run on the
+# coverage build, so the coverage suite only merges their data.
 ci:
-	$(PYTHON) dv/run_tests.py lint,test,elab,mutants -j $(JOBS)
+	VMD_COVERAGE=tb_top $(PYTHON) dv/run_tests.py lint,test,elab,coverage,formal,mutants -j $(JOBS)
 
 test:
 	$(PYTHON) dv/run_tests.py test -j $(JOBS)
 
 long:
-	$(PYTHON) dv/run_tests.py long -j $(JOBS)
+	$(PYTHON) dv/run_tests.py long -j $(JOBS) --timeout 3600
 
 formal:
 	$(PYTHON) dv/run_tests.py formal -j $(JOBS)
@@ -73,9 +74,9 @@ throughput:
 rate-table:
 	$(PYTHON) dv/tb/rate_table.py -j $(JOBS)
 
-# Line and toggle coverage of the top-level tests, outside CI
+# Line, branch and cover-property coverage of the top-level tests
 coverage:
-	$(PYTHON) dv/tb/coverage.py -j $(JOBS)
+	VMD_COVERAGE=tb_top $(PYTHON) dv/run_tests.py test,coverage -k top_ -j $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth

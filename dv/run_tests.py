@@ -6,6 +6,7 @@ import concurrent.futures
 import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -59,9 +60,13 @@ def verdict(code, text):
 def run_one(name, command, logdir, timeout):
     log = os.path.join(logdir, name + ".log")
     start = time.time()
+    # Drop the coverage data of an earlier run, so that a failed run leaves none
+    build = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
+    shutil.rmtree(os.path.join(build, "coverage", "data", name), ignore_errors=True)
+    env = dict(os.environ, VMD_TEST=name)
     with open(log, "w") as handle:
         try:
-            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=handle,
+            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=handle, env=env,
                                     stderr=subprocess.STDOUT, timeout=timeout)
             code = result.returncode
         except subprocess.TimeoutExpired:
@@ -91,16 +96,22 @@ def schedule(tests, jobs, logdir, timeout):
     The first test of each shared build runs alone, and the others that need
     that build wait for it without holding a worker, because they would only
     sit on the build lock. Long work starts first: the top-level build, then
-    the mutants and the other builds, then everything else."""
+    the mutants, proofs and other builds, then everything else. A coverage test
+    waits for every top-level test of the run, because it merges their data."""
     leaders = {}
     waiting = {}
     ready = []
+    top_left = {name for name, command in tests if build_key(command) == "tb_top"}
+    after_top = []
     for order, (name, command) in enumerate(tests):
         key = build_key(command)
-        if key is None or key not in leaders:
+        if command.startswith("python3 dv/tb/coverage.py") and top_left:
+            after_top.append((-1, order, name, command))
+        elif key is None or key not in leaders:
             if key is not None:
                 leaders[key] = name
-            rank = 0 if key == "tb_top" else (1 if key or "dv/mutants/" in command else 2)
+            long_work = key or "dv/mutants/" in command or "dv/formal/" in command
+            rank = 0 if key == "tb_top" else (1 if long_work else 2)
             ready.append((rank, order, name, command))
         else:
             waiting.setdefault(leaders[key], []).append((order, name, command))
@@ -117,6 +128,10 @@ def schedule(tests, jobs, logdir, timeout):
                 name = running.pop(future)
                 # Release the tests of a finished build ahead of the queue
                 ready = [(-1, order, n, c) for order, n, c in waiting.pop(name, [])] + ready
+                top_left.discard(name)
+                if not top_left:
+                    ready += after_top
+                    after_top = []
                 ready.sort()
                 yield future.result()
 

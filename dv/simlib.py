@@ -36,9 +36,27 @@ def read_filelist(path, options=None):
     return files
 
 
+def coverage_on(name):
+    """Whether VMD_COVERAGE names this build, as CI and make coverage do."""
+    return name in os.environ.get("VMD_COVERAGE", "").split(",")
+
+
+def coverage_file(tag):
+    """Coverage data file of one run, kept under the name of the test that ran it."""
+    folder = os.path.join(BUILD, "coverage", "data", os.environ.get("VMD_TEST", "manual"))
+    os.makedirs(folder, exist_ok=True)
+    return os.path.join(folder, tag + ".dat")
+
+
 def build(name, top, sources, defines=None, flags=None, coverage=False):
-    """Build a Verilator binary once per source set and return its path."""
+    """Build a Verilator binary once per source set and return its path.
+
+    A build that VMD_COVERAGE names gets line, branch and cover-property
+    coverage and its own folder."""
     defines = defines or {}
+    if coverage or coverage_on(name):
+        coverage = True
+        name += "_cov"
     mdir = os.path.join(BUILD, "sim", name)
     os.makedirs(mdir, exist_ok=True)
     binary = os.path.join(mdir, "V" + top)

@@ -117,6 +117,8 @@ def main():
     # An equivalence proof compares the copy with this tree and must succeed
     env = dict(os.environ, VMD_BUILD=os.path.join(work, "build"), VMD_MUTANT_ORIGINAL=ROOT,
                VMD_MUTANT_FILE=where)
+    # Mutant runs need no coverage data
+    env.pop("VMD_COVERAGE", None)
     command = test_command(row["test"])
     proof = row["test"].startswith("equiv_")
     output, code, expired = run_test(command, work, env, 1500)

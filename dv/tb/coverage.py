@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run a fixed set of top-level tests with line and toggle coverage and report it per RTL file."""
+"""Line, branch and cover-property coverage of the top-level tests, with the targets."""
 
 import argparse
 import concurrent.futures
@@ -10,132 +10,203 @@ import subprocess
 import sys
 import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.dirname(HERE))
+sys.path.insert(0, HERE)
+import run_tests  # noqa: E402
+import simlib  # noqa: E402
 
-# Direct directed tests, error tests and the as-built sweeps of dv/tb/tests.txt
-DIRECTED = ["top_regs", "top_reset_alone", "top_smoke", "top_layers", "top_mods", "top_ues",
-            "top_prbs", "top_masks", "top_unaligned", "top_back_to_back", "top_exponent",
-            "top_corners", "top_pivot", "top_whitening", "top_invalid", "top_ring_wrap",
-            "top_cpl_full", "top_hold_intervals", "top_shift_range", "top_antennas",
-            "top_exponent_packed", "top_blocks", "top_interp", "top_blocks_interp", "top_whiten"]
-ERRORS = ["top_reset_traffic", "top_slverr_data", "top_slverr_chan", "top_decerr_llr",
-          "top_desc_read_error", "top_abort_outstanding", "top_slverr_sinr", "top_decerr_data",
-          "top_decerr_chan", "top_slverr_cpl"]
-ERROR_PREFIXES = ["top_packed_"]
-SWEEPS = ["top_sweep_built_1", "top_sweep_built_2", "top_sweep_built_3", "top_sweep_built_4",
-          "top_slot40_built", "top_random_1", "top_random_2", "top_random_3", "top_random_4",
-          "top_built_1", "top_built_2", "top_built_3", "top_built_4"]
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+EXCLUSIONS = os.path.join(HERE, "coverage_exclusions.txt")
 
 
 def select_tests():
-    """(name, command) of the coverage set, in manifest order."""
-    tests = []
-    with open(os.path.join(ROOT, "dv", "tb", "tests.txt")) as handle:
-        for line in handle:
-            fields = line.split(None, 2)
-            if len(fields) < 3 or line.startswith("#"):
-                continue
-            name, suite, command = fields
-            if suite == "test" and (name in DIRECTED + ERRORS + SWEEPS
-                                    or any(name.startswith(p) for p in ERROR_PREFIXES)):
-                tests.append((name, command.strip()))
-    missing = sorted(set(DIRECTED + ERRORS + SWEEPS) - {name for name, _ in tests})
-    if missing:
-        raise SystemExit("FAIL: not in dv/tb/tests.txt: " + ", ".join(missing))
-    return tests
+    """(name, command) of every top-level test of the test suite, in manifest order."""
+    return [(name, command) for name, suite, command in run_tests.load_entries()
+            if suite == "test" and run_tests.build_key(command) == "tb_top"]
 
 
-def run_test(name, command, build, logdir):
-    env = dict(os.environ, VMD_BUILD=build, VMD_COVERAGE="1")
+def data_files(name):
+    return sorted(glob.glob(os.path.join(simlib.BUILD, "coverage", "data", name, "*.dat")))
+
+
+def run_test(name, command, logdir):
+    """Run one test on the coverage build, as the test suite does under CI."""
+    env = dict(os.environ, VMD_COVERAGE="tb_top", VMD_TEST=name)
+    for stale in data_files(name):
+        os.remove(stale)
     log = os.path.join(logdir, name + ".log")
     start = time.time()
     with open(log, "w") as handle:
         code = subprocess.run(command, shell=True, cwd=ROOT, env=env, stdout=handle,
                               stderr=subprocess.STDOUT).returncode
-    text = open(log).read()
-    passed = code == 0 and re.search(r"^PASS\b", text, re.M) and not re.search(r"^FAIL\b", text, re.M)
-    return name, bool(passed), time.time() - start
+    with open(log) as handle:
+        passed = run_tests.verdict(code, handle.read())
+    return name, passed, time.time() - start
+
+
+def load_exclusions():
+    """[(file, first line, last line, reason)] from the exclusion list; a bad line fails."""
+    rules = []
+    with open(EXCLUSIONS) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = re.match(r"(rtl/\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$", line)
+            if not match:
+                raise SystemExit(f"FAIL: {os.path.relpath(EXCLUSIONS, ROOT)}:{number}: cannot parse '{line}'")
+            first = int(match.group(2)) if match.group(2) else 0
+            last = int(match.group(3) or match.group(2) or 10 ** 9)
+            rules.append((match.group(1), first, last, match.group(4)))
+    return rules
 
 
 def read_points(path):
-    """{(RTL file, type): [points hit, points]} from a merged coverage data file."""
-    totals = {}
-    sources = {}
+    """Every point of a merged data file as (fields, count)."""
+    points = []
     with open(path, encoding="latin-1") as handle:
         for line in handle:
             match = re.match(r"C '(.*)' (\d+)$", line.strip())
-            if not match:
-                continue
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-            name = fields.get("f", "")
-            if name not in sources:
-                sources[name] = os.path.relpath(os.path.realpath(os.path.join(ROOT, name)), ROOT)
-            source = sources[name]
-            if not source.startswith("rtl" + os.sep):
-                continue
-            entry = totals.setdefault((source, fields.get("t", "")), [0, 0])
-            entry[0] += int(match.group(2)) > 0
-            entry[1] += 1
-    return totals
+            if match:
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                              if "\x02" in item)
+                points.append((fields, int(match.group(2))))
+    return points
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", "--jobs", type=int, default=2)
-    parser.add_argument("--report-only", action="store_true", help="merge the data of an earlier run")
     args = parser.parse_args()
-    build = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "coverage")
-    logdir = os.path.join(build, "logs")
+    os.environ["VMD_COVERAGE"] = "tb_top"
+    workdir = os.path.join(simlib.BUILD, "coverage")
+    logdir = os.path.join(workdir, "logs")
     os.makedirs(logdir, exist_ok=True)
     tests = select_tests()
+    rules = load_exclusions()
+    start = time.time()
 
-    # Run the tests with the coverage build
-    if not args.report_only:
-        for stale in glob.glob(os.path.join(build, "tb", "*", "coverage.dat")):
-            os.remove(stale)
-        print(f"running {len(tests)} top-level tests with coverage on {args.jobs} jobs", flush=True)
+    # Bring the coverage build up to date, then rerun each test whose data is missing or older
+    import run_tb  # noqa: E402
+    binary = simlib.build("tb_top", "vmd_tb_top", run_tb.top_sources())
+    built = os.path.getmtime(binary)
+    stale = [(n, c) for n, c in tests
+             if not data_files(n) or any(os.path.getmtime(f) < built for f in data_files(n))]
+    print(f"{len(tests)} top-level tests, {len(tests) - len(stale)} with data from this build", flush=True)
+    failed = []
+    if stale:
+        print(f"running {len(stale)} tests on the coverage build on {args.jobs} jobs", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(run_test, name, cmd, build, logdir) for name, cmd in tests]
+            futures = [pool.submit(run_test, name, command, logdir) for name, command in stale]
             for future in concurrent.futures.as_completed(futures):
                 name, passed, seconds = future.result()
                 print(f"  {'pass' if passed else 'failed':7s} {name} ({seconds:.0f} s)", flush=True)
+                if not passed:
+                    failed.append(name)
+    missing = [n for n, _ in tests if not data_files(n)]
+    data = [f for n, _ in tests for f in data_files(n)]
 
-    # Merge the data of every run
-    data = sorted(glob.glob(os.path.join(build, "tb", "*", "coverage.dat")))
-    if len(data) < len(tests):
-        print(f"FAIL: {len(data)} coverage files for {len(tests)} tests")
+    # Merge every run's data
+    merged = os.path.join(workdir, "merged.dat")
+    if not data:
+        print("FAIL: no coverage data")
         return 1
-    merged = os.path.join(build, "merged.dat")
     result = subprocess.run(["verilator_coverage", "--write", merged] + data, cwd=ROOT,
                             capture_output=True, text=True)
-    if result.returncode != 0:
+    if result.returncode != 0 or not os.path.exists(merged):
         print(result.stdout + result.stderr)
         print("FAIL: verilator_coverage could not merge the runs")
         return 1
+    print(f"merged {len(data)} data files in {time.time() - start:.0f} s", flush=True)
 
-    # Print line, branch and toggle coverage per RTL file, least covered lines first
-    points = read_points(merged)
-    files = sorted({source for source, _ in points})
-    if not any(kind == "line" for _, kind in points):
-        print("FAIL: no line coverage points in rtl/")
-        return 1
+    # Sort the points into RTL line and branch points and cover properties
+    totals = {}
+    excluded = {}
+    covers = []
+    sources = {}
+    for fields, count in read_points(merged):
+        name = fields.get("f", "")
+        if name not in sources:
+            sources[name] = os.path.relpath(os.path.realpath(os.path.join(ROOT, name)), ROOT)
+        source = sources[name]
+        kind = fields.get("t", "")
+        if kind == "user" or fields.get("page", "").startswith("v_user"):
+            covers.append((fields.get("h", "") + "." + fields.get("o", ""), source,
+                           fields.get("l", ""), count))
+            continue
+        if kind not in ("line", "branch") or not source.startswith("rtl" + os.sep):
+            continue
+        line = int(fields.get("l", "0") or 0)
+        rule = next((r for r in rules if r[0] == source and r[1] <= line <= r[2]), None)
+        if rule:
+            excluded.setdefault(rule, 0)
+            excluded[rule] += 1
+            continue
+        entry = totals.setdefault((source, kind), [0, 0])
+        entry[0] += count > 0
+        entry[1] += 1
+
+    # Per-file table, least covered lines first
+    files = sorted({source for source, _ in totals})
 
     def column(hit, total):
         return f"{hit:6d}/{total:<6d} {percent(hit, total):6.1f}"
 
-    kinds = ("line", "branch", "toggle")
-    print(f"{'RTL file':30s} {'Lines':>13s} {'%':>6s} {'Branches':>13s} {'%':>6s} {'Toggles':>13s} {'%':>6s}")
-    for source in sorted(files, key=lambda f: percent(*points.get((f, "line"), (0, 0)))):
-        print(f"{os.path.basename(source):30s} "
-              + " ".join(column(*points.get((source, k), (0, 0))) for k in kinds))
-    totals = [[sum(v[i] for (_, k), v in points.items() if k == kind) for i in (0, 1)] for kind in kinds]
-    print(f"{'total':30s} " + " ".join(column(*t) for t in totals))
-    print(f"PASS: coverage of {len(files)} RTL files from {len(data)} runs "
-          f"(merged data in {os.path.relpath(merged, ROOT)})")
+    print(f"{'RTL file':28s} {'Lines':>13s} {'%':>6s} {'Branches':>13s} {'%':>6s}")
+    for source in sorted(files, key=lambda f: percent(*totals.get((f, "line"), (0, 0)))):
+        print(f"{os.path.basename(source):28s} "
+              + " ".join(column(*totals.get((source, k), (0, 0))) for k in ("line", "branch")))
+    summary = {}
+    for kind in ("line", "branch"):
+        summary[kind] = [sum(v[i] for (_, k), v in totals.items() if k == kind) for i in (0, 1)]
+    print(f"{'total':28s} " + " ".join(column(*summary[k]) for k in ("line", "branch")))
+
+    # Exclusions, each with its reason
+    print(f"{sum(excluded.values())} unhit points excluded by "
+          f"{os.path.relpath(EXCLUSIONS, ROOT)}:")
+    for (source, first, last, reason), count in sorted(excluded.items()):
+        where = source if first == 0 else f"{source}:{first}" + (f"-{last}" if last != first else "")
+        print(f"  {count:4d} {where}: {reason}")
+    unused = [r for r in rules if r not in excluded]
+    for source, first, last, _ in unused:
+        print(f"  unused exclusion: {source}:{first}-{last}")
+
+    # Every cover property, from the test plan's checker and the unit checkers
+    hit = [c for c in covers if c[3] > 0]
+    print(f"cover properties: {len(hit)} of {len(covers)} hit")
+    for where, source, line, count in sorted(covers):
+        if count == 0:
+            print(f"  never hit: {where} ({source}:{line})")
+
+    failures = []
+    if missing:
+        failures.append("no coverage data from " + ", ".join(missing))
+    if failed:
+        failures.append("tests failed on the coverage build: " + ", ".join(sorted(failed)))
+    if not summary["line"][1]:
+        failures.append("no line points in rtl/")
+    if not covers:
+        failures.append("no cover properties in the data")
+    for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
+        value = percent(*summary[kind])
+        if value < target:
+            failures.append(f"{kind} coverage {value:.1f} percent, below {target:.0f}")
+    if len(hit) < len(covers):
+        failures.append(f"{len(covers) - len(hit)} cover properties never hit")
+    for failure in failures:
+        print("FAIL: " + failure)
+    if failures:
+        return 1
+    print(f"PASS: {percent(*summary['line']):.1f} percent of line and "
+          f"{percent(*summary['branch']):.1f} percent of branch points of rtl/ from {len(data)} runs "
+          f"of {len(tests)} tests, {len(covers)} cover properties hit")
     return 0
 
 

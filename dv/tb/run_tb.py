@@ -116,13 +116,10 @@ def main():
     else:
         plusargs.append("+test=reset")
 
-    # Build with line and toggle coverage when the coverage run asks for it
-    if os.environ.get("VMD_COVERAGE"):
-        binary = simlib.build("tb_top_cov", "vmd_tb_top", top_sources(), coverage=True,
-                              flags=["--coverage-toggle"])
-        plusargs.append(f"+verilator+coverage+file+{os.path.join(out, 'coverage.dat')}")
-    else:
-        binary = simlib.build("tb_top", "vmd_tb_top", top_sources())
+    # Keep the coverage data of each run when the build is instrumented
+    binary = simlib.build("tb_top", "vmd_tb_top", top_sources())
+    if simlib.coverage_on("tb_top"):
+        plusargs.append("+verilator+coverage+file+" + simlib.coverage_file(os.path.basename(out)))
     return simlib.run(binary, plusargs, seed=args.seed)
 
 
