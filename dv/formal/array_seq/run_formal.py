@@ -1,31 +1,33 @@
 #!/usr/bin/env python3
-"""Run one SymbiYosys task of the sequencer proof and report its bounded depth."""
+"""Run one SymbiYosys task of the sequencer proof and report its depth."""
 
 import os
-import re
-import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 BUILD = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
+sys.path.insert(0, os.path.dirname(HERE))
+import sby_task  # noqa: E402
+
+# Wall-clock limit of each task in seconds; expiry fails the test
+LIMITS = {"order": 1500, "bound": 1700, "reach": 1500}
+CLAIMS = {
+    "order": "no assertion fails within {depth} cycles",
+    "bound": "no assertion fails within {depth} cycles, and the job ends within 60",
+    "reach": "every cover reached within {depth} cycles",
+}
 
 
 def main():
     task = sys.argv[1]
-    with open(os.path.join(HERE, "array_seq.sby")) as handle:
-        depth = re.search(rf"^{task}: depth (\d+)", handle.read(), re.M).group(1)
+    sby_file = os.path.join(HERE, "array_seq.sby")
     workdir = os.path.join(BUILD, "formal", "array_seq_" + task)
-    if os.path.exists(workdir):
-        subprocess.run(["rm", "-rf", workdir], check=True)
-    print(f"sby task {task}, bounded model check to depth {depth}", flush=True)
-    result = subprocess.run(["sby", "-f", "array_seq.sby", "-d", workdir, task], cwd=HERE,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    sys.stdout.write("".join(result.stdout.splitlines(True)[-6:]))
-    if result.returncode != 0 or "DONE (PASS" not in result.stdout:
-        print(f"FAIL: sby task {task} did not pass")
+    claim = CLAIMS[task].format(depth=sby_task.depth(sby_file, task))
+    if not sby_task.run(sby_file, task, workdir, LIMITS[task]):
+        print(f"FAIL: sequencer {task}: {claim}")
         return 1
-    print(f"PASS: sby task {task}, no assertion fails within {depth} cycles")
+    print(f"PASS: sequencer {task}: {claim}")
     return 0
 
 

@@ -3,14 +3,15 @@
 
 import argparse
 import os
-import re
-import shutil
-import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 BUILD = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
+sys.path.insert(0, os.path.dirname(HERE))
+import sby_task  # noqa: E402
+
+LIMITS_DEFAULT = 900
 
 # What each task shows, and how far
 CLAIMS = {
@@ -24,41 +25,17 @@ CLAIMS = {
 }
 
 
-def task_depth(task):
-    with open(os.path.join(HERE, "rd_engine.sby")) as handle:
-        for line in handle:
-            match = re.match(rf"\s*{task}:\s*depth\s+(\d+)", line)
-            if match:
-                return int(match.group(1))
-    return None
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("task", choices=sorted(CLAIMS))
-    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--timeout", type=int, default=LIMITS_DEFAULT,
+                        help="wall-clock limit in seconds; expiry fails the test")
     args = parser.parse_args()
 
-    if shutil.which("sby") is None:
-        print("FAIL: sby is not on PATH")
-        return 1
+    sby_file = os.path.join(HERE, "rd_engine.sby")
     workdir = os.path.join(BUILD, "formal", "rd_engine", args.task)
-    os.makedirs(os.path.dirname(workdir), exist_ok=True)
-    shutil.rmtree(workdir, ignore_errors=True)
-    command = ["sby", "-f", "-d", workdir, os.path.join(HERE, "rd_engine.sby"), args.task]
-    print("run " + " ".join(command), flush=True)
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout,
-                                cwd=ROOT)
-    except subprocess.TimeoutExpired:
-        print(f"FAIL: rd_engine {args.task} undecided after {args.timeout} s")
-        return 1
-    output = result.stdout + result.stderr
-    for line in output.splitlines():
-        if "summary" in line or "DONE" in line or "failed assertion" in line:
-            print(line.split("] ", 1)[-1])
-    claim = CLAIMS[args.task].format(depth=task_depth(args.task))
-    if result.returncode == 0 and re.search(r"DONE \(PASS", output):
+    claim = CLAIMS[args.task].format(depth=sby_task.depth(sby_file, args.task))
+    if sby_task.run(sby_file, args.task, workdir, args.timeout, cwd=ROOT):
         print(f"PASS: rd_engine {args.task}: {claim}")
         return 0
     print(f"FAIL: rd_engine {args.task} did not pass: {claim}")
