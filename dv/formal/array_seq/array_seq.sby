@@ -1,18 +1,22 @@
 [tasks]
 order
 bound
+reach
 
 [options]
 order: mode bmc
 order: depth 28
 bound: mode bmc
 bound: depth 70
+reach: mode cover
+reach: depth 60
 
 [engines]
 smtbmc yices
 
 [script]
 order: read_slang -I . -G BOUND=0 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+reach: read_slang -I . -G EAGER=1 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
 bound: read_slang -I . -G BOUND=60 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
 hierarchy -top array_seq_formal
 flatten
