@@ -95,8 +95,8 @@ def schedule(tests, jobs, logdir, timeout):
 
     The first test of each shared build runs alone, and the others that need
     that build wait for it without holding a worker, because they would only
-    sit on the build lock. Long work starts first: the top-level build, then
-    the mutants, proofs and other builds, then everything else. A coverage test
+    sit on the build lock. Long work starts first: the top-level build and
+    the proofs, then the mutants and the other builds, then everything else. A coverage test
     waits for every top-level test of the run, because it merges their data."""
     leaders = {}
     waiting = {}
@@ -110,8 +110,10 @@ def schedule(tests, jobs, logdir, timeout):
         elif key is None or key not in leaders:
             if key is not None:
                 leaders[key] = name
-            long_work = key or "dv/mutants/" in command or "dv/formal/" in command
-            rank = 0 if key == "tb_top" else (1 if long_work else 2)
+            if key == "tb_top" or "dv/formal/" in command:
+                rank = 0
+            else:
+                rank = 1 if key or "dv/mutants/" in command else 2
             ready.append((rank, order, name, command))
         else:
             waiting.setdefault(leaders[key], []).append((order, name, command))

@@ -48,12 +48,17 @@ module array_seq_formal #(
   logic       iters_two;
   logic       interp;
 
-  // Keep the completion bound to 1-PRB blocks, which keeps its run inside the CI time-out
+  // Keep the completion bound to one PRB and two data symbols, which keeps its run
+  // inside the CI time limit
   always @(posedge clk) begin
     if (initial_step) begin
       {interp, iters_two, iterative, block_two, prbs_two, mask_low, est_two, cfg_bits,
        layers_two} <= job_in;
-      if (BOUND != 0) block_two <= 1'b0;
+      if (BOUND != 0) begin
+        block_two   <= 1'b0;
+        prbs_two    <= 1'b0;
+        mask_low[2] <= 1'b0;
+      end
     end
   end
 

@@ -14,7 +14,7 @@ import sby_task  # noqa: E402
 LIMITS = {"order": 1500, "bound": 1700, "reach": 1500}
 CLAIMS = {
     "order": "no assertion fails within {depth} cycles",
-    "bound": "no assertion fails within {depth} cycles, and the job ends within 60",
+    "bound": "no assertion fails within {depth} cycles, and the job ends within 40",
     "reach": "every cover reached within {depth} cycles",
 }
 
