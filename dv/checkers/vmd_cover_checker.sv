@@ -40,9 +40,9 @@ module vmd_cover_checker (
   localparam SLOTS = `VMD_SLOTS;
 
   // Job classes
-  localparam CLASS_DIRECT = 0;
-  localparam CLASS_ITERATIVE = 1;
-  localparam CLASS_PACKED = 2;
+  localparam [1:0] CLASS_DIRECT = 2'd0;
+  localparam [1:0] CLASS_ITERATIVE = 2'd1;
+  localparam [1:0] CLASS_PACKED = 2'd2;
 
   // Write engine response kinds (vmd_wr_axi)
   localparam [1:0] KIND_LLR = 2'd0;
@@ -143,80 +143,95 @@ module vmd_cover_checker (
     end
   end
 
-  // Modulation by layer count
-  localparam int LAYER_COUNTS[5] = '{1, 2, 4, 8, 16};
+  // Classes of the jobs that fail
+  wire [1:0] invalid_class = 2'(class_of(head_desc));
+  wire [1:0] read_class = 2'(class_of(desc_of(rd_err_slot)));
+  wire [1:0] write_class = 2'(class_of(write_fail_desc));
+  wire       read_data = rd_err_valid && rd_err_stream == `VMD_STREAM_DATA;
+  wire       read_chan = rd_err_valid && rd_err_stream == `VMD_STREAM_CHAN;
+  wire       read_desc = rd_err_valid && rd_err_stream == `VMD_STREAM_DESC;
+  wire       write_llr = write_fail && write_fail_kind == KIND_LLR;
+  wire       write_sinr = write_fail && write_fail_kind == KIND_SINR;
+  wire       write_cpl = write_fail && write_fail_kind == KIND_CPL;
 
-  genvar mod_g, layers_g, ant_g, value_g, class_g;
-  generate
-    for (mod_g = 1; mod_g <= 4; mod_g++) begin : g_mod
-      for (layers_g = 0; layers_g < 5; layers_g++) begin : g_layers
-        c_mod_layers :
-        cover property (@(posedge clk) disable iff (!rst_n)
-            job_ok && head_desc[`VMD_D_LAYERS] == LAYER_COUNTS[layers_g] &&
-            has_mod(head_desc, mod_g));
-      end
-    end
+  // Completed jobs by modulation and layer count
+  wire [7:0] layers = head_desc[`VMD_D_LAYERS];
+  wire       qpsk = has_mod(head_desc, `VMD_MOD_QPSK);
+  wire       qam16 = has_mod(head_desc, `VMD_MOD_16QAM);
+  wire       qam64 = has_mod(head_desc, `VMD_MOD_64QAM);
+  wire       qam256 = has_mod(head_desc, `VMD_MOD_256QAM);
 
-    // Antenna counts
-    for (ant_g = 1; ant_g <= 8; ant_g++) begin : g_antennas
-      c_antennas :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          job_ok && head_desc[`VMD_D_ANTENNAS] == 8 * ant_g);
-    end
+  // Each cover property stands on its own line, because Verilator merges the
+  // coverage points of one source line across generate instances
+  c_qpsk_l1 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qpsk && layers == 8'd1);
+  c_qpsk_l2 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qpsk && layers == 8'd2);
+  c_qpsk_l4 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qpsk && layers == 8'd4);
+  c_qpsk_l8 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qpsk && layers == 8'd8);
+  c_qpsk_l16 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qpsk && layers == 8'd16);
+  c_qam16_l1 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam16 && layers == 8'd1);
+  c_qam16_l2 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam16 && layers == 8'd2);
+  c_qam16_l4 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam16 && layers == 8'd4);
+  c_qam16_l8 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam16 && layers == 8'd8);
+  c_qam16_l16 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam16 && layers == 8'd16);
+  c_qam64_l1 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam64 && layers == 8'd1);
+  c_qam64_l2 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam64 && layers == 8'd2);
+  c_qam64_l4 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam64 && layers == 8'd4);
+  c_qam64_l8 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam64 && layers == 8'd8);
+  c_qam64_l16 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam64 && layers == 8'd16);
+  c_qam256_l1 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam256 && layers == 8'd1);
+  c_qam256_l2 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam256 && layers == 8'd2);
+  c_qam256_l4 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam256 && layers == 8'd4);
+  c_qam256_l8 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam256 && layers == 8'd8);
+  c_qam256_l16 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && qam256 && layers == 8'd16);
 
-    // Block sizes
-    for (value_g = 0; value_g < 3; value_g++) begin : g_block
-      c_block :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          job_ok && head_desc[`VMD_D_BLOCK] == value_g);
-    end
+  // Antenna counts
+  c_ant8 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_ANTENNAS] == 8'd8);
+  c_ant16 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_ANTENNAS] == 8'd16);
+  c_ant24 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_ANTENNAS] == 8'd24);
+  c_ant32 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_ANTENNAS] == 8'd32);
+  c_ant40 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_ANTENNAS] == 8'd40);
+  c_ant48 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_ANTENNAS] == 8'd48);
+  c_ant56 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_ANTENNAS] == 8'd56);
+  c_ant64 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_ANTENNAS] == 8'd64);
 
-    // Time modes and whitening
-    for (value_g = 0; value_g < 2; value_g++) begin : g_time_whiten
-      c_time_mode :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          job_ok && head_desc[`VMD_D_TIME_MODE] == value_g);
-      c_whiten :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          job_ok && head_desc[`VMD_D_WHITEN] == value_g);
-    end
+  // Block sizes, time modes and whitening
+  c_block1 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_BLOCK] == `VMD_BLOCK_1PRB);
+  c_block2 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_BLOCK] == `VMD_BLOCK_2PRB);
+  c_block4 : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_BLOCK] == `VMD_BLOCK_4PRB);
+  c_hold : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_TIME_MODE] == `VMD_TIME_HOLD);
+  c_interp : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_TIME_MODE] == `VMD_TIME_INTERP);
+  c_whiten_off : cover property (@(posedge clk) disable iff (!rst_n) job_ok && !head_desc[`VMD_D_WHITEN]);
+  c_whiten_on : cover property (@(posedge clk) disable iff (!rst_n) job_ok && head_desc[`VMD_D_WHITEN]);
 
-    // Iteration counts
-    for (value_g = 1; value_g <= 4; value_g++) begin : g_iters
-      c_iters :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          job_ok && head_desc[`VMD_D_MODE] == `VMD_MODE_ITERATIVE &&
-          head_desc[`VMD_D_ITERS] == value_g);
-    end
+  // Iteration counts
+  wire iterative_ok = job_ok && head_desc[`VMD_D_MODE] == `VMD_MODE_ITERATIVE;
+  c_iters1 : cover property (@(posedge clk) disable iff (!rst_n) iterative_ok && head_desc[`VMD_D_ITERS] == 3'd1);
+  c_iters2 : cover property (@(posedge clk) disable iff (!rst_n) iterative_ok && head_desc[`VMD_D_ITERS] == 3'd2);
+  c_iters3 : cover property (@(posedge clk) disable iff (!rst_n) iterative_ok && head_desc[`VMD_D_ITERS] == 3'd3);
+  c_iters4 : cover property (@(posedge clk) disable iff (!rst_n) iterative_ok && head_desc[`VMD_D_ITERS] == 3'd4);
 
-    // Error kinds by job class
-    for (class_g = 0; class_g < 3; class_g++) begin : g_class
-      c_invalid :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          job_invalid && class_of(head_desc) == class_g);
-      c_read_data :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          rd_err_valid && rd_err_stream == `VMD_STREAM_DATA &&
-          class_of(desc_of(rd_err_slot)) == class_g);
-      c_read_chan :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          rd_err_valid && rd_err_stream == `VMD_STREAM_CHAN &&
-          class_of(desc_of(rd_err_slot)) == class_g);
-      c_read_desc :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          rd_err_valid && rd_err_stream == `VMD_STREAM_DESC &&
-          class_of(desc_of(rd_err_slot)) == class_g);
-      c_write_llr :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          write_fail && write_fail_kind == KIND_LLR && class_of(write_fail_desc) == class_g);
-      c_write_sinr :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          write_fail && write_fail_kind == KIND_SINR && class_of(write_fail_desc) == class_g);
-      c_write_cpl :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          write_fail && write_fail_kind == KIND_CPL && class_of(write_fail_desc) == class_g);
-    end
-  endgenerate
+  // Error kinds by job class
+  c_direct_invalid : cover property (@(posedge clk) disable iff (!rst_n) job_invalid && invalid_class == CLASS_DIRECT);
+  c_direct_read_data : cover property (@(posedge clk) disable iff (!rst_n) read_data && read_class == CLASS_DIRECT);
+  c_direct_read_chan : cover property (@(posedge clk) disable iff (!rst_n) read_chan && read_class == CLASS_DIRECT);
+  c_direct_read_desc : cover property (@(posedge clk) disable iff (!rst_n) read_desc && read_class == CLASS_DIRECT);
+  c_direct_write_llr : cover property (@(posedge clk) disable iff (!rst_n) write_llr && write_class == CLASS_DIRECT);
+  c_direct_write_sinr : cover property (@(posedge clk) disable iff (!rst_n) write_sinr && write_class == CLASS_DIRECT);
+  c_direct_write_cpl : cover property (@(posedge clk) disable iff (!rst_n) write_cpl && write_class == CLASS_DIRECT);
+  c_iterative_invalid : cover property (@(posedge clk) disable iff (!rst_n) job_invalid && invalid_class == CLASS_ITERATIVE);
+  c_iterative_read_data : cover property (@(posedge clk) disable iff (!rst_n) read_data && read_class == CLASS_ITERATIVE);
+  c_iterative_read_chan : cover property (@(posedge clk) disable iff (!rst_n) read_chan && read_class == CLASS_ITERATIVE);
+  c_iterative_read_desc : cover property (@(posedge clk) disable iff (!rst_n) read_desc && read_class == CLASS_ITERATIVE);
+  c_iterative_write_llr : cover property (@(posedge clk) disable iff (!rst_n) write_llr && write_class == CLASS_ITERATIVE);
+  c_iterative_write_sinr : cover property (@(posedge clk) disable iff (!rst_n) write_sinr && write_class == CLASS_ITERATIVE);
+  c_iterative_write_cpl : cover property (@(posedge clk) disable iff (!rst_n) write_cpl && write_class == CLASS_ITERATIVE);
+  c_packed_invalid : cover property (@(posedge clk) disable iff (!rst_n) job_invalid && invalid_class == CLASS_PACKED);
+  c_packed_read_data : cover property (@(posedge clk) disable iff (!rst_n) read_data && read_class == CLASS_PACKED);
+  c_packed_read_chan : cover property (@(posedge clk) disable iff (!rst_n) read_chan && read_class == CLASS_PACKED);
+  c_packed_read_desc : cover property (@(posedge clk) disable iff (!rst_n) read_desc && read_class == CLASS_PACKED);
+  c_packed_write_llr : cover property (@(posedge clk) disable iff (!rst_n) write_llr && write_class == CLASS_PACKED);
+  c_packed_write_sinr : cover property (@(posedge clk) disable iff (!rst_n) write_sinr && write_class == CLASS_PACKED);
+  c_packed_write_cpl : cover property (@(posedge clk) disable iff (!rst_n) write_cpl && write_class == CLASS_PACKED);
 
   // Abort by job phase
   c_abort_fetch :
