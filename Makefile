@@ -21,7 +21,7 @@ all: ci
 # One run of every CI suite with one closing count. The top-level tests run on the
 # coverage build, so the coverage suite only merges their data.
 ci:
-	VMD_COVERAGE=tb_top $(PYTHON) dv/run_tests.py lint,test,elab,coverage,formal,mutants -j $(JOBS)
+	VMD_COVERAGE=tb_top $(PYTHON) dv/run_tests.py lint,test,elab,coverage,formal,mutants -j $(JOBS) --timeout 3600
 
 test:
 	$(PYTHON) dv/run_tests.py test -j $(JOBS)
