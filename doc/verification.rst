@@ -366,6 +366,52 @@ AXI stalls                          0 and 20 to 30 percent on every channel     
 Read depth                          32 bursts outstanding                                top_abort_outstanding
 =================================== ==================================================== ==========================
 
+Cover properties
+~~~~~~~~~~~~~~~~
+
+``dv/checkers/vmd_cover_checker.sv`` is bound into ``vmd_top`` and carries
+the test plan's cover points as cover properties, which the coverage
+suite requires to be hit. A job counts for a configuration when its
+completion record is written with status OK. The job class is iterative
+for MODE 1, packed for a direct job below 64 antennas and direct
+otherwise.
+
+================================= ===========================================================
+Cover properties                  Hit when
+================================= ===========================================================
+``c_qpsk_l1`` to ``c_qam256_l16`` A job with LAYERS 1, 2, 4, 8 or 16 and some layer of
+                                  modulation QPSK, 16QAM, 64QAM or 256QAM completes (20)
+``c_ant8`` to ``c_ant64``         A job with 8 to 64 antennas completes (8)
+``c_block1``, ``_2``, ``_4``,     A job with BLOCK 1, 2 or 4 PRBs, TIME_MODE hold or
+``c_hold``, ``c_interp``,         interpolate, WHITEN off or on completes
+``c_whiten_off``, ``_on``
+``c_iters1`` to ``c_iters4``      An iterative job with ITERS 1 to 4 completes
+``c_<class>_invalid``             A DESC_INVALID record for a job of the class
+``c_<class>_read_data``,          A read error on the data, channel or descriptor stream
+``_read_chan``, ``_read_desc``    (``rd_err_valid``) of a job of the class
+``c_<class>_write_llr``,          A failed write response of an LLR, SINR or completion
+``_write_sinr``, ``_write_cpl``   burst of a job of the class
+``c_abort_fetch``, ``_compute``,  A software abort starts while some job is fetching its
+``_write``                        descriptor, running with no data write answered yet, or
+                                  running with data writes answered
+``c_pivot_solver``, ``_shift``,   The solver reports a pivot, a FILTER pass is taken with
+``_iterative``                    its shifts out of range, or ``vmd_iter_ctrl`` flags an
+                                  item
+``c_wslot_direct_to_iterative``,  An iterative item command takes a W slot last held by a
+``c_wslot_iterative_to_direct``   direct FILTER, or a direct FILTER takes one last held by
+                                  an iterative item
+================================= ===========================================================
+
+``<class>`` is ``direct``, ``iterative`` or ``packed``. Each cover
+property stands on its own source line, because Verilator merges the
+coverage points of one line across generate instances, so covers written
+in a generate loop would show as one point.
+
+The cross-job rules of the sequencer (final ITER passes in group order
+across jobs, FILTER held for an iterative item's W slot) get their cover
+properties in the sequencer's own checker, and the coverage suite counts
+them like every other.
+
 Status
 ~~~~~~
 
@@ -444,50 +490,75 @@ the model, and are listed in ``dv/known_failures.txt``. The interpolated
 Code coverage
 ~~~~~~~~~~~~~
 
-``make coverage`` builds the top-level testbench with Verilator line,
-branch and toggle coverage in ``build/coverage``, runs 64 top-level
-tests with it (the direct directed tests, the error, abort and reset
-tests in direct mode and with packed antennas, and the as-built random
-slots and sweeps) and merges their data with ``verilator_coverage``. It
-then prints the points hit per RTL file, least covered lines first. A
-Verilator line point is one block of statements, so the counts are far
-below the line counts of the files. The run took an hour and a half on
-two jobs on a loaded machine: 19 minutes for the build, 45 for the tests
-and 30 for the merge of the 64 data files (150 MB each, nearly all toggle
-points).
+Coverage is taken on the shipped build (``rtl/vmd_top.f``) over every
+top-level test of the ``test`` suite, iterative mode included. Set
+``VMD_COVERAGE=tb_top`` and the top-level testbench is built with
+Verilator line, branch and cover-property coverage (``--coverage-line
+--coverage-user``) in ``build/sim/tb_top_cov``, and every run leaves its
+data file under ``build/coverage/data/<test>``. ``make ci`` sets it, so
+the test suite produces the data, and ``top_coverage`` (suite
+``coverage``, ``dv/tb/coverage.py``) waits for the top-level tests of the
+run, merges their files with ``verilator_coverage`` and checks the
+targets. Run alone, it first reruns each test whose data is missing or
+older than the build. ``make coverage`` runs the top-level tests and the
+merge. Toggle coverage is not taken.
 
-It was run on 20 December 2026 on the direct-mode build, before the
-iterative control was wired into the top level, so the ``vmd_iter_*``
-files and the iterative passes of the sequencer are not in it. All 64
-tests passed except top_shift_range, which then failed on its records'
-pivot count. In total 3,954 of 4,100 line points (96.4 percent), 3,545
-of 3,594 branch points (98.6 percent) and 915,649 of 940,486 toggle
-points (97.4 percent) were hit. The files below 95 percent of their
-line points were:
+The check fails when the line or the branch points of the files under
+``rtl/`` fall below 90 percent, when a top-level test left no data, or
+when any cover property in the data is never hit. Every cover property
+of the merged data is counted, those of ``vmd_cover_checker`` and those
+of the unit checkers bound in the top level. A point can be left out
+only by a line of ``dv/tb/coverage_exclusions.txt`` with its reason, and
+the report prints every exclusion it applied. A Verilator line point is
+one block of statements, so the counts are far below the line counts of
+the files.
 
-============================ =========== =========== ============
-RTL file                     Lines       Branches    Toggles
-============================ =========== =========== ============
-vmd_ram_sp.v                 2/28        6/12        8,312/8,312
-vmd_ram_1r1w.v               3/36        12/22       4,744/4,836
-vmd_rsqrt_seed.vh            207/258     none        none
-vmd_job_fetch.v              14/17       31/34       731/780
-vmd_rd_realign.v             7/8         8/8         307/312
-vmd_seq_equalize.v           16/18       50/50       1,835/1,844
-vmd_job_sched.v              13/14       20/20       3,332/3,440
-vmd_demapper.v               15/16       38/38       2,600/2,620
-vmd_job_cpl.v                15/16       21/22       1,845/1,864
-vmd_seq_issue.v              17/18       66/66       2,915/2,924
-============================ =========== =========== ============
+The figures below come from ``top_coverage`` in a run of ``make ci
+JOBS=4`` from a clean clone of commit f7fe5a0, on the shared and heavily
+loaded machine. All 95 top-level tests left data (103 files, merged in 6
+s). 4,067 of 4,434 line points (91.7 percent) and 2,462 of 2,491 branch
+points (98.8 percent) of ``rtl/`` were hit, with no exclusion, so both
+targets are met. The files below 90 percent of their line points were:
+
+============================ =========== ===========
+RTL file                     Lines       Branches
+============================ =========== ===========
+vmd_ram_sp.v                 2/28        6/12
+vmd_ram_1r1w.v               3/36        12/22
+vmd_iter_tables.vh           41/122      none
+vmd_job_fetch.v              14/17       31/34
+vmd_rsqrt_seed.vh            451/516     none
+vmd_rd_realign.v             7/8         8/8
+============================ =========== ===========
 
 The RAM wrappers hold one branch per macro shape, and a build uses only
-some of them. In direct mode the seed table of the reciprocal square root
-is indexed only by the whitening variances of the cases. The lowest toggle figures
-were those of vmd_wr_stage.v (63.5 percent), vmd_regs.v (85.0 percent)
-and vmd_ldl_lane.v (88.6 percent). The uncovered points were not read
-against the RTL, because the tests are written without reading it. The
-requirement's 90 percent of lines and branches is not yet a check, and
-no exclusion is made.
+some of them. The seed and step tables are indexed only by the values
+that the cases reach. The uncovered points were not read against the RTL.
+
+The test failed on its cover properties. In that run the checker still
+wrote its configuration and error-kind covers in generate loops, whose
+bins Verilator merged into one point per source line, so only 34 of 64
+points were counted. Every merged point of ``vmd_cover_checker`` was
+hit except ``c_abort_write``: no top-level test aborts while a job has
+data writes answered (top_abort_outstanding and its iterative and packed
+versions abort at 32 outstanding reads, and top_slot40's abort at the
+20th record finds no running job with a write answered). The other 29
+misses are the full-FIFO covers (``c_full``, ``c_push_pop_full``) of the
+demapper's command, output, item, record and tally FIFOs, the read
+engine's burst FIFO and the write engine's command, B, end, W, SINR
+command, SINR payload and group FIFOs, the read engine's
+``c_full_outstanding`` and the realigners' ``c_full`` and
+``c_two_pushes``, which no top-level test fills. The checker now has one
+cover property per line. It passed a Verilator lint of the top level,
+but the per-bin results have not been taken on the coverage build yet.
+
+The top-level simulations run about 2.1 times slower on the coverage
+build. Five tests run in turn on both builds took 1.84 and 3.87 s
+(top_layers), 2.11 and 4.35 s (top_mods), 2.38 and 4.63 s
+(top_iterative_mixed), 1.89 and 4.10 s (top_packed_slverr_data) and
+1.53 and 3.17 s (top_sweep_built_1) of Verilator wall time. The build
+costs more: the plain top-level build took 19.3 minutes and the coverage
+build 44.6 minutes, at different loads of the shared machine.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
@@ -497,3 +568,129 @@ ports and are left to the register unit's own testbench: an IRQ_STATUS
 clear in the cycle an event sets the bit, a CNT_CLEAR in the cycle the
 counter increments, and an AXI4-Lite read and write reaching one register
 in one cycle.
+
+Formal proofs
+-------------
+
+The proofs run with SymbiYosys from ``dv/formal``. Each runner starts one
+task under a wall-clock limit, kills the solvers when the limit expires
+and fails the test, so an undecided proof never passes. A bounded task
+shows that no assertion fails within its depth, counted in clock cycles
+from reset. Yosys through ``read_slang`` proves only immediate and
+single-expression clocked assertions, so the harnesses keep their history
+in registers. The concurrent forms of the same rules run in Verilator in
+the unit checkers named below, in every unit and top-level test.
+
+========================== ===================== ====== ======== ===========================================
+Test                       Task                  Depth  Limit s  Shows
+========================== ===================== ====== ======== ===========================================
+array_seq_formal_order     BMC, yices            20     1500     One job, free timing: every group is the
+                                                                 next of the walk, once, and is dropped only
+                                                                 after ``job_fail``; each group takes one RE
+                                                                 pass, or one MF and ITERS + 1 ITER passes
+                                                                 with ``iter_x_ready`` high; the end marker
+                                                                 follows every estimate
+array_seq_formal_bound     BMC, yices            42     1700     The same with every unit answering at once,
+                                                                 and the job ends, with no pass in flight and
+                                                                 no group context busy, within 40 cycles
+array_seq_formal_reach     cover, yices          40     1500     Direct, iterative (ITERS 1 and 2),
+                                                                 interpolated and failed jobs each reach
+                                                                 their end marker
+job_sched_order            BMC, bitwuzla         90     1500     Two jobs: every record names the next
+                                                                 consumed ring entry, once; a failed record
+                                                                 write resolves the jobs in flight; every
+                                                                 consumed job gets its record within 64
+                                                                 cycles of progress, 40 without an abort
+job_sched_reach            cover, bitwuzla       64     1200     Two completions, abort, fatal halt, drain
+                                                                 after a failed record write
+job_sched_proof (long)     unbounded, abc pdr           3000     The record order and exactly-once rules
+rd_engine_formal_bound     unbounded, abc pdr           900      Beats in flight at most MAX_OUTSTANDING x
+                                                                 BURST_BEATS, bursts at most twice
+                                                                 MAX_OUTSTANDING
+rd_engine_formal_control   BMC, abc bmc3         16     900      Beats delivered once, in order, with their
+                                                                 slot and last flags, every beat at quiet
+rd_engine_formal_data      BMC, abc bmc3         11     900      The tracked byte and its error flag in
+                                                                 place, bytes past the end zero
+rd_engine_formal_reach     cover, yices          16     900      The checked situations are reached
+========================== ===================== ====== ======== ===========================================
+
+The sequencer harness (``dv/formal/array_seq``) runs one job in slot 0 at
+8 antennas with 1 or 2 layers, 1 or 2 PRBs in blocks of 1 or 2 PRBs and
+up to three data symbols, held on one or two estimates or interpolated
+between two. The job is direct or iterative with ITERS 1 or 2, and a
+read error (``job_fail``) can come at any cycle after its start. The
+environment models the sample buffer, the conditioner, the array with
+passes finishing in order, the solver, the demapper's two groups and
+``vmd_iter_ctrl``'s four group contexts, ``iter_x_ready`` and ITER pass
+counts. Each reply is a free input, or comes at once in the bound and
+reach tasks. The bound task takes one PRB and at most two data symbols.
+A failed iterative job drains the samples of its dropped groups with RE
+passes, which the harness allows. ``desc_select.v`` maps the selection
+of a slot's descriptor onto a word multiplexer before the solver sees
+it, because the shift over all three descriptors otherwise becomes a
+12,288-bit barrel shifter at every step.
+
+In a run of ``make ci JOBS=4`` from a clean clone of commit f7fe5a0, on
+the shared and heavily loaded machine, every task of the ``formal``
+suite passed: array_seq_formal_order in 170 s, _bound in 395 s, _reach
+in 564 s, job_sched_order in 164 s, job_sched_reach in 289 s and the
+four rd_engine tasks in 31 to 136 s. The sequencer's ordering task stops
+at 20 cycles, short of the end of any job under free timing, because
+each further step took about twice as long as the one before (step 21
+alone took about 5 minutes in a trial). The end of every job is checked
+by the bound task instead.
+
+The scheduler's unbounded proof did not finish within 30 minutes on the
+loaded machine (``job_sched_proof``, killed by the runner's old 1,800 s
+limit), so CI checks the same assertions to depth 90 in
+``job_sched_order`` and the unbounded proof runs in ``make long``.
+
+========================== ==================================================================
+Proof                      Concurrent assertions in Verilator
+========================== ==================================================================
+Sequencer                  ``vmd_array_seq_checker``: handshakes held, requests stopped after
+                           ``job_fail`` (``a_chan_after_fail``, ``a_data_after_fail``), RE
+                           passes with their samples (``a_re_samples``), ITER passes with
+                           their operand and count (``a_iter_operand``, ``a_iter_count``),
+                           final ITER passes in group order (``a_final_order``), job end
+                           (``a_job_ends``). The walk order of the groups and the completion
+                           bound have no concurrent form; the unit testbench compares every
+                           group with the model
+Scheduler                  ``vmd_job_sched_checker``: one record per job (``a_one_record``),
+                           its index and order (``a_record_index``, ``a_record_order``),
+                           completed never above consumed (``a_completed_le_consumed``).
+                           The record time bound has no concurrent form
+Read engine                ``vmd_rd_engine_checker``: beats owed and last flags
+                           (``a_beat_owed``, ``a_beat_last``, ``a_beat_slot``), quiet only
+                           when complete (``a_quiet_complete``), the beat bound
+                           (``a_beats_bound``). The data placement is checked by the unit
+                           testbench's byte comparison
+========================== ==================================================================
+
+Continuous integration
+----------------------
+
+``make ci`` (run by ``.ci/run`` on a clean clone) runs the lint, test,
+elab, coverage, formal and mutants suites in one ``run_tests.py`` call
+with one closing count. It sets ``VMD_COVERAGE=tb_top``, so the top-level
+tests run on the coverage build and the coverage suite only merges their
+data. The runner starts the top-level build first, then the mutants, the
+proofs and the other builds, and holds the tests that share a build until
+it exists.
+
+A run of ``make ci JOBS=4`` from a clean clone of commit f7fe5a0 was
+made on the shared machine while other engineers' builds, proofs and a
+layout run kept its load between 25 and 35 on 8 cores, so its times are
+far above those of a CI machine of its own. The coverage build of the
+top-level testbench took 44.6 minutes and was the longest chain, and the
+test that starts it (top_regs) failed on the runner's 1,800 s limit,
+which is now 3,600 s for ``make ci``. After 59 minutes, 270 of the 298 tests
+had ended, all passing except top_regs and top_coverage (above), with
+the iterative control's mutants, the lint and elaboration tests and the
+model's self-tests still to run.
+
+The iterative control's mutants (M37 to M41) each still build the
+iterative control's unit testbench afresh. They change the iterative
+control itself, whose only tests are that testbench and the top level,
+so no faster test kills them, and a build cannot be shared between two
+different mutated copies.

@@ -68,10 +68,12 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
 eqy, Python 3.11 with NumPy and SciPy, and py3gpp (`.ci/run` installs the
 Python packages into `.ci/py`).
 
-The test command is `make ci`, which runs the lint, test, elab and
-mutants suites and closes with one `N passed, N failed` line. A test
-listed in `dv/known_failures.txt` is reported but does not fail the run.
-Other targets:
+The test command is `make ci`, which runs the lint, test, elab,
+coverage, formal and mutants suites and closes with one `N passed, N
+failed` line. It runs the top-level tests on a coverage build, so the
+coverage suite only merges their data. A test listed in
+`dv/known_failures.txt` is reported but does not fail the run. Other
+targets:
 
 | Target | What it runs |
 |---|---|
@@ -80,10 +82,10 @@ Other targets:
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/table.tsv` against their tests, and the equivalence proofs |
 | `make formal` | SymbiYosys proofs of the scheduler, read engine and sequencer |
-| `make long` | Longer runs: rate runs, long sweeps, the model's accuracy and convergence studies |
+| `make long` | Longer runs: rate runs, long sweeps, the model's accuracy and convergence studies, the scheduler's unbounded proof |
 | `make accuracy`, `make convergence`, `make throughput` | One target of `make long` each |
 | `make rate-table` | The rate runs of the microarchitecture chapter's rate table, measured against the plan |
-| `make coverage` | Verilator line, branch and toggle coverage over 64 top-level tests, per RTL file |
+| `make coverage` | The top-level tests on the coverage build, then line, branch and cover-property coverage against the targets |
 | `make synth` | ASAP7 synthesis of every unit and post-synthesis timing (`syn/README.rst`) |
 
 ## Measured results
@@ -153,11 +155,13 @@ Post-synthesis timing per unit at the slow corner is in
 positive setup slack at 491.52 MHz, the least being the demapper's
 304.8 ps, so no timing exception is needed.
 
-Line coverage over 64 top-level tests of the direct-mode build was 96.4
-percent of Verilator's line points, with 98.6 percent of branch points
-and 97.4 percent of toggle points (`make coverage`, run before the
-iterative control was wired in; `doc/verification.rst` lists the least
-covered files).
+Coverage of the shipped build over the 95 top-level tests, iterative
+mode included, was 91.7 percent of Verilator's line points (4,067 of
+4,434) and 98.8 percent of branch points (2,462 of 2,491) of `rtl/`,
+against the 90 percent targets, with no exclusion (`make ci`,
+top_coverage, in a run of `make ci JOBS=4` from a clean clone on the
+shared, loaded machine). `doc/verification.rst` lists the least covered
+files and the cover properties.
 
 ## Known issues
 
@@ -224,15 +228,29 @@ covered files).
   listed with reasons in `dv/known_failures.txt`). Both change flags that
   appear to be read only behind a busy bit, but an induction proof of
   either needs the neighbouring units as its environment.
-- Formal proofs are partly bounded (depths are in `doc/verification.rst`),
-  the sequencer proof covers neither `job_fail`, interpolation nor
-  iterative items, and on a loaded machine the scheduler's unbounded proof
-  can exceed the 30-minute limit. The formal suite is not part of CI.
-- Coverage was measured on the direct-mode build only.
-- CI misses its ten-minute aim: `.ci/run` on a clean clone with 8 cores
-  took 24.2 minutes (277 passed, 0 failed, 3 listed known failures) on
-  commit 3e0ea45. The longest chains are the iterative control's unit
-  testbench, whose Verilator build takes about ten minutes and which
-  `iter_ctrl_random` and five mutants (M37 to M41) each build afresh,
-  and the top-level testbench build, which every top-level test waits
-  for.
+- The sequencer and scheduler proofs in CI are bounded (depths in
+  `doc/verification.rst`). The sequencer's ordering task reaches only
+  20 cycles with a free environment, because each further step took
+  about twice as long as the one before on the loaded machine, so it
+  does not reach the end of a job; the end of every job is checked by
+  the completion bound (40 cycles, every unit answering at once, one PRB
+  and up to two data symbols). The scheduler's unbounded proof did not
+  finish within 30 minutes and runs in `make long`.
+- top_coverage fails on its cover properties (listed in
+  `dv/known_failures.txt`). No top-level test aborts while a running job
+  has data writes answered (`c_abort_write`), and no top-level test fills
+  14 of the FIFOs or the read engine's outstanding limit, whose unit
+  checkers carry full covers. The per-bin covers of `vmd_cover_checker`
+  were split onto one line each after that run, because Verilator merged
+  the bins of its generate loops, and have not yet run on the coverage
+  build. The coverage build takes longer than the plain one (44.6 against
+  19.3 minutes on the loaded machine) and its simulations run about 2.1
+  times slower.
+- CI misses its half-hour aim on the shared machine. `make ci JOBS=4`
+  from a clean clone of commit f7fe5a0, at a load of 25 to 35 on 8
+  cores, had ended 270 of its 298 tests after 59 minutes. The longest chain is the top-level coverage build
+  (44.6 minutes there), and the iterative control's unit testbench is
+  still built afresh by `iter_ctrl_random` and by each of the mutants
+  M37 to M41, for which no faster killing test exists. On the CI
+  machine, with 8 cores of its own, the times will be lower but have not
+  been measured.
