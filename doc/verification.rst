@@ -684,10 +684,11 @@ layout run kept its load between 25 and 35 on 8 cores, so its times are
 far above those of a CI machine of its own. The coverage build of the
 top-level testbench took 44.6 minutes and was the longest chain, and the
 test that starts it (top_regs) failed on the runner's 1,800 s limit,
-which is now 3,600 s for ``make ci``. After 59 minutes, 270 of the 298 tests
-had ended, all passing except top_regs and top_coverage (above), with
-the iterative control's mutants, the lint and elaboration tests and the
-model's self-tests still to run.
+which is now 3,600 s for ``make ci``. The run took 71.0 minutes (4,258 s) and
+closed with 293 passed and 2 failed, top_regs and top_coverage (above),
+plus the 3 listed known failures (mutant_M16, mutant_M40,
+wr_rate_array). The iterative control's mutants M37 to M41 took 366 to
+509 s each, nearly all of it their build.
 
 The iterative control's mutants (M37 to M41) each still build the
 iterative control's unit testbench afresh. They change the iterative

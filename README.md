@@ -248,7 +248,10 @@ files and the cover properties.
   times slower.
 - CI misses its half-hour aim on the shared machine. `make ci JOBS=4`
   from a clean clone of commit f7fe5a0, at a load of 25 to 35 on 8
-  cores, had ended 270 of its 298 tests after 59 minutes. The longest chain is the top-level coverage build
+  cores, took 71.0 minutes (293 passed, 2 failed: top_regs on the runner's
+  old 30-minute limit while it built the coverage testbench, now an
+  hour, and top_coverage on its cover properties; 3 listed known
+  failures). The longest chain is the top-level coverage build
   (44.6 minutes there), and the iterative control's unit testbench is
   still built afresh by `iter_ctrl_random` and by each of the mutants
   M37 to M41, for which no faster killing test exists. On the CI
