@@ -449,8 +449,8 @@ found it correct, and worked the queues and the AXI side by hand.
        their AW.
      - wr_stall, top_wr_ues_mixed (AW, W and B stalled separately)
    * - 30
-     - A 1,536-byte chunk at an unaligned address goes out as bursts of 16 and 9 beats. If an
-       error arrives between them, either the second burst is written
+     - A 1,536-byte chunk at an unaligned address goes out as bursts
+       of 16 and 9 beats. If an error arrives between them, either the second burst is written
        after the error, or the whole chunk is dropped and 16 of its
        staging beats are freed twice.
      - Medium

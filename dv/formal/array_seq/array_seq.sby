@@ -39,6 +39,7 @@ stat
 ../../../rtl/vmd_seq_iterate.v
 ../../../rtl/vmd_seq_slots.v
 ../../../rtl/vmd_seq_pass.v
+../../../rtl/vmd_seq_gram.v
 ../../../rtl/vmd_seq_issue.v
 ../../../rtl/vmd_array_seq.v
 array_seq_formal.sv
