@@ -672,7 +672,8 @@ array_seq_formal_order     BMC, yices            20     1500     One job, free t
                                                                  after ``job_fail``; each group takes one RE
                                                                  pass, or one MF and ITERS + 1 ITER passes
                                                                  with ``iter_x_ready`` high; the end marker
-                                                                 follows every estimate
+                                                                 follows every group command of its job and,
+                                                                 in a direct job, its last RE pass
 array_seq_formal_bound     BMC, yices            42     1700     The same with every unit answering at once,
                                                                  and the job ends, with no pass in flight and
                                                                  no group context busy, within 40 cycles

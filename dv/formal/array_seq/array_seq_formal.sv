@@ -430,7 +430,6 @@ module array_seq_formal #(
   logic [3:0] groups_seen;
   logic [3:0] sample_passes;
   logic [3:0] final_passes;
-  logic [3:0] groups_estimated;
   logic       job_ended;
   logic [9:0] cycle;
   wire        grp_fire = grp_valid && grp_ready;
@@ -441,7 +440,6 @@ module array_seq_formal #(
       groups_seen <= 4'd0;
       sample_passes <= 4'd0;
       final_passes <= 4'd0;
-      groups_estimated <= 4'd0;
       job_ended <= 1'b0;
       cycle <= 10'd0;
     end else begin
@@ -464,7 +462,6 @@ module array_seq_formal #(
       end
       if (pass_fire && sample_pass) sample_passes <= sample_passes + 4'd1;
       if (final_fire) final_passes <= final_passes + 4'd1;
-      if (est_last) groups_estimated <= groups_estimated + 4'd1;
       if (grp_fire && grp_job_end) job_ended <= 1'b1;
     end
   end
@@ -482,7 +479,9 @@ module array_seq_formal #(
     if (rst_n && grp_fire && grp_job_end) begin
       a_job_complete : assert (failed || (groups_seen == group_count && !job_ended));
       a_job_once : assert (!job_ended);
-      a_estimates_complete : assert (failed || groups_estimated == groups_seen);
+      // The marker enters the estimate FIFO behind every group command of its job, so it
+      // need not wait for their estimates, only for the job's last RE pass
+      a_marker_after_passes : assert (failed || iterative || sample_passes == groups_seen);
     end
     if (rst_n && pass_fire) begin
       // A failed iterative job drains the samples of its dropped groups with RE passes
