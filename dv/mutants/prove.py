@@ -67,9 +67,6 @@ INDUCTION = {
     # The mutated bit only feeds the lint sink "unused", which has no load
     "M34": dict(module="vmd_rd_engine", filelists=["rtl/vmd_common.f", "rtl/vmd_rd_engine.f"],
                 reset="rst_n", holds={}, engine="smtbmc bitwuzla", depth=2),
-    # The segment end is the smaller of two values, which both compares give
-    "M35": dict(module="vmd_wr_stage", filelists=["rtl/vmd_common.f", "rtl/vmd_wr_engine.f"],
-                reset="rst_n", holds={}, engine="smtbmc bitwuzla", depth=2),
     # The longer sign extension is cut back to the width of "anchor"
     "M42": dict(module="vmd_iter_lane",
                 filelists=["rtl/vmd_ldl_solver.f", "rtl/vmd_iter_ctrl.f"],
