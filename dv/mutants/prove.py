@@ -37,8 +37,9 @@ PROOFS = {
 
 # Induction proofs: the module and its file lists, the active-low reset if any,
 # the registers whose copies may differ with the condition under which they must
-# agree, outputs compared only under a condition (their valid bit), and any
-# input assumptions and further invariants (asserted, so proved). Every other
+# agree, outputs compared only under a condition (their valid bit), any input
+# assumptions and further invariants (asserted, so proved), and trackers, miter
+# registers of a width and next value that conditions can name. Every other
 # register is shared by both copies, which must compute the same next state.
 INDUCTION = {
     # The issue ring takes item_data only with item_valid
@@ -50,6 +51,12 @@ INDUCTION = {
     "M18": dict(module="vmd_seq_equalize", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
                 holds={"grp_job_end": "!{gold:grp_valid} || {gold:grp_job_end} == {gate:grp_job_end}"},
                 outputs={"grp_job_end": "{gold:grp_valid}"}, engine="smtbmc bitwuzla", depth=2),
+    # The demapper and the SINR report read grp_drop only for a group command, never for
+    # an end marker, and every group command writes it
+    "M50": dict(module="vmd_seq_equalize", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
+                holds={"grp_drop": "!{gold:grp_valid} || {gold:grp_job_end} || {gold:grp_drop} == {gate:grp_drop}"},
+                outputs={"grp_drop": "{gold:grp_valid} && !{gold:grp_job_end}"},
+                engine="smtbmc bitwuzla", depth=2),
     # The scheduler starts jobs in slots 0 to 2, and a queue entry read while
     # invalid (slot 3 in the gate) would select an undefined bit of job_fail
     "M06": dict(module="vmd_array_seq", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
@@ -67,6 +74,19 @@ INDUCTION = {
     # The mutated bit only feeds the lint sink "unused", which has no load
     "M34": dict(module="vmd_rd_engine", filelists=["rtl/vmd_common.f", "rtl/vmd_rd_engine.f"],
                 reset="rst_n", holds={}, engine="smtbmc bitwuzla", depth=2),
+    # Operand lanes at and past the layer count of the context read may differ. The
+    # array multiplies them by Aq entries that vmd_iter_gram zeroes past the layer count.
+    "M55": dict(module="vmd_iter_update",
+                filelists=["rtl/vmd_common.f", "rtl/vmd_ldl_solver.f", "rtl/vmd_mac_array.f",
+                           "rtl/vmd_iter_ctrl.f"],
+                reset="rst_n",
+                trackers={"x_rd_written_layers": (5, "{gold:x_rd_valid_reg} ? {gold:x_rd_layers_reg} : "
+                                                     "{gold:x_rd_written_layers}")},
+                holds={"x_rd_data": " && ".join(
+                    f"({{gold:x_rd_written_layers}} <= 5'd{lane} || "
+                    f"{{gold:x_rd_data}}[{32 * lane + 31}:{32 * lane}] == "
+                    f"{{gate:x_rd_data}}[{32 * lane + 31}:{32 * lane}])" for lane in range(16))},
+                outputs={"x_rd_data": "1'b0"}, engine="smtbmc bitwuzla", depth=2),
     # The longer sign extension is cut back to the width of "anchor"
     "M42": dict(module="vmd_iter_lane",
                 filelists=["rtl/vmd_ldl_solver.f", "rtl/vmd_iter_ctrl.f"],
@@ -219,6 +239,8 @@ def write_miter(path, proof, ports):
             return escaped(name)
         if name in outputs:
             return f"{side}_out_{outputs.index(name)}"
+        if name in proof.get("trackers", {}):
+            return f"track_{name}"
         raise SystemExit(f"FAIL: {name} is neither a register nor an output")
 
     def expand(text):
@@ -227,6 +249,12 @@ def write_miter(path, proof, ports):
     lines = ["module vmd_mutant_miter ("]
     lines += [",\n".join(f"    input wire [{original[n][1] - 1}:0] {escaped(n)}" for n in inputs), ");", ""]
     lines += ["  reg checking = 1'b0;", "", "  always @(posedge clk) checking <= 1'b1;", ""]
+
+    # Trackers are miter registers that remember a value of the gold copy, for
+    # conditions that refer to the cycle in which a held register was written
+    for name, (width, update) in proof.get("trackers", {}).items():
+        lines += [f"  reg [{width - 1}:0] track_{name};",
+                  f"  always @(posedge clk) track_{name} <= {expand(update)};", ""]
     for side in ("gold", "gate"):
         kept = [n for n in sorted(registers) if side == "gold" or n in held]
         lines += [f"  reg [{registers[n][1] - 1}:0] {side}_{wire[n]};" for n in kept]

@@ -16,6 +16,7 @@ BENCHES = {
     "tb_stage_reset": ["rtl/vmd_common.f", "rtl/vmd_wr_lane.v", "rtl/vmd_wr_stage.v"],
     "tb_axi_idle": ["rtl/vmd_common.f", "rtl/vmd_wr_axi.v"],
     "tb_gram_flush": ["rtl/vmd_iter_gram.v"],
+    "tb_gram_grant": ["rtl/vmd_seq_job_fields.v", "rtl/vmd_seq_gram.v"],
 }
 
 
