@@ -580,3 +580,99 @@ ports and are left to the register unit's own testbench: an IRQ_STATUS
 clear in the cycle an event sets the bit, a CNT_CLEAR in the cycle the
 counter increments, and an AXI4-Lite read and write reaching one register
 in one cycle.
+
+Deliberate faults
+-----------------
+
+``dv/mutants/table.tsv`` lists one-line faults that are planted in a copy
+of the RTL to show that the tests catch them. They are deliberate test
+bugs and never a switch in the product. Each row gives the file and line,
+the old and new text and the test that must fail with the fault in place.
+``python3 dv/mutants/run.py M48`` copies ``rtl``, ``dv`` and ``sw`` into
+``build/mutants/M48``, applies the row there and runs its test, and
+``python3 dv/run_tests.py mutants -k M48`` runs it as a test. A row is
+killed when its test fails. A build error or a wall-clock time-out is not
+a kill, but a testbench's cycle watchdog is. The runner finds the line at
+its recorded number, or else by its text where that text stands once in
+the file or in the RTL, so a row whose text has become ambiguous must be
+repointed by hand.
+
+Rows are drawn by ``dv/mutants/draw.py`` with ``shuf`` from a seeded
+random source, half of them from lines that it classes as control. Each
+line's fault is the first operator of a fixed list that applies to it.
+A draw can be limited to some files of the units (``--files``) and to the
+lines changed since a commit (``--since``). A draw only appends rows, and
+the table is committed before any new row is run. A row leaves the table
+only when its line is gone from the RTL or its fault does not build.
+
+============ ============ ================================================================
+Draw         Rows         Lines drawn from
+============ ============ ================================================================
+First        M00 to M29   Every line of the ten units
+Second       M31 to M42   Lines changed since the first draw in the iterative control, the
+                          array, the conditioner, the solver and the read and write engines
+Third        M43 to M56   Lines changed since b3e2798 in the write engine (5), sequencer
+                          (4), array control (2), iterative update (2) and solver (1),
+                          seeds wr-gather, seq-gram, array-count, iter-rows and solver-quiet
+============ ============ ================================================================
+
+Three rows have left the table. The lines of M19 (conditioner) and M35
+(the write engine's cut end, gone with the gather lanes) no longer exist,
+and M32 turned a nonblocking assignment into a comparison and did not
+build.
+
+A fault that no test can observe is proved equivalent instead. Its row
+names a proof, ``equiv_Mxx``, which ``dv/mutants/prove.py`` runs between
+the original file and the mutated copy, so that ``make mutants`` proves
+it. The same proof runs on its own in the formal suite. M29 is proved by
+eqy with a harness. The others are proved by k-induction (depth 2) in
+sby on a miter of the flattened module, in which both copies share every
+register except the mutated ones, which must agree under the condition
+given below, wherever their consumers read them.
+
+===== ================== =====================================================================
+Row   Module             Condition under which the copies must agree
+===== ================== =====================================================================
+M06   vmd_array_seq      Queue entry slot, while the entry is valid
+M18   vmd_seq_equalize   ``grp_job_end``, while ``grp_valid``
+M23   vmd_seq_items      Block index, once started, and ``item_data`` with ``item_valid``
+M29   vmd_ldl_diag       MSE stage output, for a scale held within [4, 25] (eqy, depth 4)
+M33   vmd_iter_gram      Last flags, with their valid flags
+M34   vmd_rd_engine      Everything (the mutated bit feeds only a lint sink)
+M42   vmd_iter_lane      Everything (the longer sign extension is cut back)
+M50   vmd_seq_equalize   ``grp_drop``, for a valid group command but not an end marker
+M55   vmd_iter_update    Operand lanes below the layer count of the last read
+===== ================== =====================================================================
+
+M50 and M55 rest on their consumers. The demapper and the SINR report
+read ``grp_drop`` only for a group command. The array multiplies the
+operand lanes past an item's layer count by Aq entries, which
+``vmd_iter_gram`` sets to zero outside the item's layers.
+
+The directed testbenches in ``dv/mutants/tests`` catch faults that the
+unit tests miss. Each runs with seeds 1 and 2.
+
+==================== ====== =========================================================
+Test                 Row    Checks
+==================== ====== =========================================================
+mutant_stage_reset   M02    Staging RAM write enable low under reset and flush
+mutant_diag_flush    M08    Solver diagonal stage cleared by flush and reset
+mutant_axi_idle      M09    Write master not idle while a completion record is in
+                            flight
+mutant_realign_flush M14    Read realigner cleared by flush and reset
+mutant_gram_flush    M31    No diagonal or Aq column from an item cut by a flush or
+                            reset one cycle after its last beat
+mutant_gram_grant    M48    An iterative item command waits for the W slots of the
+                            earlier direct item and follows its FILTER within 8
+                            cycles, while that item's RE passes still run
+==================== ====== =========================================================
+
+Of the 54 rows, 43 are killed by their tests and 9 are proved
+equivalent. M16 (the sequencer's H register loaded flag set on release)
+and M40 (the reset value of the iterative control's current-X flag)
+survive and are listed with their reasons in ``dv/known_failures.txt``,
+which is the limit of two waived rows. Every row of the write engine,
+sequencer, array, iterative control and solver was run after the
+changes of b3e2798 to 8383511. The rows of the register unit, the
+conditioner, the read engine, the demapper, the SINR report and the
+scheduler were last run before them.

@@ -106,7 +106,7 @@ Other targets:
 | Slot, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, 16 one-layer UEs, one job | 204,473 cycles | 245,760 | `make long` (top_slot_16ues) |
 | Write engine, 16 layers, cycles per group with 1, 2, 4, 8 and 16 UEs of 256QAM and 16 UEs of mixed modulation | 25.0, 26.0, 28.0, 32.0, 40.5, 30.5 | 48 (the array's) | `make test` (wr_rate) |
 | Demapper, 16-layer group | 24.0 cycles | 24 (the array's 48 at two REs a cycle) | `make test` (demapper_rate) |
-| Mutants killed or proved equivalent | 31 killed by their tests and 8 proved equivalent of 41; M16 and M40 survive | every one, at most 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | 43 killed by their tests and 9 proved equivalent of 54; M16 and M40 survive | every one, at most 2 waived | `make mutants` |
 
 Iterative convergence on the RTL, 64 x 8 i.i.d. Rayleigh at 20 dB, 16QAM,
 3,072 REs per layer, the same draws at every ITERS. The RTL's estimates
@@ -227,7 +227,7 @@ covered files).
   (`iter_ctrl_flops`), most of them in its update lanes, parameter
   pipeline and Gram buffer, which stays in registers because the Aq
   writer reads 16 entries a cycle across the triangle.
-- Two of the 41 deliberate faults survive their tests (M16 and M40,
+- Two of the 54 deliberate faults survive their tests (M16 and M40,
   listed with reasons in `dv/known_failures.txt`). Both change flags that
   appear to be read only behind a busy bit, but an induction proof of
   either needs the neighbouring units as its environment.
