@@ -816,7 +816,10 @@ M55   vmd_iter_update    Operand lanes below the layer count of the last read
 M50 and M55 rest on their consumers. The demapper and the SINR report
 read ``grp_drop`` only for a group command. The array multiplies the
 operand lanes past an item's layer count by Aq entries, which
-``vmd_iter_gram`` sets to zero outside the item's layers.
+``vmd_iter_gram`` sets to zero outside the item's layers. The proof of
+M55 compares 4,868 registers of the flattened ``vmd_iter_update`` and
+took 422 s in its mutant run on the shared machine, while the other
+proofs that were rerun (all but M34) took 4 to 85 s.
 
 The directed testbenches in ``dv/mutants/tests`` catch faults that the
 unit tests miss. Each runs with seeds 1 and 2.
