@@ -21,6 +21,13 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 EXCLUSIONS = os.path.join(HERE, "coverage_exclusions.txt")
 
+# The test plan's cover points: every cover of its own checker, and the sequencer's
+# cross-job covers. The other unit covers (FIFOs full, abort with a FILTER in flight) are
+# reported but required only by the unit testbenches that fill them.
+PLAN_CHECKER = os.path.join("dv", "checkers", "vmd_cover_checker.sv")
+PLAN_UNIT_COVERS = {"c_final_held_across_jobs", "c_filter_held_by_iter", "c_wslot_direct_to_iter",
+                    "c_wslot_iter_to_direct", "c_abort_re_in_flight", "c_abort_iter_in_flight"}
+
 
 def select_tests():
     """(name, command) of every top-level test of the test suite, in manifest order."""
@@ -179,11 +186,17 @@ def main():
         print(f"  unused exclusion: {source}:{first}-{last}")
 
     # Every cover property, from the test plan's checker and the unit checkers
+    def planned(cover):
+        return cover[1] == PLAN_CHECKER or cover[0].rsplit(".", 1)[-1] in PLAN_UNIT_COVERS
     hit = [c for c in covers if c[3] > 0]
-    print(f"cover properties: {len(hit)} of {len(covers)} hit")
+    plan = [c for c in covers if planned(c)]
+    plan_hit = [c for c in plan if c[3] > 0]
+    print(f"cover properties: {len(hit)} of {len(covers)} hit, "
+          f"{len(plan_hit)} of the test plan's {len(plan)}")
     for where, source, line, count in sorted(covers):
         if count == 0:
-            print(f"  never hit: {where} ({source}:{line})")
+            kind = "test plan" if planned((where, source)) else "unit, not required"
+            print(f"  never hit ({kind}): {where} ({source}:{line})")
 
     failures = []
     if missing:
@@ -192,21 +205,21 @@ def main():
         failures.append("tests failed on the coverage build: " + ", ".join(sorted(failed)))
     if not summary["line"][1]:
         failures.append("no line points in rtl/")
-    if not covers:
-        failures.append("no cover properties in the data")
+    if not plan:
+        failures.append("no test plan cover properties in the data")
     for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
         value = percent(*summary[kind])
         if value < target:
             failures.append(f"{kind} coverage {value:.1f} percent, below {target:.0f}")
-    if len(hit) < len(covers):
-        failures.append(f"{len(covers) - len(hit)} cover properties never hit")
+    if len(plan_hit) < len(plan):
+        failures.append(f"{len(plan) - len(plan_hit)} test plan cover properties never hit")
     for failure in failures:
         print("FAIL: " + failure)
     if failures:
         return 1
     print(f"PASS: {percent(*summary['line']):.1f} percent of line and "
           f"{percent(*summary['branch']):.1f} percent of branch points of rtl/ from {len(data)} runs "
-          f"of {len(tests)} tests, {len(covers)} cover properties hit")
+          f"of {len(tests)} tests, {len(plan)} test plan cover properties hit")
     return 0
 
 
