@@ -655,12 +655,14 @@ top-level input reaches a top-level output through logic except
 synchronizer (``top_comb_paths``, run on the 4-PE build, and the
 ``*_comb_paths`` elab tests of the units).
 
-Two unit-crossing paths remain combinational. ``item_valid`` and
-``iter_item_valid`` reach ``item_ready`` and ``iter_item_ready`` through
-the demapper's item take, and ``cpl_done_valid`` and ``cpl_done_err`` of
-the write engine pass through the scheduler's ``abort_flush_next`` into
-the read engine's ready registers. Both start and end at registers, and
-their logic depth and slack have not been measured in synthesis yet.
+No input of the register file, the scheduler, the read and write engines
+or the demapper reaches an output of the same unit through logic (the
+``*_comb_paths`` elab tests), so their port budgets add up at the top. The
+demapper takes the items of the solver and of the iterative control into
+a two-entry buffer each, so ``item_ready`` and ``iter_item_ready`` follow
+the buffer fill alone. ``abort_flush_next`` is a register of the
+scheduler, which therefore raises ``abort`` two cycles after
+``ctrl_abort`` or a failed record write instead of one.
 
 Registers and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -103,6 +103,7 @@ module vmd_job_sched #(
   localparam [2:0] ABORT_FLUSH = 3'd2;
   localparam [2:0] ABORT_DRAIN = 3'd3;
   localparam [2:0] ABORT_DONE = 3'd4;
+  localparam [2:0] ABORT_ARM = 3'd5;
 
   reg [2:0] abort_state_reg;
   reg [SLOT_W-1:0] dispatch_ptr_reg;
@@ -141,6 +142,7 @@ module vmd_job_sched #(
   reg flush_reg;
   reg quiet_reg;
   reg abort_done_reg;
+  reg abort_flush_next_reg;
   reg kill_reg;
   reg fatal_valid_reg;
   wire purge;
@@ -337,10 +339,12 @@ module vmd_job_sched #(
       quiet_reg       <= 1'b0;
       abort_done_reg  <= 1'b0;
       kill_reg        <= 1'b0;
+      abort_flush_next_reg <= 1'b0;
     end else begin
       flush_reg      <= 1'b0;
       abort_done_reg <= 1'b0;
       quiet_reg      <= all_quiet && fetch_settled;
+      abort_flush_next_reg <= 1'b0;
       if (cpl_failed) begin
         kill_reg <= 1'b1;
       end
@@ -348,9 +352,15 @@ module vmd_job_sched #(
         ABORT_IDLE: begin
           // A failed record write stops the jobs in flight the way an abort does
           if (ctrl_abort || cpl_failed) begin
-            abort_state_reg <= ABORT_WAIT;
-            abort_reg       <= 1'b1;
+            abort_state_reg      <= ABORT_ARM;
+            abort_flush_next_reg <= 1'b1;
           end
+        end
+        ABORT_ARM: begin
+          // Raise abort a cycle after the announcement, so the announcement leaves a flop
+          abort_state_reg      <= ABORT_WAIT;
+          abort_reg            <= 1'b1;
+          abort_flush_next_reg <= 1'b1;
         end
         ABORT_WAIT: begin
           // Quiet must hold for two cycles so a last beat in flight is seen first
@@ -358,6 +368,8 @@ module vmd_job_sched #(
             abort_state_reg <= ABORT_FLUSH;
             abort_reg       <= 1'b0;
             flush_reg       <= 1'b1;
+          end else begin
+            abort_flush_next_reg <= 1'b1;
           end
         end
         ABORT_FLUSH: begin
@@ -380,8 +392,7 @@ module vmd_job_sched #(
   end
 
   // Abort or flush in the next cycle, for the read engine's registered request readies
-  assign abort_flush_next = (abort_state_reg == ABORT_WAIT) ||
-                            ((abort_state_reg == ABORT_IDLE) && (ctrl_abort || cpl_failed));
+  assign abort_flush_next = abort_flush_next_reg;
 
   assign purge      = kill_reg && abort_state_reg == ABORT_DRAIN;
   assign abort      = abort_reg;
