@@ -50,24 +50,30 @@ module vmd_chan_cond (
   localparam WEIGHT_W = 17;
 
   // Job fields
+  /* verilator lint_off UNUSEDSIGNAL */
   function [`VMD_ANT_W-1:0] job_antennas;
     input [`VMD_SLOT_W-1:0] slot;
+    reg [`VMD_DESC_W-1:0] desc;
     begin
-      job_antennas = job_desc[slot*`VMD_DESC_W+64+:`VMD_ANT_W];
+      desc = job_desc[slot*`VMD_DESC_W+:`VMD_DESC_W];
+      job_antennas = desc[64+:`VMD_ANT_W];
     end
   endfunction
 
   function [15:0] job_layer_mask;
     input [`VMD_SLOT_W-1:0] slot;
+    reg [`VMD_DESC_W-1:0] desc;
     reg [`VMD_LAYER_W-1:0] layers;
     integer layer;
     begin
-      layers = job_desc[slot*`VMD_DESC_W+72+:`VMD_LAYER_W];
+      desc   = job_desc[slot*`VMD_DESC_W+:`VMD_DESC_W];
+      layers = desc[72+:`VMD_LAYER_W];
       for (layer = 0; layer < 16; layer = layer + 1) begin
         job_layer_mask[layer] = (layer < layers);
       end
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register the arriving beat
   reg                   in_valid_reg;
@@ -297,7 +303,7 @@ module vmd_chan_cond (
     read_tag_reg <= {sweep_last, sweep_release_reg, sweep_block_reg, sweep_hreg_reg, sweep_row_reg};
     read_mask_reg <= sweep_mask_reg;
     read_exp_reg <= block_exp_reg[sweep_block_reg*`VMD_EXP_W+:`VMD_EXP_W];
-    read_weight_reg <= job_weights[(sweep_slot_reg*`VMD_MAX_ANT+sweep_row_reg)*WEIGHT_W+:WEIGHT_W];
+    read_weight_reg <= job_weights[{sweep_slot_reg, sweep_row_reg}*WEIGHT_W+:WEIGHT_W];
     read_pair_reg <= sweep_pair_reg;
     read_interp_reg <= sweep_interp_reg;
   end

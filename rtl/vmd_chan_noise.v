@@ -80,11 +80,16 @@ module vmd_chan_noise (
     end
   end
 
-  // Job fields of the slot in work
-  wire [`VMD_ANT_W-1:0] antennas = job_desc[slot_reg*`VMD_DESC_W+64+:`VMD_ANT_W];
-  wire whiten = job_desc[slot_reg*`VMD_DESC_W+37];
-  wire [NOISE_W-1:0] variance = job_desc[slot_reg*`VMD_DESC_W+`VMD_D_NOISE_LSB+
-                                         index_reg[5:0]*NOISE_W+:NOISE_W];
+  // Job fields of the slot in work. Select the descriptor first, so that each read is a mux of
+  // whole fields rather than a shifter across the job table.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`VMD_DESC_W-1:0] slot_desc = job_desc[slot_reg*`VMD_DESC_W+:`VMD_DESC_W];
+  wire [7:0] antennas_field = slot_desc[`VMD_D_ANTENNAS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`VMD_MAX_ANT*NOISE_W-1:0] variances = slot_desc[`VMD_D_NOISE_LSB+:`VMD_MAX_ANT*NOISE_W];
+  wire [`VMD_ANT_W-1:0] antennas = antennas_field[`VMD_ANT_W-1:0];
+  wire whiten = slot_desc[`VMD_D_WHITEN];
+  wire [NOISE_W-1:0] variance = variances[index_reg[5:0]*NOISE_W+:NOISE_W];
 
   // Sequence the scan, root and weight phases over all 64 antennas
   wire root_done;
@@ -425,18 +430,27 @@ module vmd_chan_noise (
     end
   end
 
-  // Store the weight of antenna a of the slot in work
+  // Store the weight of antenna a of the slot in work, through one decoded enable per entry
+  wire [`VMD_SLOT_W+5:0] weight_entry = {slot_reg, weight_tag_reg[WEIGHT_DEPTH-1][5:0]};
+  integer entry;
+
   always @(posedge clk) begin
-    if (weight_valid_reg[WEIGHT_DEPTH-1]) begin
-      job_weights[(slot_reg*`VMD_MAX_ANT+weight_tag_reg[4][5:0])*WEIGHT_W+:WEIGHT_W] <= weight_reg;
+    for (entry = 0; entry < `VMD_SLOTS * `VMD_MAX_ANT; entry = entry + 1) begin
+      if (weight_valid_reg[WEIGHT_DEPTH-1] && weight_entry == entry[`VMD_SLOT_W+5:0]) begin
+        job_weights[entry*WEIGHT_W+:WEIGHT_W] <= weight_reg;
+      end
     end
   end
 
   // Store N_job: 0 with every variance zero, N_min when whitening, else the mean
+  integer noise_slot;
+
   always @(posedge clk) begin
-    if (finish) begin
-      job_noise[slot_reg*NOISE_W+:NOISE_W] <= !nonzero_reg ? {NOISE_W{1'b0}} :
-          (whitening ? min_reg : mean_reg);
+    for (noise_slot = 0; noise_slot < `VMD_SLOTS; noise_slot = noise_slot + 1) begin
+      if (finish && slot_reg == noise_slot[`VMD_SLOT_W-1:0]) begin
+        job_noise[noise_slot*NOISE_W+:NOISE_W] <= !nonzero_reg ? {NOISE_W{1'b0}} :
+            (whitening ? min_reg : mean_reg);
+      end
     end
   end
 

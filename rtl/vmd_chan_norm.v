@@ -26,6 +26,9 @@ module vmd_chan_norm #(
 
   localparam IQ = `VMD_IQ_W;
   localparam PROD_W = IQ + 17;
+  localparam FACTOR_W = 18;
+  localparam FULL_W = IQ + FACTOR_W;
+  localparam INTERP_W = 17;
   localparam LATENCY = 7;
 
   // Carry valid and tag along the stages
@@ -69,6 +72,10 @@ module vmd_chan_norm #(
   // Rounding shift 15 - e leaves one bit below the rounding point
   wire [3:0] round_shift = 4'd15 - exp_reg[1];
 
+  // Unsigned factors as signed multiplier operands
+  wire signed [FACTOR_W-1:0] weight_factor = {1'b0, weight_reg};
+  wire signed [INTERP_W-1:0] interp_factor = {1'b0, interp_reg[4]};
+
   genvar part;
   generate
     for (part = 0; part < 32; part = part + 1) begin : g_part
@@ -90,10 +97,15 @@ module vmd_chan_norm #(
         raw1_reg <= (in_layer_mask[part/2] && in_pair) ? in_data1[IQ*part+:IQ] : {IQ{1'b0}};
       end
 
-      // Whiten: P = H w
+      // Whiten: P = H w, which fits PROD_W bits because w is below 2^17
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [FULL_W-1:0] whiten0 = raw0_reg * weight_factor;
+      wire signed [FULL_W-1:0] whiten1 = raw1_reg * weight_factor;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       always @(posedge clk) begin
-        prod0_reg <= raw0_reg * $signed({1'b0, weight_reg});
-        prod1_reg <= raw1_reg * $signed({1'b0, weight_reg});
+        prod0_reg <= whiten0[PROD_W-1:0];
+        prod1_reg <= whiten1[PROD_W-1:0];
       end
 
       // Shift by 15 - e
@@ -122,8 +134,12 @@ module vmd_chan_norm #(
       end
 
       // Weight the difference
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [IQ+1+INTERP_W-1:0] step = diff_reg * interp_factor;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       always @(posedge clk) begin
-        step_reg    <= diff_reg * $signed({1'b0, interp_reg[4]});
+        step_reg    <= step[PROD_W-1:0];
         base_reg[1] <= base_reg[0];
       end
 

@@ -159,7 +159,11 @@ module vmd_chan_peak (
   reg [5:0] scan_index_reg;
   reg [`VMD_SLOT_W-1:0] scan_job_reg;
   wire [`VMD_SLOT_W-1:0] next_job = block_job[scan_block_reg*`VMD_SLOT_W+:`VMD_SLOT_W];
-  wire [`VMD_ANT_W-1:0] scan_antennas = job_desc[scan_job_reg*`VMD_DESC_W+64+:`VMD_ANT_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`VMD_DESC_W-1:0] scan_desc = job_desc[scan_job_reg*`VMD_DESC_W+:`VMD_DESC_W];
+  wire [7:0] scan_antennas_field = scan_desc[`VMD_D_ANTENNAS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`VMD_ANT_W-1:0] scan_antennas = scan_antennas_field[`VMD_ANT_W-1:0];
   wire scan_last = ({1'b0, scan_index_reg} == scan_antennas - 1'b1);
   wire scan_start = !scan_active_reg && filled_reg[scan_block_reg] && job_ready[next_job];
 
@@ -206,7 +210,7 @@ module vmd_chan_peak (
     select_block_reg <= scan_block_reg;
     select_job_reg <= scan_job_reg;
     select_peak_reg <= antenna_peak_reg[{scan_block_reg, scan_index_reg}];
-    select_weight_reg <= job_weights[(scan_job_reg*`VMD_MAX_ANT+scan_index_reg)*WEIGHT_W+:WEIGHT_W];
+    select_weight_reg <= job_weights[{scan_job_reg, scan_index_reg}*WEIGHT_W+:WEIGHT_W];
   end
 
   // Whiten the peak: |P| = |H| w

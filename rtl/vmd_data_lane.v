@@ -24,6 +24,7 @@ module vmd_data_lane (
   localparam HALF_W = 256;
   localparam OCTET_WEIGHTS_W = 8 * `VMD_WEIGHT_W;
   localparam PROD_W = IQ + `VMD_WEIGHT_W;
+  localparam FACTOR_W = `VMD_WEIGHT_W + 1;
 
   // Pop the sample buffer for every array request
   assign sb_rd_en = lane_pop;
@@ -116,12 +117,17 @@ module vmd_data_lane (
   generate
     for (part = 0; part < 32; part = part + 1) begin : g_part
       wire [`VMD_WEIGHT_W-1:0] weight = weight_reg[(part/2)*`VMD_WEIGHT_W+:`VMD_WEIGHT_W];
-      wire [IQ-1:0] sample = aligned_reg[IQ*part+:IQ];
+      wire signed [IQ-1:0] sample = aligned_reg[IQ*part+:IQ];
+      wire signed [FACTOR_W-1:0] factor = {1'b0, weight};
       reg [PROD_W-1:0] product_reg;
 
-      // Multiply by the unsigned weight
+      // Multiply by the unsigned weight; the product fits PROD_W bits because w is below 2^17
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [IQ+FACTOR_W-1:0] product = sample * factor;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       always @(posedge clk) begin
-        product_reg <= $signed(sample) * $signed({1'b0, weight});
+        product_reg <= product[PROD_W-1:0];
       end
 
       // Round, then saturate to 16 bits
