@@ -15,7 +15,7 @@ module vmd_ldl_core (
     output wire [                 3:0] column,
     input  wire [16*2*`VMD_GRAM_W-1:0] column_data,
     input  wire [    16*`VMD_QM_W-1:0] mods,
-    output reg                         matrix_release,
+    output wire                        matrix_release,
     output wire                        busy,
 
     // A^-1 column writes
@@ -35,7 +35,6 @@ module vmd_ldl_core (
 );
 
   localparam N = 16;
-  localparam GW = `VMD_GRAM_W;
   localparam LANE_LATENCY = 4;
   localparam [31:0] PIVOT_MIN = 32'd1024;
   localparam [5:0] SHIFT_MAX = 6'd63;
@@ -98,8 +97,8 @@ module vmd_ldl_core (
   reg cmd_last_reg;
   reg [3:0] cmd_dst_reg;
 
-  reg load_valid_reg;
-  reg [3:0] load_k_reg;
+  wire load_valid;
+  wire [3:0] load_k;
   reg out_valid_reg;
   reg [3:0] out_k_reg;
   reg out_zero_reg;
@@ -108,8 +107,6 @@ module vmd_ldl_core (
   reg [31:0] pivot_y_reg[0:N-1];
   reg [5:0] pivot_n_reg[0:N-1];
   reg [31:0] dmin_reg;
-  reg signed [6:0] norm_shift_reg;
-  reg [32:0] sigma_n_reg;
   reg [5:0] q_reg;
   wire signed [31:0] peak_reg;
   reg signed [5:0] u_reg;
@@ -140,125 +137,35 @@ module vmd_ldl_core (
   wire diag_now = state_reg == ST_I_WAIT && lane_wb_valid[j_reg[3:0]+4'd1];
   wire [31:0] diag_wr_value;
 
-  // normalization of the largest diagonal entry
-  reg [GW:0] diag_sum_reg[0:N-1];
-  reg [GW:0] diag_max4_reg[0:3];
-  reg [GW:0] diag_max4[0:3];
-  reg [GW:0] dmax;
-  reg [GW:0] dmax_reg;
-  reg signed [6:0] prep_shift_reg;
-  reg [GW:0] sigma_half_reg;
-  integer diag_lane;
-  integer max_lane;
-  integer max_group;
-  integer load_lane;
-  integer load_reg_lane;
-
-  always @(posedge clk) begin
-    for (diag_lane = 0; diag_lane < N; diag_lane = diag_lane + 1) begin
-      if (diag_lane < layers) begin
-        diag_sum_reg[diag_lane] <= {1'b0, diag[GW*diag_lane+:GW]} + {1'b0, sigma2};
-      end else begin
-        diag_sum_reg[diag_lane] <= {(GW + 1) {1'b0}};
-      end
-    end
-    for (max_group = 0; max_group < 4; max_group = max_group + 1) begin
-      diag_max4_reg[max_group] <= diag_max4[max_group];
-    end
-    dmax_reg <= dmax;
-  end
-
-  always @(*) begin
-    for (max_group = 0; max_group < 4; max_group = max_group + 1) begin
-      diag_max4[max_group] = diag_sum_reg[4*max_group];
-      for (max_lane = 1; max_lane < 4; max_lane = max_lane + 1) begin
-        if (diag_sum_reg[4*max_group+max_lane] > diag_max4[max_group]) begin
-          diag_max4[max_group] = diag_sum_reg[4*max_group+max_lane];
-        end
-      end
-    end
-    dmax = diag_max4_reg[0];
-    for (max_group = 1; max_group < 4; max_group = max_group + 1) begin
-      if (diag_max4_reg[max_group] > dmax) begin
-        dmax = diag_max4_reg[max_group];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    prep_shift_reg <= $signed({1'b0, bit_length({1'b0, dmax_reg})}) - 7'sd30;
-  end
-
-  // round sigma^2 into the normalized scale
+  // input scaling and Gram column load
+  wire dmax_zero;
+  wire signed [6:0] norm_shift;
+  wire [32:0] sigma_n;
+  wire [16*41-1:0] load_re_flat;
+  wire [16*41-1:0] load_im_flat;
   reg [`VMD_SIGMA2_W-1:0] sigma2_reg;
-  wire [71:0] sigma_wide = {32'd0, sigma2_reg};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [71:0] sigma_rounded = (sigma_wide + {31'd0, sigma_half_reg}) >> norm_shift_reg;
-  wire [71:0] sigma_scaled = sigma_wide << -norm_shift_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  always @(posedge clk) begin
-    sigma_half_reg <= (norm_shift_reg > 0) ? ({{GW{1'b0}}, 1'b1} << (norm_shift_reg - 7'sd1)) : 0;
-    if (state_reg == ST_PREP && wait_reg == 4'd0) begin
-      norm_shift_reg <= prep_shift_reg;
-    end
-    if (norm_shift_reg > 0) begin
-      sigma_n_reg <= sigma_rounded[32:0];
-    end else begin
-      sigma_n_reg <= sigma_scaled[32:0];
-    end
-  end
 
-  // load the Gram columns in order while the factorization starts
-  reg loader_active_reg;
-  reg [4:0] loader_k_reg;
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      loader_active_reg <= 1'b0;
-      load_valid_reg    <= 1'b0;
-      matrix_release    <= 1'b0;
-    end else begin
-      load_valid_reg <= loader_active_reg;
-      matrix_release <= loader_active_reg && loader_k_reg + 5'd1 == n_reg;
-      if (state_reg == ST_PREP && wait_reg == 4'd0) begin
-        loader_active_reg <= 1'b1;
-        loader_k_reg      <= 5'd0;
-      end else if (loader_active_reg) begin
-        loader_k_reg <= loader_k_reg + 5'd1;
-        if (loader_k_reg + 5'd1 == n_reg) begin
-          loader_active_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    load_k_reg <= loader_k_reg[3:0];
-  end
-
-  // Gram column k for every load_lane
-  reg [2*GW-1:0] load_entry;
-  assign column = loader_k_reg[3:0];
-  reg signed [40:0] load_re[0:N-1];
-  reg signed [40:0] load_im[0:N-1];
-  always @(*) begin
-    for (load_lane = 0; load_lane < N; load_lane = load_lane + 1) begin
-      load_entry    = column_data[2*GW*load_lane+:2*GW];
-      load_re[load_lane] = {load_entry[GW-1], load_entry[GW-1:0]};
-      load_im[load_lane] = {load_entry[2*GW-1], load_entry[2*GW-1:GW]};
-      if (load_lane[4:0] == loader_k_reg) begin
-        load_re[load_lane] = load_re[load_lane] + $signed({1'b0, sigma2});
-        load_im[load_lane] = 41'sd0;
-      end
-    end
-  end
-  reg signed [40:0] load_re_reg[0:N-1];
-  reg signed [40:0] load_im_reg[0:N-1];
-  always @(posedge clk) begin
-    for (load_reg_lane = 0; load_reg_lane < N; load_reg_lane = load_reg_lane + 1) begin
-      load_re_reg[load_reg_lane] <= load_re[load_reg_lane];
-      load_im_reg[load_reg_lane] <= load_im[load_reg_lane];
-    end
-  end
+  vmd_ldl_prep u_prep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .layers        (layers),
+      .sigma2        (sigma2),
+      .diag          (diag),
+      .column        (column),
+      .column_data   (column_data),
+      .matrix_release(matrix_release),
+      .load_start    (state_reg == ST_PREP && wait_reg == 4'd0),
+      .item_layers   (n_reg),
+      .item_sigma2   (sigma2_reg),
+      .dmax_zero     (dmax_zero),
+      .norm_shift    (norm_shift),
+      .sigma_n       (sigma_n),
+      .load_valid    (load_valid),
+      .load_k        (load_k),
+      .load_re_flat  (load_re_flat),
+      .load_im_flat  (load_im_flat)
+  );
 
   // broadcast operands
   wire [  63:0] lm_row_jk = lane_lm[j_reg[3:0]][64*k_reg[3:0]+:64];
@@ -343,7 +250,7 @@ module vmd_ldl_core (
           if (wait_reg == 4'd0) begin
             state_reg <= ST_LOAD;
             k_reg     <= 5'd0;
-            if (dmax_reg == 0) begin
+            if (dmax_zero) begin
               pivot_reg <= 1'b1;
             end
           end
@@ -579,11 +486,11 @@ module vmd_ldl_core (
           .cmd_last     (cmd_last_reg),
           .cmd_dst      (cmd_dst_reg),
           .bcast_row    (bcast_row),
-          .load_valid   (load_valid_reg),
-          .load_k       (load_k_reg),
-          .load_re      (load_re_reg[g]),
-          .load_im      (load_im_reg[g]),
-          .load_shift   (norm_shift_reg),
+          .load_valid   (load_valid),
+          .load_k       (load_k),
+          .load_re      (load_re_flat[41*g+:41]),
+          .load_im      (load_im_flat[41*g+:41]),
+          .load_shift   (norm_shift),
           .diag_wr_valid(diag_wr_valid[g]),
           .diag_wr_value(diag_wr_value),
           .out_valid    (out_valid_reg),
@@ -639,7 +546,7 @@ module vmd_ldl_core (
       .diag_wr_value  (diag_wr_value),
       .peak_clear     (state_reg == ST_PREP),
       .peak_reg       (peak_reg),
-      .sigma_n        (sigma_n_reg),
+      .sigma_n        (sigma_n),
       .mse_valid_reg  (mse_valid_reg),
       .mse_layer_reg  (mse_layer_reg),
       .mse_value_reg  (mse_value_reg),
@@ -692,7 +599,7 @@ module vmd_ldl_core (
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [8:0] exponent = $signed(
       {3'd0, q_reg}
-  ) + {{2{norm_shift_reg[6]}}, norm_shift_reg} + 9'sd30 - {{3{u_reg[5]}}, u_reg};
+  ) + {{2{norm_shift[6]}}, norm_shift} + 9'sd30 - {{3{u_reg[5]}}, u_reg};
   /* verilator lint_on UNUSEDSIGNAL */
   always @(posedge clk) begin
     if (!rst_n || flush) begin

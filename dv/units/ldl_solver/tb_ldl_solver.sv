@@ -203,8 +203,8 @@ module tb_ldl_solver;
 
   // optional dump of the solver's internal words
   task automatic dump_state(input integer c);
-    $fdisplay(out_file, "S %0d %0d %0d %0d %0d", c, dut.u_core.norm_shift_reg, dut.u_core.q_reg,
-              dut.u_core.u_reg, dut.u_core.sigma_n_reg);
+    $fdisplay(out_file, "S %0d %0d %0d %0d %0d", c, dut.u_core.u_prep.norm_shift, dut.u_core.q_reg,
+              dut.u_core.u_reg, dut.u_core.u_prep.sigma_n);
     $fdisplay(out_file, "R %0d 0 %h", c, dut.u_core.g_lane[0].u_lane.row_out);
     $fdisplay(out_file, "R %0d 1 %h", c, dut.u_core.g_lane[1].u_lane.row_out);
     $fdisplay(out_file, "R %0d 2 %h", c, dut.u_core.g_lane[2].u_lane.row_out);
