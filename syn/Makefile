@@ -53,6 +53,7 @@ vmd_ldl_input_LISTS    := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_ainv_buf_LISTS := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_lane_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_diag_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
+vmd_ldl_prep_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_report_LISTS   := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_solver_ARGS  := SYNTH_HIERARCHICAL=1
 vmd_mac_pe_LISTS     := rtl/vmd_common.f rtl/vmd_mac_array.f
@@ -68,10 +69,11 @@ vmd_top_pe16_ARGS    := SYNTH_HIERARCHICAL=1
 # flow's RAM check would stop at 4,096 bits
 vmd_iter_ctrl_ARGS   := SYNTH_MEMORY_MAX_BITS=8960
 
-# Ports of paths that continue into a neighbouring unit, timed from or to the port
-vmd_job_sched_CROSSING := abort_flush_next
+# Ports whose paths continue into a neighbouring unit, timed from or to the port. Each must
+# start or end at a register here, so the unit budgets compose at the top.
+vmd_job_sched_CROSSING := cpl_done_valid cpl_done_err abort_flush_next
 vmd_rd_engine_CROSSING := abort_flush_next
-vmd_demapper_CROSSING  := item_ready iter_item_ready
+vmd_demapper_CROSSING  := item_valid iter_item_valid item_ready iter_item_ready
 
 UNIT          ?= $(DESIGN)
 UNIT_DESIGN   := $(or $($(UNIT)_DESIGN),$(UNIT))

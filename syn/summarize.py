@@ -76,7 +76,7 @@ def main():
             failures.append(f"{unit}: setup slack {row['setup']:.1f} ps at WC")
         if row["latches"]:
             failures.append(f"{unit}: {row['latches']} latches")
-        if design == "vmd_top" and row["io"]:
+        if row["io"]:
             failures.append(f"{unit}: {len(row['io'])} input to output paths")
         for start, end, result in row["io"]:
             paths.append(f"| {unit} | {start} | {end} | {result} |")
