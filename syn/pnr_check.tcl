@@ -35,9 +35,11 @@ if { [file exists $route_metrics] } {
 check $report "no router DRC violation" [expr { $drc_errors == 0 }] \
   "detailedroute__route__drc_errors $drc_errors"
 
-# Time the extracted parasitics at both corners
+# Time the extracted parasitics at both corners; without them the timing checks fail
 set spef [file join $::env(RESULTS_DIR) 6_final.spef]
-if { [file exists $spef] } {
+set have_spef [file exists $spef]
+check $report "extracted parasitics" $have_spef $spef
+if { $have_spef } {
   read_spef $spef
 } else {
   estimate_parasitics -global_routing
