@@ -14,7 +14,7 @@ BUILD_VARIANTS := rtl/vmd_top.f rtl/vmd_top_pe16.f rtl/vmd_top_pe4.f
 export VMD_BUILD := $(abspath $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang elab test long formal mutants \
-        accuracy convergence throughput rate-table coverage synth pnr model clean
+        accuracy convergence throughput rate-table coverage synth pnr gate model clean
 
 all: ci
 
@@ -82,6 +82,10 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# Gate-level run of the control units in Icarus, outside CI (syn/README.rst)
+gate:
+	$(PYTHON) dv/gate/run_gate.py --case gate_small
 
 clean:
 	rm -rf $(BUILD)
