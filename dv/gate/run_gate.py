@@ -112,6 +112,51 @@ def synthesize(netlist, defines, args):
     print(f"gate: netlist of {cells[-1]} cells in {seconds:.0f} s", flush=True)
 
 
+def header_parameters(files, module):
+    """Parameter names of a module's header, from the RTL file that defines it."""
+    for name in files:
+        text = open(os.path.join(ROOT, name)).read()
+        found = re.search(r"\bmodule\s+" + module + r"\s*#\((.*?)\)\s*\(", text, re.S)
+        if found:
+            return set(re.findall(r"parameter\s+(?:\w+\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*=",
+                                  found.group(1)))
+        if re.search(r"\bmodule\s+" + module + r"\b", text):
+            return set()
+    fail(f"no RTL file defines {module}")
+
+
+def keep_header_parameters(netlist, files):
+    """Drop the local parameters that the front end put on the behavioral instances."""
+    allowed = {module: header_parameters(files, module) for module in BEHAVIORAL}
+    lines = open(netlist).read().split("\n")
+    out = []
+    module = None
+    opening = ""
+    kept = []
+    for line in lines:
+        opened = re.match(r"^(\s*)(\w+) #\($", line)
+        if module is None and opened and opened.group(2) in allowed:
+            module = opened.group(2)
+            opening = line
+            kept = []
+            continue
+        if module is not None:
+            value = re.match(r"^\s*\.(\w+)\((.*?)\),?$", line)
+            if value:
+                if value.group(1) in allowed[module]:
+                    kept.append(f"    .{value.group(1)}({value.group(2)})")
+                continue
+            if kept:
+                out += [opening, ",\n".join(kept), line]
+            else:
+                out.append(opening.replace(" #(", " ") + line.strip()[1:].strip())
+            module = None
+            continue
+        out.append(line)
+    with open(netlist, "w") as handle:
+        handle.write("\n".join(out))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", default="gate_small")
@@ -142,6 +187,7 @@ def main():
         print(f"gate: reusing {netlist}", flush=True)
     else:
         synthesize(netlist, defines, args)
+        keep_header_parameters(netlist, files)
 
     # Case from the model's generator, its image rewritten with beat addresses for $readmemh
     cases = os.path.join(BUILD, "cases")
@@ -203,6 +249,7 @@ def main():
                     fail(f"simulation stopped at the {args.sim_limit} s limit")
         finally:
             process.wait()
+    print(f"gate: simulated in {time.time() - start:.0f} s", flush=True)
     text = open(log).read()
     if "FAIL" in text or "gate: finished" not in text or not os.path.exists(dump):
         fail(f"simulation did not finish cleanly, see {log}")
