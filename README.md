@@ -85,6 +85,8 @@ Other targets:
 | `make rate-table` | The rate runs of the microarchitecture chapter's rate table, measured against the plan |
 | `make coverage` | Verilator line, branch and toggle coverage over 64 top-level tests, per RTL file |
 | `make synth` | ASAP7 synthesis of every unit and post-synthesis timing (`syn/README.rst`) |
+| `make pnr UNIT=<unit>` | ASAP7 layout of one unit and its routing and timing checks (`syn/README.rst`) |
+| `make gate` | Gate-level run of the control units in Icarus from an unknown state, outside CI (`syn/README.rst`) |
 
 ## Measured results
 
@@ -151,7 +153,11 @@ noise power. The model's own table, on its own draws, is in
 Post-synthesis timing per unit at the slow corner is in
 `syn/README.rst` (`make synth`). Every unit that finished synthesis has
 positive setup slack at 491.52 MHz, the least being the demapper's
-304.8 ps, so no timing exception is needed.
+304.8 ps and the conditioner's 310.7 ps, so no timing exception is
+needed. The layouts that finished (`make pnr`) are routed without DRC
+violations and meet setup and hold at WC and BC. The gate-level run of
+the control units (`make gate`) keeps every handshake output and the
+interrupt known from reset and matches the model on a small job.
 
 Line coverage over 64 top-level tests of the direct-mode build was 96.4
 percent of Verilator's line points, with 98.6 percent of branch points
@@ -199,23 +205,31 @@ covered files).
   passes in flight and holds the sequencer's quiet until their results
   have arrived; whether the array's tail of a direct job can reach the
   solver or the estimate FIFO after a flush has not been checked.
-- Two unit-crossing paths stay combinational: `item_valid` to
-  `item_ready` through the demapper (304.8 ps of slack in the demapper's
-  row, 14 levels from the MODE bit of the job table) and the write
-  engine's `cpl_done_*` through the scheduler's `abort_flush_next` into
-  the read engine's ready registers (the two halves leave 634.7 and
-  1,338.4 ps; not timed as one path). The reset input gates the
-  handshake outputs at once, by design of the reset synchronizer.
-- Synthesis (`make synth`) is incomplete after two attempts: the
-  conditioner did not finish (Yosys stays in its technology mapping), the
-  16-PE top was not run (slang derives one module per PE and solver
-  lane, well past the machine's memory), the iterative control's run
-  first stopped on missing file lists and the flow's RAM check on its
-  seed and bound tables and has not finished since, and the sample
-  buffer, sequencer and write engine rows were not rerun after their
-  latest changes and are left out. The solver row was taken on a
-  version whose lane index was a port, since reverted. No layout has
-  completed and no top-level path has been timed after synthesis.
+- `make synth` still fails. The conditioner synthesizes now (310.7 ps
+  of slack at WC), but it keeps two input-to-output paths into
+  neighbouring units: `hload_block_slot` to `hload_ready` (2 levels) and
+  `lane_pop` to `sb_rd_en`, a wire from the array through the data lane
+  to the sample buffer (`chan_cond_comb_paths`, listed in
+  `dv/known_failures.txt`). Registering the pop would add a cycle to
+  `VMD_LANE_LATENCY`, which the array schedules around, and was not
+  done. The 16-PE top was not run (slang derives one module per PE and
+  solver lane, well past the machine's memory), the iterative control,
+  sequencer and write engine wait for their redesigns, and the solver
+  and demapper rows predate the current RTL (the demapper's still shows
+  the item paths registered since). No top-level path has been timed
+  after synthesis (`syn/README.rst`).
+- Layout (`make pnr`) passes every check for the register file and the
+  array control. The adder tree's first attempt stopped in clock-tree
+  synthesis on hold repair, because the port delays referred to the
+  ideal clock edge; with the port delays fixed, its second attempt had
+  not finished routing when this was written. The scheduler and the
+  read engine were not laid out, and the PE, demapper, conditioner,
+  solver and top do not fit the machine (`syn/README.rst`).
+- `make gate` runs the register file, scheduler, engines and sample
+  buffer as ASAP7 gates with the datapath units behavioral, and on the
+  16-PE build only: a flat netlist of the whole block does not fit the
+  machine, and the 4-PE proof build does not reproduce the model at 16
+  antennas.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288. The iterative control holds about 173,000 flop bits plus
