@@ -218,11 +218,11 @@ covered files).
   and demapper rows predate the current RTL (the demapper's still shows
   the item paths registered since). No top-level path has been timed
   after synthesis (`syn/README.rst`).
-- Layout (`make pnr`) passes every check for the register file and the
-  array control. The adder tree's first attempt stopped in clock-tree
-  synthesis on hold repair, because the port delays referred to the
-  ideal clock edge; with the port delays fixed, its second attempt had
-  not finished routing when this was written. The scheduler and the
+- Layout (`make pnr`) passes every check for the register file, the
+  array control and the adder tree. The adder tree's first attempt
+  stopped in clock-tree synthesis on hold repair, because the port
+  delays referred to the ideal clock edge; its second attempt, with the
+  port delays fixed, passed. The scheduler and the
   read engine were not laid out, and the PE, demapper, conditioner,
   solver and top do not fit the machine (`syn/README.rst`).
 - `make gate` runs the register file, scheduler, engines and sample
