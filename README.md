@@ -152,9 +152,8 @@ noise power. The model's own table, on its own draws, is in
 
 Post-synthesis timing per unit at the slow corner is in
 `syn/README.rst` (`make synth`). Every unit that finished synthesis has
-positive setup slack at 491.52 MHz, the least being the demapper's
-304.8 ps and the conditioner's 310.7 ps, so no timing exception is
-needed. The layouts that finished (`make pnr`) are routed without DRC
+positive setup slack at 491.52 MHz, the least being the conditioner's
+310.7 ps, so no timing exception is needed. The layouts that finished (`make pnr`) are routed without DRC
 violations and meet setup and hold at WC and BC. The gate-level run of
 the control units (`make gate`) keeps every handshake output and the
 interrupt known from reset and matches the model on a small job.
@@ -215,8 +214,7 @@ covered files).
   done. The 16-PE top was not run (slang derives one module per PE and
   solver lane, well past the machine's memory), the iterative control,
   sequencer and write engine wait for their redesigns, and the solver
-  and demapper rows predate the current RTL (the demapper's still shows
-  the item paths registered since). No top-level path has been timed
+  row predates the current RTL. No top-level path has been timed
   after synthesis (`syn/README.rst`).
 - Layout (`make pnr`) passes every check for the register file, the
   array control and the adder tree. The adder tree's first attempt
