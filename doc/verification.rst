@@ -205,6 +205,8 @@ top_reset_traffic        ``case tb_errors --reset-traffic``                Reset
                                                                            full case again
 top_smoke                ``case smoke``                                    64 x 4 and 64 x 16 with two UEs
 top_layers               ``case tb_layers``                                1, 2, 4, 8 and 16 layers
+top_layers_one           ``case tb_layers_one``                            One layer at 16QAM, 64QAM and 256QAM, at
+                                                                           8, 32 and 64 antennas
 top_mods                 ``case tb_mods``                                  QPSK, 16QAM, 64QAM, 256QAM
 top_ues                  ``case tb_ues``                                   One UE, 3 UEs, 8 UEs and 16 UEs with
                                                                            mixed modulations
