@@ -376,8 +376,18 @@ faults below were found.
        flush waits for the array's tail; entries and sums of passes
        accepted before a flush are dropped. This fault was in the RTL,
        and it explained a sample buffer assertion in top_iter_slverr_cpl.
+       The same rule now covers the direct path: the array counts its
+       passes until their last output (``array_quiet``), the solver its
+       solves until their done (``solver_quiet``), and the sequencer's
+       quiet, which the flush waits for, is the AND of the three, in
+       place of a fixed 32-cycle drain. ``vmd_top_checker`` asserts that
+       no Gram entry, estimate or sum arrives while its producer counts
+       nothing in flight.
      - iter_ctrl unit tests (the array model keeps delivering across a
-       flush); top_iter_slverr_cpl, top_iter_abort_outstanding,
+       flush); array_seq_abort_re, array_seq_abort_filter_iter (abort
+       with RE, FILTER and ITER passes in flight, unit level);
+       top_abort_flight_direct_1 to _3, top_abort_flight_packed_1 to _3,
+       top_iter_slverr_cpl, top_iter_abort_outstanding,
        top_abort_flight_iter_1 to _3 (abort at three points of an
        iterative job's compute phase)
    * - 26

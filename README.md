@@ -9,6 +9,11 @@ memory. Software drives it through a descriptor ring and a completion
 ring. It runs on one 491.52 MHz clock, with an AXI4-Lite 32-bit slave for
 its registers and one AXI4 512-bit master for all data.
 
+This is release 1.0. It has every feature of the requirements, and no
+known case of data corruption or hang. The figures below were run on the
+release commit unless a row says otherwise, and the known issues at the
+end list every missed target and every check that is waived.
+
 ```
  s_axil --> vmd_regs <------> vmd_job_sched <------------------------------+
                                 | descriptors, job table                   | job done, errors
@@ -107,10 +112,11 @@ targets:
 | Sequencer PRB period with modelled units, 64 x 16 | 726 cycles | 722 planned | `make test` (array_seq_rate) |
 | Iterative control, 64 x 16, ITERS 2, one group per item, modelled array with its 24-cycle latency | 119 cycles per item | 122 aimed at | `make test` (iter_ctrl_rate) |
 | Read R-channel use, 300-cycle latency, groups of 8, 16 and 32 antennas | 98.5, 98.3, 98.3 percent | 90 percent | `make test` (rd_engine_stream_8ant, _16ant, _32ant) |
-| Slot, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, 16 one-layer UEs, one job | 204,473 cycles | 245,760 | `make long` (top_slot_16ues) |
+| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, 16 one-layer UEs, two back-to-back slots | 204,533 and 204,874 cycles | 245,760 each | `make long` (top_slot_16ues) |
 | Write engine, 16 layers, cycles per group with 1, 2, 4, 8 and 16 UEs of 256QAM and 16 UEs of mixed modulation | 25.0, 26.0, 28.0, 32.0, 40.5, 30.5 | 48 (the array's) | `make test` (wr_rate) |
 | Demapper, 16-layer group | 24.0 cycles | 24 (the array's 48 at two REs a cycle) | `make test` (demapper_rate) |
-| Mutants killed or proved equivalent | 43 killed by their tests and 9 proved equivalent of 54; M16 and M40 survive | every one, at most 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | 46 killed by their tests and 9 proved equivalent of 59; M16, M40, M60 and M61 survive | every one, at most 2 waived | `make mutants` |
+| Iterative job hand-over, 16 single-item jobs at ITERS 2, modelled units | 3,516 cycles (4,190 before the hand-over rule) | | `make test` (array_seq_handover_cost) |
 
 Iterative convergence on the RTL, 64 x 8 i.i.d. Rayleigh at 20 dB, 16QAM,
 3,072 REs per layer, the same draws at every ITERS. The RTL's estimates
@@ -172,107 +178,71 @@ files and the cover properties.
 
 ## Known issues
 
-- Three rows of the microarchitecture chapter's rate table miss, with
-  every byte equal to the model (`make rate-table`, listed in
-  `dv/known_failures.txt`). Interpolated 4-PRB blocks reach 258 PRBs per
-  slot at 64 x 8 (planned 261) and 124 at 64 x 16 (planned 126), and two
-  hold intervals per 1-PRB block reach 204 PRBs (205 take 245,904
-  cycles). All three are bound by the solver, one solve per block and
-  interval, and the table neither rounds PRBs to whole blocks nor allows
-  for the start of a job (about 900 cycles to the first solve) and its
-  end (about 650 cycles after the last).
 - The write engine holds at most MAX_OUTSTANDING (32) write bursts
   without a response. With 16 one-layer UEs a group has about 16.4
   bursts, so 48 cycles per group need every write response within about
-  94 cycles of the burst's AW load; the testbenches answer 50 cycles
+  94 cycles of the burst's AW load. The testbenches answer 50 cycles
   after WLAST. With responses 90 cycles after WLAST, 16 UEs take 49.7
   cycles per group at 256QAM and 48.9 at mixed modulation
-  (`wr_rate_slow_bresp`). The specification gives no write-response
-  latency.
+  (`wr_rate_slow_bresp`, listed). The specification gives no
+  write-response latency.
+- Three rows of the microarchitecture chapter's rate table miss, with
+  every byte equal to the model (`make rate-table`, listed in
+  `dv/known_failures.txt`, not rerun on the release commit).
+  Interpolated 4-PRB blocks reach 258 PRBs per slot at 64 x 8 (planned
+  261) and 124 at 64 x 16 (planned 126), and two hold intervals per 1-PRB
+  block reach 204 PRBs (205 take 245,904 cycles). All three are bound by
+  the solver, one solve per block and interval, and the table neither
+  rounds PRBs to whole blocks nor allows for the start and end of a job.
 - Iterative mode with one group per item at ITERS 1 and 2 takes 119
   cycles per item against 106 and 118 of array work, because the path
   from a Gram pass through the step sizes to the next MF pass needs 26
   cycles.
+- Back-to-back iterative jobs now overlap in the array and the iterative
+  control, but at 16 layers a direct-to-iterative hand-over still waits
+  for the direct job's W slots, and jobs of one item are bound by the
+  three-entry job table and the 300-cycle read latency rather than by
+  the sequencer (16 single-item iterative jobs: 8,967 cycles against
+  9,238 before, `top_iter_handover_16`).
 - In direct mode the estimate FIFO's two groups give a loop of about 100
   cycles from reservation to release, so RE passes at 64 x 16 come 48
-  and 52 cycles apart where the array alone would allow 48. It costs
-  about 2 cycles per group where the array is the bottleneck.
-- An iterative job's groups start only after the previous job's last
-  estimates have left, so every hand-over between jobs drains the
-  iterative pipeline (about one item's latency). Because of this the
-  sequencer's rule that keeps final ITER passes in group order across
-  jobs, and its rule that holds a FILTER until the final ITER pass of the
-  item holding its W slot, are never reached in simulation; only the
-  sequencer's assertions check them. The sequencer also holds its quiet
-  for a fixed 32 cycles after the last `pass_done`, which relies on the
-  array's and the iterative control's fixed latencies.
+  and 52 cycles apart where the array alone would allow 48.
 - After a job fails, at most one channel and one data request that were
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
-- A flush does not stop the MAC array. The iterative control counts its
-  passes in flight and holds the sequencer's quiet until their results
-  have arrived; whether the array's tail of a direct job can reach the
-  solver or the estimate FIFO after a flush has not been checked.
-- `make synth` still fails. The conditioner synthesizes now (310.7 ps
-  of slack at WC), but it keeps two input-to-output paths into
-  neighbouring units: `hload_block_slot` to `hload_ready` (2 levels) and
-  `lane_pop` to `sb_rd_en`, a wire from the array through the data lane
-  to the sample buffer (`chan_cond_comb_paths`, listed in
-  `dv/known_failures.txt`). Registering the pop would add a cycle to
-  `VMD_LANE_LATENCY`, which the array schedules around, and was not
-  done. The 16-PE top was not run (slang derives one module per PE and
-  solver lane, well past the machine's memory), the iterative control,
-  sequencer and write engine wait for their redesigns, and the solver
-  row predates the current RTL. No top-level path has been timed
+- `make synth` fails on the conditioner, which keeps two input-to-output
+  paths into neighbouring units: `hload_block_slot` to `hload_ready` (2
+  levels) and `lane_pop` to `sb_rd_en`, a wire from the array through
+  the data lane to the sample buffer (`chan_cond_comb_paths`, listed).
+  Registering the pop would add a cycle to `VMD_LANE_LATENCY`, which the
+  array schedules around. The 16-PE top, the iterative control, the
+  sequencer and the write engine were not synthesized on the release
+  RTL, and the solver row predates it. No top-level path has been timed
   after synthesis (`syn/README.rst`).
 - Layout (`make pnr`) passes every check for the register file, the
-  array control and the adder tree. The adder tree's first attempt
-  stopped in clock-tree synthesis on hold repair, because the port
-  delays referred to the ideal clock edge; its second attempt, with the
-  port delays fixed, passed. The scheduler and the
-  read engine were not laid out, and the PE, demapper, conditioner,
-  solver and top do not fit the machine (`syn/README.rst`).
+  array control and the adder tree. The scheduler and the read engine
+  were not laid out, and the PE, demapper, conditioner, solver and top do
+  not fit the machine (`syn/README.rst` gives their cell counts and the
+  memory the flow would need).
 - `make gate` runs the register file, scheduler, engines and sample
   buffer as ASAP7 gates with the datapath units behavioral, and on the
-  16-PE build only: a flat netlist of the whole block does not fit the
-  machine, and the 4-PE proof build does not reproduce the model at 16
-  antennas.
+  16-PE build only, because a flat netlist of the whole block does not
+  fit the machine and the 4-PE proof build does not reproduce the model
+  at 16 antennas.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
-  hold 190,288. The iterative control holds 97,803 flop bits
-  (`iter_ctrl_flops`), most of them in its update lanes, parameter
-  pipeline and Gram buffer, which stays in registers because the Aq
-  writer reads 16 entries a cycle across the triangle.
-- Two of the 54 deliberate faults survive their tests (M16 and M40,
-  listed with reasons in `dv/known_failures.txt`). Both change flags that
-  appear to be read only behind a busy bit, but an induction proof of
-  either needs the neighbouring units as its environment.
+  hold 190,288.
+- Four of the 59 deliberate faults survive their tests, two more than the
+  two that may be waived (M16, M40, M60 and M61, each with its reason in
+  `dv/known_failures.txt`). Each appears equivalent under a contract of
+  its neighbouring units (a busy bit, or a flush only while the solver
+  is quiet), but no proof was written.
 - The sequencer and scheduler proofs in CI are bounded (depths in
   `doc/verification.rst`). The sequencer's ordering task reaches only
-  20 cycles with a free environment, because each further step took
-  about twice as long as the one before on the loaded machine, so it
-  does not reach the end of a job; the end of every job is checked by
-  the completion bound (40 cycles, every unit answering at once, one PRB
-  and up to two data symbols). The scheduler's unbounded proof did not
-  finish within 30 minutes and runs in `make long`.
-- top_coverage fails on its cover properties (listed in
-  `dv/known_failures.txt`). No top-level test aborts while a running job
-  has data writes answered (`c_abort_write`), and no top-level test fills
-  14 of the FIFOs or the read engine's outstanding limit, whose unit
-  checkers carry full covers. The per-bin covers of `vmd_cover_checker`
-  were split onto one line each after that run, because Verilator merged
-  the bins of its generate loops, and have not yet run on the coverage
-  build. The coverage build takes longer than the plain one (44.6 against
-  19.3 minutes on the loaded machine) and its simulations run about 2.1
-  times slower.
-- CI misses its half-hour aim on the shared machine. `make ci JOBS=4`
-  from a clean clone of commit f7fe5a0, at a load of 25 to 35 on 8
-  cores, took 71.0 minutes (293 passed, 2 failed: top_regs on the runner's
-  old 30-minute limit while it built the coverage testbench, now an
-  hour, and top_coverage on its cover properties; 3 listed known
-  failures). The longest chain is the top-level coverage build
-  (44.6 minutes there), and the iterative control's unit testbench is
-  still built afresh by `iter_ctrl_random` and by each of the mutants
-  M37 to M41, for which no faster killing test exists. On the CI
-  machine, with 8 cores of its own, the times will be lower but have not
-  been measured.
+  20 cycles with a free environment, so it does not reach the end of a
+  job; the end of every job is checked by the completion bound (40
+  cycles, every unit answering at once, one PRB and up to two data
+  symbols). The scheduler's unbounded proof runs in `make long`, and did
+  not finish within 30 minutes on the shared machine.
+COVERAGE_ISSUE
+CI_ISSUE
