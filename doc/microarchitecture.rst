@@ -1058,14 +1058,16 @@ top-level input reaches a top-level output through logic except
 synchronizer (``top_comb_paths``, run on the 4-PE build, and the
 ``*_comb_paths`` elab tests of the units).
 
-No input of the register file, the scheduler, the read and write engines
-or the demapper reaches an output of the same unit through logic (the
-``*_comb_paths`` elab tests), so their port budgets add up at the top. The
-demapper takes the items of the solver and of the iterative control into
-a two-entry buffer each, so ``item_ready`` and ``iter_item_ready`` follow
-the buffer fill alone. ``abort_flush_next`` is a register of the
-scheduler, which therefore raises ``abort`` two cycles after
-``ctrl_abort`` or a failed record write instead of one.
+No input of the register file, the scheduler or the read and write
+engines reaches an output of the same unit through logic (the
+``*_comb_paths`` elab tests), so their port budgets add up at the top.
+``abort_flush_next`` is a register of the scheduler, which therefore
+raises ``abort`` two cycles after ``ctrl_abort`` or a failed record write
+instead of one. One unit-crossing path remains combinational:
+``item_valid`` and ``iter_item_valid`` reach ``item_ready`` and
+``iter_item_ready`` through the demapper's item take. It starts and ends
+at registers, and the demapper's synthesis row times it within the
+unit's port budgets.
 
 Flush and results in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -76,9 +76,6 @@ module vmd_demapper #(
   localparam OUT_DEPTH = 16;
   localparam COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam CALC_LATENCY = 11;
-  localparam ITEM_W = `VMD_MAX_LAYERS * (`VMD_UNBIAS_W + `VMD_LLRSCALE_W + 32) + 1;
-  localparam ITEM_DEPTH = 2;
-  localparam ITEM_COUNT_W = $clog2(ITEM_DEPTH + 1);
 
   // Drain states
   localparam D_IDLE = 1'b0;
@@ -226,49 +223,6 @@ module vmd_demapper #(
       .rd_data      (read_data)
   );
 
-  // Buffer the items of both sources. The readies then come from the buffers' fill alone, so
-  // neither the job's mode nor the group state reaches a source in the same cycle.
-  wire                  direct_buf_valid;
-  wire [   ITEM_W-1:0]  direct_buf_data;
-  wire                  iter_buf_valid;
-  wire [   ITEM_W-1:0]  iter_buf_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ITEM_COUNT_W-1:0] direct_buf_count;
-  wire [ITEM_COUNT_W-1:0] iter_buf_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  vmd_fifo #(
-      .WIDTH(ITEM_W),
-      .DEPTH(ITEM_DEPTH)
-  ) direct_item_buf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (item_valid),
-      .in_ready (item_ready),
-      .in_data  ({item_pivot, item_sinr, item_llr_scale, item_unbias}),
-      .out_valid(direct_buf_valid),
-      .out_ready(take_item && !head_iterative),
-      .out_data (direct_buf_data),
-      .count    (direct_buf_count)
-  );
-
-  vmd_fifo #(
-      .WIDTH(ITEM_W),
-      .DEPTH(ITEM_DEPTH)
-  ) iter_item_buf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (iter_item_valid),
-      .in_ready (iter_item_ready),
-      .in_data  ({iter_item_pivot, iter_item_sinr, iter_item_llr_scale, iter_item_unbias}),
-      .out_valid(iter_buf_valid),
-      .out_ready(take_item && head_iterative),
-      .out_data (iter_buf_data),
-      .count    (iter_buf_count)
-  );
-
   // Head group and its job. The head command is taken when its group starts, so the next one
   // can follow the last read of a group without an idle cycle; its estimates are then in the
   // other buffer.
@@ -286,9 +240,13 @@ module vmd_demapper #(
   // Take the item from the solver or the iterative control by the job's mode, so that each
   // source is read in its own item order
   assign head_iterative = (head_desc[`VMD_D_MODE] == `VMD_MODE_ITERATIVE);
-  assign next_item_valid = head_iterative ? iter_buf_valid : direct_buf_valid;
-  assign {next_item_pivot, next_item_sinr, next_item_llr_scale, next_item_unbias} =
-      head_iterative ? iter_buf_data : direct_buf_data;
+  assign next_item_valid = head_iterative ? iter_item_valid : item_valid;
+  assign next_item_unbias = head_iterative ? iter_item_unbias : item_unbias;
+  assign next_item_llr_scale = head_iterative ? iter_item_llr_scale : item_llr_scale;
+  assign next_item_sinr = head_iterative ? iter_item_sinr : item_sinr;
+  assign next_item_pivot = head_iterative ? iter_item_pivot : item_pivot;
+  assign item_ready = take_item && !head_iterative;
+  assign iter_item_ready = take_item && head_iterative;
 
   // Keep the output FIFO able to take every word in the pipeline
   assign credit_ok = ({1'b0, out_count} + {1'b0, inflight_reg}) < OUT_DEPTH;

@@ -99,7 +99,7 @@ targets:
 
 | Figure | Result | Target | Make target (test) |
 |---|---|---|---|
-| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, direct, two back-to-back slots | 204,502 and 204,843 cycles | 245,760 each | `make throughput` (top_throughput) |
+| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, direct, two back-to-back slots | 204,503 and 204,815 cycles | 245,760 each | `make throughput` (top_throughput) |
 | Fast fading: 150 PRBs x 13 symbols, 64 x 16, 256QAM, ITERS 2, per-symbol channel | 233,293 cycles, 119.6 per item | 245,760 | `make long` (top_fast_fading) |
 | RTL accuracy margin, 9 points, 64 x 16 | 38.35 to 59.68 dB | 15 dB | `make accuracy` (top_accuracy) |
 | Iterative convergence loss on the RTL, 64 x 8, 20 dB, ITERS 3, 3,072 REs per layer | 0.103 dB (RTL equal to the model) | 0.3 dB | `make test` (top_convergence) |
@@ -131,12 +131,11 @@ target applies at ITERS 3.
 | 3 | 28.348 | 0.103 | `make test` (top_convergence) |
 | 4 | 28.435 | 0.016 | `make convergence` (top_convergence_iters4) |
 
-The top_throughput figures were taken before the iterative control was
-wired into the top level. The rate table of the microarchitecture chapter
-is measured by `make rate-table`; `doc/verification.rst` gives its rows.
-At 8, 16 and 32 antennas and at 1 and 4 layers with interpolated 4-PRB
-blocks the full 273 PRBs fit the slot, and three rows miss (see the
-known issues).
+The rate table of the microarchitecture chapter is measured by `make
+rate-table`, and `doc/verification.rst` gives its rows, which were not
+rerun on the release commit. At 8, 16 and 32 antennas and at 1 and 4
+layers with interpolated 4-PRB blocks the full 273 PRBs fit the slot,
+and three rows miss (see the known issues).
 
 The RTL's accuracy against double-precision MMSE (64 x 16, 256QAM, 2,004
 REs per point, `make accuracy`). The estimates that the demapper reads
@@ -168,13 +167,12 @@ violations and meet setup and hold at WC and BC. The gate-level run of
 the control units (`make gate`) keeps every handshake output and the
 interrupt known from reset and matches the model on a small job.
 
-Coverage of the shipped build over the 95 top-level tests, iterative
-mode included, was 91.7 percent of Verilator's line points (4,067 of
-4,434) and 98.8 percent of branch points (2,462 of 2,491) of `rtl/`,
-against the 90 percent targets, with no exclusion (`make ci`,
-top_coverage, in a run of `make ci JOBS=4` from a clean clone on the
-shared, loaded machine). `doc/verification.rst` lists the least covered
-files and the cover properties.
+Coverage of the shipped build over the top-level tests, iterative mode
+included, was 91.8 percent of Verilator's line points (4,102 of 4,469)
+and 98.3 percent of branch points (2,477 of 2,521) of `rtl/`, against
+the 90 percent targets, with no exclusion (top_coverage in a clean-clone
+run of `.ci/run` before the last merges). `doc/verification.rst` lists
+the least covered files and the cover properties.
 
 ## Known issues
 
@@ -244,5 +242,20 @@ files and the cover properties.
   cycles, every unit answering at once, one PRB and up to two data
   symbols). The scheduler's unbounded proof runs in `make long`, and did
   not finish within 30 minutes on the shared machine.
-COVERAGE_ISSUE
-CI_ISSUE
+- The demapper's item handshake stays combinational from `item_valid`
+  and `iter_item_valid` to `item_ready` and `iter_item_ready` (14 levels
+  from the job table's mode bit, 304.8 ps of slack in the demapper's
+  synthesis row of aab1c5d). A version with a two-entry item buffer per
+  source removed the path but hung top_sweep_3 (a direct job at 12
+  layers followed by an iterative one) once merged with the overlapping
+  job hand-over, and was taken out before release; the cause was not
+  found.
+- Abort with a FILTER pass in flight is reached in the sequencer's unit
+  testbench (array_seq_abort_filter_iter) but not shown by a top-level
+  test, whose aborts come at fixed cycles. The full-FIFO covers of the
+  unit checkers are reported by top_coverage but not required there,
+  because no top-level test fills those FIFOs.
+- CI aims at half an hour. A clean-clone run of `.ci/run` on this
+  8-core machine, while other builds shared it, took 20.0 minutes before
+  the last merges (see `doc/verification.rst`); the release commit's run
+  is given there.
