@@ -112,10 +112,10 @@ targets:
 | Sequencer PRB period with modelled units, 64 x 16 | 726 cycles | 722 planned | `make test` (array_seq_rate) |
 | Iterative control, 64 x 16, ITERS 2, one group per item, modelled array with its 24-cycle latency | 119 cycles per item | 122 aimed at | `make test` (iter_ctrl_rate) |
 | Read R-channel use, 300-cycle latency, groups of 8, 16 and 32 antennas | 98.5, 98.3, 98.3 percent | 90 percent | `make test` (rd_engine_stream_8ant, _16ant, _32ant) |
-| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, 16 one-layer UEs, two back-to-back slots | 204,533 and 204,874 cycles | 245,760 each | `make long` (top_slot_16ues) |
+| Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, 16 one-layer UEs, two back-to-back slots | 204,533 and 204,845 cycles | 245,760 each | `make long` (top_slot_16ues) |
 | Write engine, 16 layers, cycles per group with 1, 2, 4, 8 and 16 UEs of 256QAM and 16 UEs of mixed modulation | 25.0, 26.0, 28.0, 32.0, 40.5, 30.5 | 48 (the array's) | `make test` (wr_rate) |
 | Demapper, 16-layer group | 24.0 cycles | 24 (the array's 48 at two REs a cycle) | `make test` (demapper_rate) |
-| Mutants killed or proved equivalent | 46 killed by their tests and 9 proved equivalent of 59; M16, M40, M60 and M61 survive | every one, at most 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | 45 killed by their tests and 9 proved equivalent of 58; M16, M40, M60 and M61 survive | every one, at most 2 waived | `make mutants` |
 | Iterative job hand-over, 16 single-item jobs at ITERS 2, modelled units | 3,516 cycles (4,190 before the hand-over rule) | | `make test` (array_seq_handover_cost) |
 
 Iterative convergence on the RTL, 64 x 8 i.i.d. Rayleigh at 20 dB, 16QAM,
@@ -167,12 +167,15 @@ violations and meet setup and hold at WC and BC. The gate-level run of
 the control units (`make gate`) keeps every handshake output and the
 interrupt known from reset and matches the model on a small job.
 
-Coverage of the shipped build over the top-level tests, iterative mode
-included, was 91.8 percent of Verilator's line points (4,102 of 4,469)
-and 98.3 percent of branch points (2,477 of 2,521) of `rtl/`, against
-the 90 percent targets, with no exclusion (top_coverage in a clean-clone
-run of `.ci/run` before the last merges). `doc/verification.rst` lists
-the least covered files and the cover properties.
+Coverage of the shipped build over the 108 top-level tests, iterative
+mode included, is 91.8 percent of Verilator's line points (4,109 of
+4,474) and 98.3 percent of branch points (2,479 of 2,523) of `rtl/`,
+against the 90 percent targets, with no exclusion, and every one of the
+test plan's 74 cover properties is hit (`make ci`, top_coverage, on the
+release commit). `doc/verification.rst` lists the least covered files
+and the unit covers that no top-level test reaches. `.ci/run` on a clean
+clone of that commit took 22.6 minutes on 8 cores (335 passed, 0 failed,
+six listed known failures).
 
 ## Known issues
 
@@ -196,7 +199,7 @@ the least covered files and the cover properties.
   cycles per item against 106 and 118 of array work, because the path
   from a Gram pass through the step sizes to the next MF pass needs 26
   cycles.
-- Back-to-back iterative jobs now overlap in the array and the iterative
+- Back-to-back iterative jobs overlap in the array and the iterative
   control, but at 16 layers a direct-to-iterative hand-over still waits
   for the direct job's W slots, and jobs of one item are bound by the
   three-entry job table and the 300-cycle read latency rather than by
@@ -230,7 +233,7 @@ the least covered files and the cover properties.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
-- Four of the 59 deliberate faults survive their tests, two more than the
+- Four of the 58 deliberate faults survive their tests, two more than the
   two that may be waived (M16, M40, M60 and M61, each with its reason in
   `dv/known_failures.txt`). Each appears equivalent under a contract of
   its neighbouring units (a busy bit, or a flush only while the solver
@@ -255,7 +258,4 @@ the least covered files and the cover properties.
   test, whose aborts come at fixed cycles. The full-FIFO covers of the
   unit checkers are reported by top_coverage but not required there,
   because no top-level test fills those FIFOs.
-- CI aims at half an hour. A clean-clone run of `.ci/run` on this
-  8-core machine, while other builds shared it, took 20.0 minutes before
-  the last merges (see `doc/verification.rst`); the release commit's run
-  is given there.
+
