@@ -9,8 +9,8 @@ memory. Software drives it through a descriptor ring and a completion
 ring. It runs on one 491.52 MHz clock, with an AXI4-Lite 32-bit slave for
 its registers and one AXI4 512-bit master for all data.
 
-This is release 1.0. It has every feature of the requirements, and no
-known case of data corruption or hang. The figures below were run on the
+This is release 1.0. It has every feature of the requirements, and the
+shipped 64-PE build has no known case of data corruption or hang. The figures below were run on the
 release commit unless a row says otherwise, and the known issues at the
 end list every missed target and every check that is waived.
 
@@ -230,6 +230,11 @@ six listed known failures).
   16-PE build only, because a flat netlist of the whole block does not
   fit the machine and the 4-PE proof build does not reproduce the model
   at 16 antennas.
+- The 4-PE proof build accepts jobs of more antennas than it has PEs,
+  and at 16 antennas 1,211 of 1,628 bytes of a small job differ from the
+  model (found while preparing `make gate`). It should reject such jobs
+  as UNSUPPORTED, as it does iterative mode. The shipped and the 16-PE
+  builds are not affected.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
