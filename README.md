@@ -233,8 +233,9 @@ six listed known failures).
 - The 4-PE proof build accepts jobs of more antennas than it has PEs,
   and at 16 antennas 1,211 of 1,628 bytes of a small job differ from the
   model (found while preparing `make gate`). It should reject such jobs
-  as UNSUPPORTED, as it does iterative mode. The shipped and the 16-PE
-  builds are not affected.
+  as UNSUPPORTED, as it does iterative mode. Whether the 16-PE layout
+  build has the same fault above 16 antennas was not checked; the
+  top-level tests run on the shipped build.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
