@@ -131,7 +131,6 @@ module vmd_iter_ctrl (
     end
   end
 
-
   wire gram_keep = gram_valid && gram_iter && !stale;
   wire [`VMD_EST_PORTS-1:0] sum_keep = sum_valid & {`VMD_EST_PORTS{!stale}};
 
