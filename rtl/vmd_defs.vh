@@ -112,9 +112,31 @@
 `define VMD_ATTR_AWPROT         14:12
 `define VMD_ATTR_RESET          32'h0000_0303
 
+// Component-carrier contexts: one register page per context, context 0 at offset 0
+`define VMD_CTX_VERSION_VALUE   32'h0002_0000
+`define VMD_CTX_MAX             4
+`define VMD_CTX_W               2
+`define VMD_CTX_PAGE_BYTES      12'h100
+`define VMD_CTX_PAGE_SHIFT      8
+`define VMD_REG_SLICE_PRBS      12'h068
+`define VMD_REG_WEIGHT          12'h06C
+
+// SLICE_PRBS and WEIGHT fields
+`define VMD_CTX_SLICE_PRBS_LSB  0
+`define VMD_CTX_SLICE_PRBS_MSB  8
+`define VMD_CTX_WEIGHT_LSB      0
+`define VMD_CTX_WEIGHT_MSB      3
+`define VMD_CTX_WEIGHT_MIN      1
+`define VMD_CTX_WEIGHT_MAX      15
+
 // Job table
 `define VMD_SLOTS               3
 `define VMD_SLOT_W              2
+
+// Slice fields of a job table entry, beside its descriptor copy
+`define VMD_SLICE_W             18
+`define VMD_S_FIRST             8:0
+`define VMD_S_PRBS              17:9
 
 // Descriptor: 512 bytes, little-endian, bit 8*b+i is bit i of byte b
 `define VMD_DESC_BYTES          512

@@ -115,6 +115,30 @@
 #define VMD_ATTR_AWPROT_MASK    0x00007000u
 #define VMD_ATTR_RESET          0x00000303u
 
+/*
+ * Component-carrier contexts. Context c has its own page of registers at
+ * c * VMD_CTX_PAGE_BYTES, with every register at its context 0 offset.
+ * ID, VERSION and AXI_ATTR exist in page 0 only.
+ */
+#define VMD_CTX_VERSION_VALUE   0x00020000u
+#define VMD_CTX_MAX             4
+#define VMD_CTX_W               2
+#define VMD_CTX_PAGE_BYTES      0x100u
+#define VMD_CTX_PAGE_SHIFT      8
+#define VMD_REG_SLICE_PRBS      0x068u
+#define VMD_REG_WEIGHT          0x06Cu
+
+/* SLICE_PRBS and WEIGHT */
+#define VMD_CTX_SLICE_PRBS_SHIFT 0
+#define VMD_CTX_SLICE_PRBS_MASK  0x000001FFu
+#define VMD_CTX_WEIGHT_SHIFT     0
+#define VMD_CTX_WEIGHT_MASK      0x0000000Fu
+#define VMD_CTX_WEIGHT_MIN       1
+#define VMD_CTX_WEIGHT_MAX       15
+
+/* Offset of register REG in the page of context CTX */
+#define VMD_CTX_REG(ctx, reg)   ((uint32_t)(ctx) * VMD_CTX_PAGE_BYTES + (reg))
+
 /* AXI responses, as reported in DETAIL */
 #define VMD_RESP_OKAY           0u
 #define VMD_RESP_EXOKAY         1u
