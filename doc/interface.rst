@@ -8,7 +8,10 @@ LLR stream per UE and one SINR record per channel block, and then writes a
 64-byte completion record into a second ring. It has one clock
 (491.52 MHz), one active-low reset, an AXI4-Lite 32-bit slave for its
 registers, one AXI4 512-bit master with 64-bit addresses for all data, and
-one level interrupt.
+one level interrupt per context. A context serves one component carrier:
+it has its own rings, control and status registers, counters and
+interrupt line, and the block interleaves the work of its contexts (see
+Contexts).
 
 Field positions, offsets and codes in this document are those of
 ``rtl/vmd_defs.vh``. The C header ``sw/vmd_regs.h`` carries the same
@@ -79,7 +82,9 @@ m_axi_bid           in        4       Ignored
 m_axi_bresp         in        2       SLVERR and DECERR fail the burst
 m_axi_bvalid        in        1
 m_axi_bready        out       1
-irq                 out       1       High while IRQ_STATUS & IRQ_ENABLE is nonzero
+irq                 out       N       One line per context (N = CONTEXTS). Bit ``c``
+                                      is high while context ``c``'s IRQ_STATUS &
+                                      IRQ_ENABLE is nonzero
 =================== ========= ======= =====================================================
 
 =============== ======= ==================================================
@@ -91,6 +96,7 @@ MAX_OUTSTANDING 32      Read beats in flight, counted in full bursts (at
                         most MAX_OUTSTANDING x BURST_BEATS beats in up to
                         2 x MAX_OUTSTANDING bursts)
 SB_DEPTH        1024    Sample buffer depth in 64-byte beats
+CONTEXTS        4       Contexts, 2 to 4 (4 in every build of ``vmd_top``)
 =============== ======= ==================================================
 
 The master uses one ID in each direction, so read data and write
@@ -98,7 +104,8 @@ responses return in request order. It never lets a burst cross a 4 KB
 boundary and it sends the W beats of its bursts in AW order. It issues a
 read burst only after reserving buffer space for it, so read data is never
 held back for lack of space. The block does not order its reads after its
-own writes, so the buffers of jobs in flight at one time must not overlap.
+own writes, so the buffers of jobs in flight at one time, in every
+context, must not overlap.
 
 The slave accepts a write address and write data in either order and
 answers each write with one B response after both have arrived. It holds
@@ -107,8 +114,14 @@ one write and one read at a time. The low two address bits are ignored.
 Registers
 ---------
 
-All registers are 32 bits wide. Offsets not in the table are unmapped: a
-read returns zero with SLVERR, and a write is ignored with SLVERR. A write
+All registers are 32 bits wide. They sit in one page of 256 bytes per
+context: page ``c`` starts at ``0x100 c`` and holds context ``c``'s
+registers at the offsets of the table, so context 0 keeps the offsets
+themselves. ID, VERSION and AXI_ATTR are global and exist in page 0 only.
+Their offsets in the other pages, offsets 0x070 to 0x0FF of every page and
+every page from CONTEXTS on (0x400 to 0xFFF with four contexts) are
+unmapped, as is every offset not in the table: a read returns zero with
+SLVERR, and a write is ignored with SLVERR. A write
 to a read-only register, or to the read-only bits of a register, is ignored
 and gets OKAY. ``s_axil_wstrb`` selects the bytes that a write changes.
 For the write-one registers (CTRL.ABORT, IRQ_STATUS, CNT_CLEAR), a bit in a
@@ -117,8 +130,8 @@ byte without its strobe is written as 0.
 ========= ============= ====== =========== ============================================
 Offset    Name          Access Reset       Description
 ========= ============= ====== =========== ============================================
-0x000     ID            RO     0x564D4455  Block identifier
-0x004     VERSION       RO     0x00010000  Interface version
+0x000     ID            RO     0x564D4455  Block identifier (page 0 only)
+0x004     VERSION       RO     0x00020000  Interface version 2.0 (page 0 only)
 0x008     CTRL          RW     0x00000000  Enable and abort
 0x00C     STATUS        RO     0x00000001  Idle, busy, abort and fatal state
 0x010     DESC_BASE_LO  RW     0x00000000  Descriptor ring base, bits 31:0 (5:0 read 0)
@@ -143,6 +156,9 @@ Offset    Name          Access Reset       Description
 0x05C     CNT_PIVOT     RO     0x00000000  Pivot-flagged items of completed jobs
 0x060     CNT_CLEAR     WO     0x00000000  Counter clear, one bit per counter, reads 0
 0x064     AXI_ATTR      RW     0x00000303  Cache and protection attributes of the master
+                                           (page 0 only)
+0x068     SLICE_PRBS    RW     0x00000000  Slice length in PRBs, 0 for whole jobs
+0x06C     WEIGHT        RW     0x00000001  Slices per turn of the context
 ========= ============= ====== =========== ============================================
 
 Register fields
@@ -180,6 +196,11 @@ AXI_ATTR.ARCACHE          3:0    RW       Drives m_axi_arcache
 AXI_ATTR.ARPROT           6:4    RW       Drives m_axi_arprot
 AXI_ATTR.AWCACHE          11:8   RW       Drives m_axi_awcache
 AXI_ATTR.AWPROT           14:12  RW       Drives m_axi_awprot
+SLICE_PRBS                8:0    RW       0 runs each job as one slice. Otherwise
+                                          the slice length in PRBs, rounded up to
+                                          whole channel blocks of each job
+WEIGHT                    3:0    RW       Slices that the context takes in one
+                                          turn, 1 to 15
 ========================= ====== ======== ===========================================
 
 Bits not named in the table read as zero and ignore writes. The ring index
@@ -188,6 +209,10 @@ ring size. A write of 0 to a SIZE register is ignored, and values above 15
 cannot be written because the field is four bits wide. A SIZE write that
 takes effect also sets the ring's two index registers to 0. AXI_ATTR can be
 written at any time and applies to bursts requested from the next cycle on.
+SLICE_PRBS and WEIGHT can be written at any time. A job is sliced by the
+SLICE_PRBS value of its context in the cycle of its descriptor fetch
+request, and a WEIGHT write applies from the context's next pick. A write
+of 0 to WEIGHT is ignored.
 
 LAST_TAG, LAST_STATUS and the counters change in the cycle in which
 CPL_PROD advances, that is, after the write response of the record. CNT_JOBS
@@ -195,16 +220,18 @@ counts every record and the four error counters count records by status.
 CNT_PIVOT adds the record's PIVOT_BLOCKS. All counters are 32 bits and wrap.
 
 A job is in flight from its descriptor fetch request until the write
-response of its completion record. The interrupt output is high while
-``IRQ_STATUS & IRQ_ENABLE`` is nonzero. IRQ_STATUS bits are set by events
+response of its completion record. The registers of a page, STATUS and
+the interrupt causes included, describe the jobs of its own context only.
+Interrupt line ``irq[c]`` is high while ``IRQ_STATUS & IRQ_ENABLE`` of
+context ``c`` is nonzero. IRQ_STATUS bits are set by events
 whatever IRQ_ENABLE holds, so you can poll them with the interrupt
 disabled.
 
 Normal operation
 ----------------
 
-To start, you write the ring registers while CTRL.ENABLE is 0 and
-STATUS.BUSY is 0:
+You start each context through its own page in the same way. To start,
+you write the ring registers while CTRL.ENABLE is 0 and STATUS.BUSY is 0:
 
 1. Write DESC_BASE_LO/HI and CPL_BASE_LO/HI (64-byte aligned).
 2. Write DESC_SIZE and CPL_SIZE (this clears the four indices).
@@ -215,9 +242,10 @@ STATUS.BUSY is 0:
 To post jobs, you write descriptors at ring entries DESC_PROD onward
 (entry ``i`` at ``DESC_BASE + 512 i``) and then write the new producer
 index to DESC_PROD. The block fetches each descriptor with one 8-beat read,
-advances DESC_CONS once the read has returned (before validation) and
-works on up to three jobs at once: one being fetched and validated, one
-computing and one writing back. Jobs complete in descriptor order. Each
+advances DESC_CONS once the read has returned (before validation). The
+block works on up to three slices at once, one loaded, one computing and
+one writing back, where a job is one slice unless SLICE_PRBS is set (see
+Contexts). The jobs of a context complete in descriptor order. Each
 completion record is written at ``CPL_BASE + 64 CPL_PROD``, and CPL_PROD
 advances after the write response of the record, so a record is in memory
 when you see the index move. You consume records and write CPL_CONS.
@@ -232,11 +260,14 @@ Rings
 A ring holds ``2^SIZE`` entries, SIZE 1 to 15, with indices 0 to
 ``2^SIZE - 1`` that wrap. The descriptor ring is empty when DESC_PROD equals
 DESC_CONS. The completion ring is full when ``(CPL_PROD + 1) mod 2^SIZE``
-equals CPL_CONS, and the block waits with the record in hand until you
-advance CPL_CONS. You can therefore use ``2^SIZE - 1`` entries of each ring.
-A full completion ring stalls the write-back stage and, through the job
-table, the fetch of further descriptors. It does not change the CYCLES
-figure of the waiting job, which ends at its last data write response.
+equals CPL_CONS. You can therefore use ``2^SIZE - 1`` entries of each ring.
+
+A context fetches a descriptor only while its completion ring has a free
+entry that no earlier job of the context has reserved, and the job
+reserves that entry at its fetch request. Its record, whatever its status,
+therefore never waits for ring space. A full completion ring holds back
+only the fetches of its own context, and it does not change the CYCLES
+figure of any job, because CYCLES starts at the fetch request.
 
 Descriptor
 ----------
@@ -361,7 +392,9 @@ The stream codes in DETAIL are 0 descriptor, 1 channel, 2 data (samples)
 and 3 write. LLR_BYTES counts the LLR bytes of the job's bursts that were
 answered OKAY. For a job that completes OK it
 equals the sum over its UEs of ``12 * layers_u * Qm_u * PRB_COUNT * D``,
-where D is the number of set bits in SYMBOL_MASK. For a job that writes no
+where D is the number of set bits in SYMBOL_MASK. A byte counts once even
+when its slice is run again after an abort of another context (see
+Contexts). For a job that writes no
 data (DESC_INVALID, or ABORTED before its first write), CYCLES runs to the
 cycle its completion record is issued, so it is never zero.
 
@@ -433,6 +466,199 @@ its data symbols in Q8.8 dB, where a pivot-flagged item counts as zero,
 and a mean of zero reports -32768 (0x8000). The numerics chapter gives the
 exact rounding. SINR_BASE may have any byte alignment.
 
+Contexts
+--------
+
+The block serves up to CONTEXTS component carriers at once, one per
+context. A context has its own register page, descriptor and completion
+rings, enable and abort, interrupt causes and line, last-record registers,
+counters, SLICE_PRBS and WEIGHT. The contexts share the read and write
+ports, the job table and every compute unit. The block cuts each job into
+slices of whole channel blocks and interleaves the slices of its contexts,
+so that a long job of one carrier does not hold another carrier past its
+slot. Descriptors, memory formats and every LLR, SINR and completion byte
+are those of the job run alone. Slicing changes the timing and the CYCLES
+field, nothing else.
+
+Using one context
+~~~~~~~~~~~~~~~~~
+
+After reset every context is disabled and every SLICE_PRBS is 0. Software
+that uses page 0 only therefore sees the block of interface version 1.0,
+with these differences:
+
+* VERSION reads 0x00020000.
+* Offsets 0x068 and 0x06C of page 0, and the pages of the other contexts,
+  are mapped.
+* The interrupt is ``irq[0]``. The other lines stay low while their
+  contexts are unused.
+* A descriptor is fetched only while the completion ring has a free
+  entry that no earlier job has reserved (see Rings). A full completion
+  ring therefore stops DESC_CONS, where version 1.0 fetched further jobs
+  and held them in the job table.
+* An abort completes whether or not you consume records.
+
+Bytes, records and counters are unchanged, and one context with
+SLICE_PRBS 0 keeps the slot figures of version 1.0.
+
+Slices
+~~~~~~
+
+A job is one slice when SLICE_PRBS is 0. Otherwise, with ``P`` the job's
+block size in PRBs (1, 2 or 4), the slice length is SLICE_PRBS rounded up
+to whole blocks
+
+``L = P * ceil(SLICE_PRBS / P)``
+
+and slice ``i`` covers the job's PRBs ``i L`` to
+``min((i + 1) L, PRB_COUNT) - 1``. A job has ``ceil(PRB_COUNT / L)``
+slices, and a job of at most ``L`` PRBs is one slice. Every slice is a
+whole number of channel blocks, and the last one ends with the job's
+last block, which may be shorter.
+
+========= ===== ========== ==== ==========================================
+PRB_COUNT Block SLICE_PRBS L    Slices, PRBs each
+========= ===== ========== ==== ==========================================
+273       1     16         16   17 of 16, then 1
+68        1     16         16   4 of 16, then 4
+10        2     3          4    4, 4, 2
+10        4     5          8    8, then 2 (the job's short last block)
+12        4     16         16   12 (the job is shorter than a slice)
+20        1     0               20
+========= ===== ========== ==== ==========================================
+
+A slice runs as a job of its own PRBs, except that every PRB and block
+index stays counted from the job's first PRB and every address uses the
+job's PRB_COUNT. A slice reads the samples of carrier subcarriers
+``12 (PRB_START + p)`` onward and the channel records of blocks ``b``, for
+its job PRB indices ``p`` and block indices ``b``, and it writes the LLR
+chunks of those ``p`` and the SINR records of those ``b`` at the addresses
+given under Memory layouts. A channel block never spans two slices, so its
+SINR record is the one of the whole job. The job's record is written once,
+after its last slice, with PIVOT_BLOCKS, FLAGS and LLR_BYTES summed over
+its slices and CYCLES from the job's descriptor fetch request to the last
+data write response of its last slice.
+
+Scheduling
+~~~~~~~~~~
+
+The contexts share one descriptor fetch at a time. A context may fetch
+when all of these hold:
+
+* its CTRL.ENABLE is 1, it has no abort in progress and it is not halted,
+* DESC_PROD differs from DESC_CONS,
+* it has fewer than two jobs in flight, and every slice of its jobs has
+  been picked (the job fetched last has left its context store),
+* its completion ring has more free entries than it has jobs in flight,
+* each of its jobs in flight has reached its fetch point or has ended. A
+  job reaches its fetch point when its last slice issues the first sample
+  read of its last channel block.
+
+Of the contexts that may fetch, the first after the context that fetched
+last, in context order, fetches next. No fetch starts while an abort
+drains the pipeline. The fetch point lets a context fetch its next
+descriptor while its current job ends, as version 1.0 does, and an idle
+context fetches at once.
+
+A context has a slice ready when its next job has been fetched and
+validated, has slices left and has not failed, and the context has no
+abort in progress. The job table has three entries shared by all
+contexts, each holding one slice with its own copy of the descriptor. A
+slice is picked into a free entry when no picked slice is waiting to
+start computing and every slice that computes has issued its last channel
+read request (the channel look-ahead point). The channel reads run two
+channel blocks ahead of the array, so the pick comes about two blocks
+before the computing slices end, and a context that has just posted work
+competes for the very next slice. While nothing computes, a ready slice
+is picked at once. Picked slices start computing in pick order.
+
+The pick follows a turn. Let ``c`` be the context that holds the turn and
+``n`` the slices it has taken in it. If ``c`` has a slice ready and ``n``
+is below its WEIGHT, ``c``'s next slice is picked and ``n`` grows by one.
+Otherwise the first context in the order ``c + 1``, ``c + 2``, and so on,
+wrapping around and ending with ``c`` itself, that has a slice ready is
+picked and takes the turn with ``n = 1``. With no slice ready nothing is
+picked and the turn stays where it is. After reset the turn is held by
+context ``CONTEXTS - 1`` and is used up.
+
+Within a context, slices are picked in PRB order and jobs in descriptor
+order, and the first slice of a job is picked after the last slice of the
+job before it. A job posted to an idle context while other contexts
+compute therefore starts computing within one slice period of the
+computing context, plus two channel blocks, plus its descriptor fetch,
+for WEIGHT 1 and one other busy context (about 16 x 722 + 1,444 + 300 =
+13,300 cycles at 64 x 16, 13 data symbols, 1-PRB blocks and SLICE_PRBS
+16).
+
+Completion space
+~~~~~~~~~~~~~~~~
+
+A job reserves its completion entry at its descriptor fetch request. The
+reservation ends when its record is written, or when the fetch ends
+without counting the descriptor (a descriptor read error, or a fetch cut
+off by an abort drain). Every record of a context, whether OK, an error,
+DESC_INVALID or ABORTED, therefore has space when it is written, and a
+slow consumer of one context's ring holds back only that context's
+fetches. Each context has at most two jobs in flight.
+
+Order
+~~~~~
+
+The block guarantees the following, and nothing else about order:
+
+* Within a context, descriptors are fetched and counted in ring order,
+  jobs are picked and completed in descriptor order, and every descriptor
+  counted in DESC_CONS gets exactly one record, except after that
+  context's fatal completion write error.
+* A record is written only after every data write of its job, in every
+  run of its slices, has its response. No write of a job follows its
+  record.
+* The slices of all contexts use the read and write ports in pick order.
+  A slice run again after an abort keeps its place ahead of every slice
+  picked after it.
+
+The order of fetches, records and interrupts of different contexts is
+free, and so is the number of times a byte of a job is written before its
+record: a slice that runs again writes its bytes again, with the same
+values.
+
+Where contexts meet
+~~~~~~~~~~~~~~~~~~~
+
+================================== ================================================
+Resource or event                  Outcome
+================================== ================================================
+Descriptor fetch                   One at a time, in turn among the contexts that
+                                   may fetch (see Scheduling)
+Job table                          A free entry takes the slice chosen by the pick
+                                   rule. The three entries may hold slices of
+                                   three contexts
+Read port                          Channel and sample reads follow pick order, and
+                                   descriptor fetches come between them. A read
+                                   error belongs to one slice and fails only its
+                                   job
+Write port                         LLR and SINR bursts follow pick order. A
+                                   completion record goes out ahead of the next
+                                   chunk, one record at a time
+Completion write                   Of the contexts whose oldest record is ready,
+                                   the first after the context written last goes
+                                   first. No record waits for ring space
+Events of two contexts in one      Each lands in its own page in that cycle
+cycle (records, abort done, fatal
+halts)
+Error in a slice                   Fails its job only (see Errors in a sliced job)
+Abort of one context               Its unfinished jobs end ABORTED, and the slices
+                                   of other contexts finish or run again (see
+                                   Abort of one context)
+Fatal halt of one context          Only that context halts, and the others go on
+Reset                              Clears every context
+Memory                             The buffers of the jobs in flight in every
+                                   context must not overlap. A job's inputs must
+                                   stay unchanged until its record is written,
+                                   because a slice that runs again reads them
+                                   again
+================================== ================================================
+
 Errors, abort and reset
 -----------------------
 
@@ -445,40 +671,51 @@ Invalid descriptor field           No reads for the job. Completion record with 
 Read error on sample or channel    The job's further reads are not issued, outstanding
 data (SLVERR, DECERR)              beats are drained and discarded, its remaining passes
                                    are dropped, LLRs already written stay. Status
-                                   READ_ERROR with the address. Later jobs proceed
+                                   READ_ERROR with the address. The job's later slices
+                                   are cancelled (see Errors in a sliced job). Later
+                                   jobs proceed
 Write error on LLR or SINR data    No further writes for the job. Status WRITE_ERROR
-                                   after its outstanding responses return. Later jobs
-                                   proceed
-Read error on a descriptor         Fetching stops. DESC_CONS does not advance past the
-                                   failing descriptor. The jobs already in the table
-                                   complete in order with their records, then the block
-                                   halts: STATUS.HALTED, FATAL_CAUSE 1, FATAL_INDEX the
-                                   failing ring index, IRQ FATAL, CTRL.ENABLE cleared
-Write error on a completion record Fatal. The block halts at once: STATUS.HALTED,
-                                   FATAL_CAUSE 2, FATAL_INDEX the completion ring index,
-                                   IRQ FATAL, CTRL.ENABLE cleared. CPL_PROD does not
-                                   advance. The jobs in flight are stopped as in an
-                                   abort but get no record
+                                   after its outstanding responses return. The job's
+                                   later slices are cancelled. Later jobs proceed
+Read error on a descriptor         The context's fetching stops. DESC_CONS does not
+                                   advance past the failing descriptor. The jobs of
+                                   the context already fetched complete in order with
+                                   their records, then the context halts:
+                                   STATUS.HALTED, FATAL_CAUSE 1, FATAL_INDEX the
+                                   failing ring index, IRQ FATAL, CTRL.ENABLE cleared.
+                                   Other contexts go on
+Write error on a completion record Fatal for the context. It halts at once:
+                                   STATUS.HALTED, FATAL_CAUSE 2, FATAL_INDEX the
+                                   completion ring index, IRQ FATAL, CTRL.ENABLE
+                                   cleared. CPL_PROD does not advance. The context's
+                                   jobs in flight are stopped as in an abort of the
+                                   context but get no record. Other contexts go on
 Pivot underflow in the solver      The item's LLRs and SINR are zero. The job completes
                                    with the pivot flag and count
-Abort (CTRL.ABORT written 1)       Fetching stops, outstanding reads drain, passes stop,
-                                   W beats of issued bursts are sent and every response
-                                   is collected. Then every job in flight that has not
-                                   finished its data writes completes with ABORTED, in
-                                   order, and jobs that had finished them complete with
-                                   their own status. STATUS.ABORT_DONE and IRQ
-                                   ABORT_DONE are set and CTRL.ENABLE is cleared
-Abort while idle                   Completes at once in the same way
+Abort (CTRL.ABORT of a context     The context's fetching stops. If a slice of the
+written 1)                         context is computing, outstanding reads drain,
+                                   passes stop, W beats of issued bursts are sent and
+                                   every response is collected. Then every job of the
+                                   context in flight that has not finished its data
+                                   writes completes with ABORTED, in order, and jobs
+                                   that had finished them complete with their own
+                                   status. STATUS.ABORT_DONE and IRQ ABORT_DONE are set
+                                   and CTRL.ENABLE is cleared. The slices of other
+                                   contexts finish or run again (see Abort of one
+                                   context)
+Abort of a context with no slice   Completes without a drain in the same way, once a
+computing, or while idle           descriptor fetch of the context in flight has
+                                   returned
 Every noise variance zero          The noise term is zero. A rank-deficient channel then
                                    raises the pivot flag and the item's LLRs are zero
 ================================== =====================================================
 
 An abort is in progress from the CTRL write until CTRL.ABORT reads 0. A
 descriptor whose fetch was already requested is read in full, counted in
-DESC_CONS and completed with ABORTED. The records of an abort still wait
-for space in the completion ring, so an abort finishes only while you keep
-consuming records. While an abort is in progress, writes of ENABLE and of
-ABORT have no effect.
+DESC_CONS and completed with ABORTED. The records of an abort have their
+completion entries reserved, so an abort finishes whether or not you
+consume records. While an abort is in progress, writes of ENABLE and of
+ABORT of that context have no effect.
 
 STATUS.ABORT_DONE stays set until you write CTRL.ENABLE to 1. After a fatal
 halt, writing CTRL.ENABLE to 1 clears HALTED, FATAL_CAUSE and FATAL_INDEX
@@ -487,14 +724,90 @@ descriptor is fetched again. After a completion write error, the jobs that
 were stopped without a record have been counted in DESC_CONS, so you must
 account for them in software.
 
+Errors in a sliced job
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read error on a slice's samples or channel records, or a write error on
+its LLR or SINR writes, fails the slice's job in the cycle it is reported.
+From then on:
+
+* no further slice of the job is picked, and the job leaves its context
+  store, so the context can go on with its next descriptor,
+* the job's slices in the job table with a higher first PRB are
+  cancelled: their reads are not issued, their reads in flight are
+  drained and discarded, their remaining passes are dropped, and none of
+  their write bursts is issued after the cancel,
+* the failing slice behaves as a failing job (table above), and the job's
+  slices with a lower first PRB run to their end.
+
+The job's record is written in the context's order once every slice of the
+job in the job table has ended. It carries the first error reported for
+any slice of the job, with its address (for two in one cycle, the error of
+the slice with the lower first PRB), and LLR_BYTES counts the bytes of
+every slice of the job answered OKAY. A read error is reported before a
+later slice of its job has written anything, so after a read error the
+cancelled slices write no byte. A write error comes with a write response,
+by which time a later slice may have issued bursts, and those bursts are
+written. Every byte written by a failed job equals the byte of the whole
+job.
+
+Abort of one context
+~~~~~~~~~~~~~~~~~~~~
+
+When you write CTRL.ABORT of context A, A stops fetching at once. If a
+slice of A is computing, that is, it has been started and has not
+finished its data writes, the whole pipeline drains as in the table above,
+and no slice is picked and no descriptor fetched for any context until the
+flush that ends the drain. At the flush the slices in the job table end as
+follows:
+
+================================ =================================================
+Slice                            Outcome
+================================ =================================================
+Of A                             It ends. Its job completes with ABORTED, or with
+                                 its own error status if it had already failed
+Of another context, data writes  It is complete: its figures count, and if it was
+finished before the flush        its job's last slice, the job's record is written
+Of another context whose job has It ends. Its LLR bytes answered OKAY count, and
+failed                           the job's record carries its error
+Of another context, every other  It starts again from its first PRB as soon as the
+                                 flush ends, in its pick order and ahead of any new
+                                 pick. Its earlier run counts for nothing
+================================ =================================================
+
+Every job of A that has not finished its data writes then completes with
+ABORTED, in A's order: the jobs with slices in the job table, the job in
+A's context store and a job whose descriptor fetch was requested. Its
+LLR_BYTES counts the bytes of its slices answered OKAY, and its CYCLES
+ends at its last data write response, or at its record if it wrote no
+data. A job of A whose slices all finished, or that has DESC_INVALID or
+an earlier error, completes with its own status. The slices of the other
+contexts start again without waiting for A's records. When A's last
+record is written, A's STATUS.ABORT_DONE and IRQ ABORT_DONE are set and
+its CTRL.ENABLE is cleared.
+
+If no slice of A is computing, nothing drains. A's unfinished jobs
+complete with ABORTED once a descriptor fetch of A in flight has
+returned, and the other contexts are not disturbed.
+
+A slice that starts again reads the same inputs and writes the same bytes
+at the same addresses, and only its last run adds to its job's record, so
+the jobs of the other contexts complete once, with the bytes and records
+they would have had without the abort. Their CYCLES include the drain and
+the second run. Every context whose CTRL.ABORT reads 1 in the cycle of a
+flush is treated as aborting by that flush. A context whose ABORT is
+written after the flush starts a drain of its own, if it needs one, once
+the first drain has ended.
+
 Reset
 ~~~~~
 
 The block has one clock domain and one reset. ``rst_n`` goes through a
 reset synchronizer inside the block, and every flop then resets
-synchronously. Reset returns every register to its reset value, empties the
-job table and every buffer, and drops every transaction in flight on both
-AXI ports. Memory is not touched by the reset itself, but a write burst
+synchronously. Reset returns every register of every page to its reset
+value, empties the job table, the context stores, the job records and
+every buffer, and drops every transaction in flight on both AXI ports.
+Every context must be programmed again. Memory is not touched by the reset itself, but a write burst
 that was in flight may have been partly written. Because transactions in
 flight are lost, the interconnect and the memory behind the master must be
 reset together with the block. Keep ``rst_n`` low for at least 8 cycles.
@@ -503,7 +816,8 @@ While ``rst_n`` is low, and in the cycle in which it rises, the block
 accepts no transfer on any port: ``s_axil_awready``, ``s_axil_wready``,
 ``s_axil_arready``, ``m_axi_rready`` and ``m_axi_bready`` are low and
 ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_arvalid``,
-``m_axi_awvalid`` and ``m_axi_wvalid`` are low. ``irq`` is low. An
+``m_axi_awvalid`` and ``m_axi_wvalid`` are low. Every line of ``irq`` is
+low. An
 AXI4-Lite access presented in the first cycle after the rising cycle
 completes normally, although the slave may hold its ready low for a few
 cycles while the synchronized reset ends.
@@ -536,7 +850,7 @@ DESC_PROD written while the scheduler    The scheduler sees the old or the new v
 reads it                                 Either order is correct, because a newly posted
                                          descriptor is then fetched later
 CPL_CONS written while the block tests   The block sees the old or the new value. A
-for a full ring                          record waits at most one cycle longer
+for free completion space                fetch waits at most one cycle longer
 DESC_BASE, DESC_SIZE, DESC_CONS,         Ignored with OKAY while CTRL.ENABLE is 1 or
 CPL_BASE, CPL_SIZE or CPL_PROD written   STATUS.BUSY is 1
 while enabled or busy
@@ -548,6 +862,24 @@ Completion ring full                     The record waits, see Rings
 Abort written in the cycle a job         A job whose data writes are all answered
 finishes its data writes                 completes with its own status, otherwise with
                                          ABORTED
+Abort of a context written in the cycle  The slice's figures count. Its job completes
+one of its slices finishes its data      with its own status if this was its last
+writes                                   slice, otherwise with ABORTED
+Abort of a context in the cycle a slice  The slice is complete and is not run again
+of another context finishes its data
+writes
+CTRL.ABORT of a second context written   Served by that drain if written before its
+while a drain for another is in progress flush, otherwise by a drain of its own after
+                                         the first has ended
+Errors reported for two slices of one    The record carries the error of the slice with
+job in one cycle                         the lower first PRB
+Oldest records of two contexts ready in  The first context after the one written last,
+one cycle                                in context order, goes first
+Two contexts able to fetch in one cycle  The first context after the one that fetched
+                                         last fetches first
+SLICE_PRBS written in the cycle of the   The job is sliced by the old value
+context's fetch request
+WEIGHT written in the cycle of a pick    The pick uses the old value
 ======================================== ================================================
 
 A write of DESC_PROD that makes more than ``2^SIZE - 1`` entries appear
