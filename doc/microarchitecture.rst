@@ -283,6 +283,8 @@ Iterative state          Y and three x stores, Gram buffer               1R1W re
                                                                          Gram buffer in flops
 Write staging            128 beats of 512 bits                           1R1W register files
 Job table                three 512-byte descriptors                      flops
+Context store            one 512-byte descriptor per context             two fakeram7_64x256
+                                                                         macros
 ======================== =============================================== =====================
 
 Flow control
@@ -1551,3 +1553,543 @@ The scheduler then asks for the completion record on
 ``cpl_valid``/``cpl_ready`` with ``cpl_addr`` and ``cpl_data[511:0]``,
 answered by ``cpl_done_valid`` and ``cpl_done_err``. Completion records
 are written even under abort.
+
+Component-carrier contexts
+--------------------------
+
+With contexts the scheduler serves up to CONTEXTS software queues and cuts
+every job into slices of whole channel blocks. A slice enters the job
+table as a job does, with its own copy of the descriptor and four more
+fields, and every unit behind the scheduler treats it as a job. The units
+keep their PRB and block indices relative to the job's first PRB, so a
+slice puts its bytes where the whole job would put them, and the
+scheduler sums the figures of the slices into one record per job. The
+interface chapter gives the rules that software sees. This chapter
+gives the design.
+
+============== ==============================================================
+Unit           Change
+============== ==============================================================
+vmd_regs       One page per context, per-context ports to the scheduler, one
+               interrupt line per context
+vmd_job_sched  Context store, slicer and pick, job records, completion
+               reservation, error cancellation, abort with replay,
+               per-context halts
+vmd_array_seq  Walks start and end at the slice's PRBs, the channel walk
+               offsets its first record, ``seq_lookahead`` and
+               ``fetch_hint_slot`` are new
+vmd_wr_engine  ``job_cancel`` drops a cancelled entry's bursts, and each
+               write response reports its error and address
+vmd_rd_engine  None. ``desc_req_slot`` carries the context
+Others         None. The conditioner, iterative control, demapper and SINR
+               report take the job-relative indices as they come
+============== ==============================================================
+
+The contracts between the units gain these signals and meanings:
+
+================== ========== ====================================================
+Signal             Direction  Meaning
+================== ========== ====================================================
+job_slice          sched>seq  18 bits per entry: ``first`` and ``prbs`` of its
+                              slice, stable while the entry is taken
+seq_lookahead      seq>sched  Level: every slice dispatched to the sequencer has
+                              issued its last channel request
+fetch_hint_slot    seq>sched  Entry of the slice whose ``fetch_hint`` pulses
+job_fail[2:0]      sched>seq  Level per entry: a read error of its slice, or its
+                              cancel
+job_cancel[2:0]    sched>wr   Level per entry: the slice is cancelled
+wr_resp_err        wr>sched   With ``wr_resp_valid``: the response was SLVERR or
+                              DECERR
+wr_resp_code[1:0]  wr>sched   With ``wr_resp_valid``: the response
+wr_resp_addr[63:0] wr>sched   With ``wr_resp_valid``: address of the burst's first
+                              data byte
+desc_req_slot      sched>rd   Context of the descriptor fetch
+================== ========== ====================================================
+
+Register pages
+~~~~~~~~~~~~~~
+
+``vmd_regs`` decodes the page from address bits 11:8 and the register from
+bits 7:2. Page ``c`` below CONTEXTS holds context ``c``'s copy of every
+per-context register, and ID, VERSION and AXI_ATTR decode in page 0 only.
+The slave's handshake, its one write and one read at a time and its
+registered readies are unchanged. The read image is a mux over the pages
+of the mux over the offsets, both ahead of the read data register, as the
+offset mux is today. Each context has about 470 flop bits, so four
+contexts hold about 1,900.
+
+The ports to the scheduler become vectors of CONTEXTS fields, context
+``c`` at index ``c``: ``ctrl_enable``, ``ctrl_abort``, ``desc_base``,
+``desc_size``, ``desc_prod``, ``desc_cons``, ``cpl_base``, ``cpl_size``,
+``cpl_prod``, ``cpl_cons``, ``slice_prbs`` (9 bits) and ``weight`` (4
+bits) towards the scheduler, and ``sched_idle``, ``sched_busy``,
+``desc_cons_inc``, ``cpl_event_valid``, ``abort_done``, ``fatal_valid``,
+``fatal_cause`` and ``fatal_index`` back. The payload of a record event
+(``cpl_event_tag``, ``_status``, ``_detail``, ``_pivot_blocks``) stays
+shared, because one record is written at a time. Two contexts can halt in
+one cycle, so the fatal cause and index are per context. ``irq[c]`` is the
+registered OR of context ``c``'s enabled causes, as ``irq`` is today.
+
+Scheduler structure
+~~~~~~~~~~~~~~~~~~~
+
+================ ==========================================================
+Module           Role
+================ ==========================================================
+vmd_job_fetch    Fetch arbiter over the contexts, one fetch at a time,
+                 descriptor beats into the context store, validation,
+                 per-context store state
+vmd_job_store    Context store RAM and the copy of a picked slice's
+                 descriptor into its table entry
+vmd_job_pick     Slicer, ready slices, the turn with WEIGHT, the pick
+vmd_job_slot     One table entry: slice fields, state and slice figures
+vmd_job_record   One job record: the job's fields and sums over its slices
+vmd_job_cpl      Record writer, in order within a context, in turn across
+                 contexts
+vmd_job_sched    Table order and dispatch, error cancellation, abort and
+                 replay, fatal halts, status per context
+================ ==========================================================
+
+Context store
+~~~~~~~~~~~~~
+
+The store holds one 512-byte descriptor per context, the job that the
+context is slicing. It is a ``vmd_ram_sp`` of ``8 x CONTEXTS`` words of
+512 bits, addressed by ``{context, beat}``, which the wrapper maps onto two
+``fakeram7_64x256`` macros (32 of their 64 rows used at four contexts, 16
+at two). The descriptor beats of a fetch are written as they arrive, one a
+cycle, because the descriptor stream has no ready. The copy of a picked
+slice reads the store one beat a cycle, and the beat lands in the entry's
+descriptor one cycle later. A beat write takes the port from the copy in
+its cycle, so a copy takes 9 to 17 cycles.
+
+A context fetches only into an empty store, and its store empties when the
+job's last slice is picked, so a fetch never writes the descriptor that a
+copy of the same context reads. Beside the RAM, each context keeps its
+store state in flops:
+
+============== ===== ========================================================
+Field          Bits  Meaning
+============== ===== ========================================================
+state          2     EMPTY, FETCH (beats arriving), CHECK (validation),
+                     HOLD (a valid job with slices left)
+seq            1     Sequence bit of the job, which names its record
+prb_count      9     PRB_COUNT of the job, from beat 0
+block_shift    2     log2 of the block size, from beat 0
+slice_len      10    SLICE_PRBS rounded up to whole blocks, 0 for one slice
+next_first     9     First PRB of the next slice, relative to the job
+left           9     PRBs not yet picked
+============== ===== ========================================================
+
+SLICE_PRBS is taken in the cycle of the fetch request, and ``slice_len``
+is ``((SLICE_PRBS + P - 1) >> block_shift) << block_shift`` once beat 0
+has given the block size. An invalid descriptor empties the store at the
+end of validation, and its record is ready at once.
+
+Job table entries
+~~~~~~~~~~~~~~~~~
+
+The table keeps three entries. Each holds a slice, not a job, and stays
+taken from its pick until the write engine reports the slice's end
+(``wr_job_done``) or the flush of an abort ends it. The job's figures live
+in its record, so an entry no longer waits for the completion record.
+
+============== ===== ===================================================
+Field          Bits  Meaning
+============== ===== ===================================================
+descriptor     4096  Copy of the job's descriptor, unchanged, exported on
+                     ``job_desc`` as today. PRB_COUNT is the job's
+ctx            2     Context of the job
+seq            1     Sequence bit of the job
+first          9     First PRB of the slice, relative to the job, a
+                     multiple of the block size
+prbs           9     PRBs of the slice, 1 to 273
+last           1     The slice is the job's last
+state          2     FREE, LOAD (copy in progress), READY, RUN
+cancel         1     Cancelled by an error of an earlier slice of its job
+read error     63    First read error of the slice: stream, response and
+                     beat address
+pivots         16    Pivot-flagged items of the slice
+============== ===== ===================================================
+
+The scheduler exports ``job_slice``, 18 bits per entry with ``first`` at
+``VMD_S_FIRST`` and ``prbs`` at ``VMD_S_PRBS``, stable from the pick until
+the entry is freed. The slice's LLR bytes and write error stay in the write
+engine, which reports them with the slice's end.
+
+The entries keep their pick order in a three-entry order list. A pick
+appends its entry, dispatch takes the oldest READY entry, an entry leaves
+the list when it is freed, and the list closes up over the gap. Without
+an abort entries are freed in list order, because the write engine
+reports the ends of slices in dispatch order. After a flush the replayed
+entries keep their places.
+
+Job records
+~~~~~~~~~~~
+
+Each context has two job records, selected by the sequence bit, so that
+the job that finishes and the job that starts do not share one. The fetch
+of a job takes the record named by the context's fetch sequence bit, which
+toggles once the descriptor is counted, and the writer takes the records
+of a context in the same alternation. A context fetches only while the
+record at its fetch sequence bit is free, so it has at most two jobs in
+flight.
+
+============== ===== ===========================================================
+Field          Bits  Meaning
+============== ===== ===========================================================
+busy           1     From the fetch request until the record is written or the
+                     fetch ends without counting the descriptor
+index          16    DESC_CONS at the fetch request
+tag            32    TAG, from beat 0
+field          8     Field code of validation, nonzero for DESC_INVALID
+open           2     Slices of the job in the table
+closed         1     No further slice will be picked: the last slice has been
+                     picked, the job has failed, or its context aborts
+error          69    First error of the job: kind (read or write), stream and
+                     response, address
+aborted        1     The job ends ABORTED
+llr_bytes      32    Sum over its ended slices
+pivots         32    Sum over its ended slices
+cycles         32    Counter from the fetch request, as the slot counts today
+resp_cycles    32    ``cycles`` at the job's last data write response
+============== ===== ===========================================================
+
+A record is ready when it is busy and either invalid or closed with no
+slice open. Its cycle counter stops at the end of the job's last slice,
+takes ``resp_cycles`` at the flush that ends an aborted job that wrote
+data, and otherwise runs until the record is issued, as a slot's does
+today. The eight records of four contexts hold about 2,500 flop bits.
+
+Fetch
+~~~~~
+
+``vmd_job_fetch`` keeps today's state machine and serves one fetch at a
+time. In ``FETCH_IDLE`` it takes the first context after the one that
+fetched last that may fetch, registered from these terms:
+
+* CTRL.ENABLE, no abort request or abort state, no pending halt and no
+  halt of the context,
+* ``desc_prod != desc_cons``,
+* an empty store and a free record at the fetch sequence bit,
+* a completion entry free and unreserved (below),
+* the context's fetch gate, and no abort drain in progress.
+
+The fetch gate of a context closes at its fetch request and opens on
+``fetch_hint`` from the sequencer when ``fetch_hint_slot`` names an entry
+that holds its job's last slice, or when the context has no job live. A
+job is live from its fetch request until it is found invalid, fails or is
+aborted, or its last slice ends. This is today's rule per context, so one
+context with SLICE_PRBS 0 fetches at the same cycles as before.
+``desc_req_slot`` carries the context, and a descriptor read error
+(``rd_err_stream`` 0) belongs to the context of the fetch in progress.
+
+Completion reservation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The busy records of a context are its reserved completion entries, so no
+counter of its own is needed. The fetch term is
+
+``((cpl_cons - cpl_prod - 1) & mask) > busy``
+
+with ``busy`` 0, 1 or 2, registered one cycle behind the indices as
+``cpl_full_reg`` is today. A written record is freed with its
+``cpl_event_valid``, the cycle in which the register file advances
+CPL_PROD, so the free count and ``busy`` fall together and the term does
+not open early. ``vmd_job_sched_checker`` asserts that
+a record is never issued while its ring is full (``a_cpl_reserved``).
+
+Look-ahead and pick
+~~~~~~~~~~~~~~~~~~~
+
+``vmd_array_seq`` drives ``seq_lookahead``, a register that is high when
+no queue entry has channel requests left to issue (``chan_done`` set or
+failed for every valid entry, or no valid entry) and low from the cycle
+after a ``job_start`` handshake until the channel walk has issued the new
+slice's last channel request. The channel walk runs up to two blocks
+ahead of the array, so the level rises about two blocks before the array
+finishes the slices it holds.
+
+``vmd_job_pick`` keeps, per context, whether a slice is ready (store in
+HOLD, job not failed, no abort), and a turn: ``turn_ctx`` and
+``turn_taken`` (4 bits). It picks when ``seq_lookahead`` is high, an entry
+is free, no entry is in LOAD or READY and no abort drains. The rule of the
+interface chapter becomes one rotate-and-find-first over the ready
+vector, started at ``turn_ctx`` when ``turn_taken`` is below its WEIGHT
+and at ``turn_ctx + 1`` otherwise, and it is registered before the
+slicer. After reset ``turn_ctx`` is ``CONTEXTS - 1`` and ``turn_taken`` is
+15, which no WEIGHT exceeds.
+
+The slicer takes the picked context's store state in the next cycle. It
+computes ``prbs = (slice_len == 0 || slice_len >= left) ? left :
+slice_len`` and ``last = (prbs == left)``, writes ``first = next_first``,
+``prbs``, ``last``, ``ctx`` and ``seq`` into the free entry, sets the entry
+to LOAD, and advances ``next_first`` and ``left``. A last slice empties the
+store and closes the record, and every pick counts one open slice in the
+record. The copy then fills the entry, which turns READY, and dispatch
+offers the oldest READY entry on ``job_start_valid`` as today. With one
+context and SLICE_PRBS 0 the level is already high when the next job is
+validated, so the pick, the copy and the dispatch add about 12 cycles to
+today's dispatch, which the next job's channel look-ahead hides.
+
+Records and the writer
+~~~~~~~~~~~~~~~~~~~~~~
+
+``vmd_job_cpl`` keeps its states and writes one record at a time. In
+``CPL_IDLE`` it looks at the record of each context named by that
+context's write sequence bit and takes the first ready one after the
+context written last. ``CPL_SPACE`` no longer waits, because the entry is
+reserved. Its write response advances that context's CPL_PROD through
+``cpl_event_valid[c]``, toggles its write sequence bit and frees the
+record. A failed record write halts only its context (below).
+
+Error cancellation
+~~~~~~~~~~~~~~~~~~
+
+A slice's error reaches the scheduler as ``rd_err_valid`` with a sample or
+channel stream, or as ``wr_resp_valid`` with ``wr_resp_err``. In the next
+cycle the scheduler marks the entry, and if the job's record has no error
+yet, it takes this one and the job fails: its record closes, its store
+empties if it still held the job, and every entry with the same ``ctx``
+and ``seq`` and a higher ``first`` is cancelled. A cancelled entry raises
+``job_fail`` for the sequencer (as a read error does) and ``job_cancel``
+for the write engine, both registered, two cycles after the error report.
+A cancelled entry in LOAD or READY has not been dispatched and is freed at
+once. The sequencer then issues no request and drops every group of the entry
+that has not been commanded, and the write engine drops every burst of it
+that has not been loaded. The failing entry's own ``job_fail`` rises for a
+read error as today. For a write error the entry keeps running, with its
+unloaded bursts dropped by the write engine's own error flag.
+
+A read error arrives with a beat of the failing slice. The later slices'
+samples return after it, and their first group command waits until a whole
+group of them is in the sample buffer (``re_present`` in
+``vmd_seq_equalize``), at least six beats at 8 antennas, so their
+``job_fail`` is high before any of their groups can be commanded. A write error comes with a
+response, and a later slice's bursts loaded before ``job_cancel`` rises
+are written. ``a_cancel_no_group`` in the sequencer checker holds that no
+group of an entry is commanded without ``grp_drop`` once ``job_fail`` of
+the entry is high.
+
+A cancelled entry ends with its end marker like a failed job, and it is
+freed at its ``wr_job_done``, adding the LLR bytes that were answered
+OKAY before its cancel. The record becomes ready when its last open
+slice has ended.
+
+Abort and replay
+~~~~~~~~~~~~~~~~
+
+``vmd_job_sched`` keeps today's abort machine for the pipeline drain
+(``ABORT_ARM``, ``ABORT_WAIT``, ``ABORT_FLUSH``) and a state per context.
+An abort request of context A first stops A's fetches and picks. If no
+entry of A is in RUN, A needs no drain: its LOAD and READY entries are
+freed, its store empties, and once a fetch of A in progress has returned
+and been validated, its busy records that are not ready close with
+``aborted`` set. A record that is ready keeps its own status, and the
+writer's order of statuses (DESC_INVALID, READ_ERROR, WRITE_ERROR,
+ABORTED, OK) is today's.
+
+A drain is started when an aborting context has an entry in RUN, and it
+runs as today for every unit. In the flush cycle the scheduler samples
+``ctrl_abort`` of every context into ``flush_abort`` and ends the entries:
+
+=============================== ==========================================
+Entry at the flush              Action
+=============================== ==========================================
+Context in ``flush_abort``      Freed. Its record closes with ``aborted``
+                                set, and takes ``wr_llr_bytes`` of the
+                                entry and its pivots
+Other context, record failed    Freed. Its record takes ``wr_llr_bytes``
+                                and pivots of the entry
+Other context, RUN or READY     Back to READY with its figures cleared,
+                                kept in the order list
+Other context, LOAD             Left to finish its copy
+FREE                            Nothing. A slice that ended during the
+                                drain was freed at its ``wr_job_done``
+=============================== ==========================================
+
+The write engine takes an end marker into its end queue only outside
+``abort``, and only after every burst of the slice has been loaded, and it
+reports the end once the slice's responses are in. A slice whose end was
+queued before the abort therefore ends during the drain with all of its
+bytes written and is complete. Any other slice in the table may have lost
+bursts or passes to the abort, and it is either ended or replayed. Dispatch restarts at
+the oldest READY entry in the cycle after the flush, and picks resume
+when ``seq_lookahead``, which the flush sets, allows, so the replay waits
+for none of A's records. ``wr_llr_bytes`` and the write engine's per-slot
+counts are cleared by the flush, so a replay starts its figures from
+zero.
+
+A's abort is done when A has no busy record left: A's
+``abort_done`` pulses, and the register file clears A's ENABLE and ABORT.
+An abort request that comes after a flush starts another drain, if it
+needs one, once the machine is back in ``ABORT_IDLE``.
+
+Fatal halts
+~~~~~~~~~~~
+
+A descriptor read error stops the fetches of its context. Its busy record
+is released without a record, and the context halts with FATAL_CAUSE 1
+once its other records have been written, as the block does today. A
+failed completion write of context A kills A's records: A's other busy
+records are released without being written, A stops as in an abort
+(drained only if it has an entry in RUN, and no record is written for
+it), and A halts with FATAL_CAUSE 2 in the cycle after the response. The
+writer goes on with the records of the other contexts.
+
+Job-relative indices
+~~~~~~~~~~~~~~~~~~~~
+
+The table lists every place in the units behind the scheduler where a PRB
+or block index forms an address or ends a walk, read from the release RTL,
+and how it treats a slice. ``slice_first`` and ``slice_end`` (first plus
+PRBs) are new outputs of ``vmd_seq_job_fields``, taken from ``job_slice``
+of the walk's entry. Counts that a walk compares with what it has
+requested (``chan_count_reg``, ``count_reg`` of the data walk,
+``block_reg`` and ``group_reg`` of the item walk) count from zero per
+queue entry, and so per slice, as they do today.
+
+========================= ============================ =====================================
+File                      Signal                       For a slice
+========================= ============================ =====================================
+vmd_array_seq.v           ``chan_block_prb_reg``       Starts at ``slice_first``
+                          (channel walk position)
+vmd_array_seq.v           ``chan_last_block``          ``slice_end - chan_block_prb_reg``
+                                                       in place of ``chan_prb_count -
+                                                       chan_block_prb_reg``
+vmd_array_seq.v           ``chan_addr_reg``            Starts at ``CHANNEL_BASE +
+                                                       (slice_first >> block_shift) x
+                                                       chan_len``: the start takes two
+                                                       more register stages, one for
+                                                       the 9 x 15-bit product and one
+                                                       for the add
+vmd_seq_data_req.v        ``block_prb_reg``            Starts at ``slice_first``
+vmd_seq_data_req.v        ``prb_abs_reg``              Starts at ``prb_start +
+                          (carrier PRB of the sample   slice_first``. The sample address
+                          address)                     ``sample_base + symbol x stride +
+                                                       prb_abs x group_bytes`` is then
+                                                       unchanged
+vmd_seq_data_req.v        ``block_prbs_left``          ``slice_end - block_prb_reg``,
+                          (``prbs_in_block``,          so the job's short last block
+                          ``last_block``,              stays short in the last slice
+                          ``last_group``)
+vmd_seq_data_req.v        ``fetch_hint``               Also drives ``fetch_hint_slot``,
+                                                       the walk's entry. One hint per
+                                                       slice, as one per job today
+vmd_seq_items.v           ``block_prb_reg``            Starts at ``slice_first``. It is
+                          (``VMD_SEQ_F_BLOCK_PRB``)    the block's first PRB in the item
+                                                       record, relative to the job
+vmd_seq_items.v           ``block_prbs_left``          ``slice_end - block_prb_reg``
+                          (``last_block``,
+                          ``VMD_SEQ_F_JOB_LAST``)
+vmd_seq_equalize.v        ``re_prb_index``,            Item's ``VMD_SEQ_F_BLOCK_PRB``
+                          ``grp_prb_index``            plus ``re_prb_reg``: relative to
+                                                       the job without change. The end
+                                                       marker follows the slice's last
+                                                       item
+vmd_seq_iterate.v         ``prb_reg``,                 Copies ``mf_prb_index``: relative
+                          ``grp_prb_index``            to the job without change
+vmd_demapper.v            ``cmd_prb``,                 Passes the group's index to the
+                          ``group_prb_reg``,           write engine unchanged
+                          ``llr_prb_index``
+vmd_sinr_report.v         ``grp_block``                ``grp_prb_reg >> grp_shift``, the
+                                                       job's block index, because a
+                                                       slice starts on a block boundary
+vmd_sinr_report.v         ``grp_prb_first``            Low bits of ``grp_prb_reg``, the
+                                                       block's first PRB for the same
+                                                       reason
+vmd_sinr_report.v         ``open_block_reg``,          A slice's end marker closes the
+                          ``sinr_block_index``         last tally, and no block spans
+                                                       two slices, so every record is the
+                                                       whole job's
+vmd_wr_stage.v            ``head_prb``,                Pass the index to the address walk
+                          ``d1_prb_reg``,              unchanged
+                          ``d2_prb_reg``,
+                          ``entry_prb_reg``,
+                          ``group_prb``
+vmd_wr_job_table.v        ``prb_count_reg``            PRB_COUNT of the descriptor copy,
+                                                       which is the job's. The slice's
+                                                       count must never be written into
+                                                       the copy
+vmd_wr_addr.v             ``walk_index_reg``,          Chunk ``d x PRB_COUNT + p`` with
+                          ``product_reg``,             the job's PRB_COUNT and the job's
+                          ``chunk_reg``                ``p``, SINR record at
+                                                       ``SINR_BASE + 32 b`` with the
+                                                       job's ``b``: unchanged
+========================= ============================ =====================================
+
+The conditioner forms no address from a PRB or block index. It takes
+channel blocks in request order into its two block slots, and at each
+dispatch ``vmd_chan_noise`` works out the noise and whitening weights of
+the entry from its descriptor, so every slice of a job gets the weights of
+the whole job, 159 cycles after its dispatch. The pick comes about two
+blocks ahead of the slice's first H load, so those cycles are hidden at
+64 antennas. ``vmd_iter_ctrl`` reads ANTENNAS, LAYERS, ITERS and
+LAYER_MOD of the entry and keeps no PRB or block index.
+
+The write engine and the demapper are being changed for a bound on
+outstanding write responses and a registered item handshake. Neither
+change touches the indices above, and the rules of this chapter hold for
+both: the demapper passes ``grp_prb_index`` through to ``llr_prb_index``
+and the SINR report derives ``sinr_block_index`` from it, and the write
+engine's per-slot counts stay per entry.
+
+Write engine accounting
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The write engine counts per job slot, so it counts per slice: the
+outstanding bursts, the first error and the LLR bytes answered OKAY of an
+entry are those of its slice, ``wr_job_done`` comes once per slice after
+its end marker and its last response, and the counts are cleared then and
+at every flush. Two additions are needed:
+
+* ``job_cancel[slot]`` is ORed into the drop term of ``vmd_wr_axi``
+  (``abort || error_reg[slot] || job_cancel[slot]``), so a cancelled
+  entry's bursts are dropped before AW and their staging beats freed by
+  the chunk marker, exactly as after its own error.
+* ``wr_resp_valid`` also carries ``wr_resp_err`` (the response was SLVERR
+  or DECERR), ``wr_resp_code`` and ``wr_resp_addr``, the address of the
+  burst's first data byte from its B record, so that the scheduler fails
+  the job at the first failing response rather than at the slice's end.
+
+Costs and limits
+~~~~~~~~~~~~~~~~
+
+A slice boundary costs what a job boundary costs today, because the
+sequencer hands over between slices as between jobs: the next slice's
+first Gram, solve and FILTER run behind the last RE passes. A slice also
+costs its dispatch (about 12 cycles in the scheduler), two cycles at the
+start of the channel walk, a weight computation in the conditioner that
+the look-ahead hides, and one end marker in the demapper and the write
+engine. Below 64 antennas a block period can be shorter than the 300-cycle
+read latency plus these, so short slices then leave gaps.
+
+A context has at most two jobs in flight, where one context of release 1.0
+could hold three (one fetched, one computing, one writing back). For long
+jobs this changes nothing, because a job's descriptor is fetched only near
+the end of the job before. For runs of very short jobs in one context,
+such as ``top_iter_handover_16``, a third job's fetch now waits for the
+first job's record.
+
+The scheduler gains the store macros and about 2,500 flop bits of records,
+300 of entry fields beyond today's, and the pick, order list and per-context
+state. The register file gains about 1,400 flop bits.
+
+Checkers
+~~~~~~~~
+
+``vmd_job_sched_checker`` carries the rules of this chapter as concurrent
+assertions: one record per fetched job (``a_one_record`` per context),
+records in order per context (``a_record_order``), no record issued into a
+full ring (``a_cpl_reserved``), at most two busy records per context
+(``a_two_records``), a store written only while EMPTY or FETCH
+(``a_store_write``), no pick while an entry is in LOAD or READY or while
+``seq_lookahead`` is low (``a_pick_point``), slices of a job picked in PRB
+order and covering the job once (``a_slice_cover``), ``job_fail`` and
+``job_cancel`` within two cycles of a job's first error for every later
+entry of the job (``a_cancel_time``), no entry of a failed job replayed
+(``a_no_failed_replay``), and an entry freed at its ``wr_job_done`` never
+replayed (``a_done_not_replayed``). The sequencer checker adds
+``a_cancel_no_group``, and the write engine checker holds that no burst of
+an entry is loaded while its ``job_cancel`` is high
+(``a_cancel_no_burst``).
