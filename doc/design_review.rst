@@ -551,3 +551,93 @@ model of the schedule rule.
      - Low
      - The chapter says at most three jobs.
      - iter_ctrl unit tests
+
+Component-carrier contexts
+--------------------------
+
+The contexts chapter of the plan, the first later feature, was reviewed
+before design work by a reviewer who had no part in it and who read the
+requirements and the whole plan. The reviewer worked cases through the
+new chapter against the existing units. The fixes are in the plan, the
+interface chapter (Contexts, and the context rules under Errors, abort and
+reset) and the microarchitecture chapter (Component-carrier contexts). The
+tests named below are planned with the RTL of contexts and do not exist
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - One context-store entry had to hold two jobs at once. One
+       context, SLICE_PRBS 16, a 32-PRB job A and then job B: B's
+       descriptor is fetched while A's last slice computes and
+       overwrites A's tag, fetch cycle and sums, so A's record is wrong
+       and B's carries A's bytes, and an abort replay of A's slice would
+       use B's descriptor.
+     - High
+     - Each table entry carries its own copy of the descriptor, its
+       context and the job's sequence bit. A job's progress sits in one
+       of two records per context, chosen by the sequence bit, and a
+       replay uses the entry's own copy.
+     - top_ctx_back_to_back (back-to-back sliced jobs in one context,
+       records compared with the model) and top_ctx_abort_replay_next
+       (a slice replayed after an abort of another context while the
+       next job of its own context is loaded), both planned
+   * - 39
+     - Only a job's last slice reserved completion space, so error,
+       invalid and abort records stalled every context. With context
+       0's ring full, its READ_ERROR or DESC_INVALID record blocks the
+       shared write-back stage and context 1 misses its slot, and the
+       ABORTED records of an abort never fit, so no context resumes.
+     - High
+     - A context fetches only while its completion ring has a free entry
+       that is not reserved, and the job reserves it at its fetch
+       request, so every record has space when it is written. Other
+       contexts resume as soon as the abort's drain ends.
+     - top_ctx_cpl_full (context 0's ring held full while it takes a
+       read error, an invalid descriptor and an abort, context 1 at full
+       rate) and the two-context property of job_sched_ctx_order that a
+       full ring of one context does not stop the records of the other,
+       both planned
+   * - 40
+     - An error stopped only the failing slice, not the job's next slice
+       already in the table. SLVERR in slice k of a 273-PRB job while
+       slice k+1 is loaded: k+1 writes PRBs 48 to 63 after a hole, or
+       after software has seen READ_ERROR.
+     - High
+     - The job's later slices in the table (same context and sequence
+       bit, higher first PRB) are cancelled as an aborted job's are:
+       reads drained, passes dropped, no further write bursts. No further
+       slice of the job is picked, and its record waits until they have
+       drained.
+     - top_ctx_error_next_read and top_ctx_error_next_write (read and
+       write errors injected in a slice whose successor is loaded, bytes
+       compared with the model's error image), both planned
+   * - 41
+     - The start latency of a new context was two slice periods. With the
+       load entry filled as soon as it is free, context 1's first slice
+       computes about 23,100 cycles after its doorbell, against about
+       12,000.
+     - Medium
+     - The load entry is filled at the channel look-ahead point, so a new
+       context competes for the next slice. The bound is restated as
+       about 13,300 cycles at SLICE_PRBS 16 and WEIGHT 1 (one slice
+       period, two channel blocks and the descriptor fetch).
+     - top_ctx_start_latency (context 1 posted while context 0 runs a
+       273-PRB job), planned, in ``make contexts``
+   * - 42
+     - An abort replay ran again a slice that had finished during the
+       drain. Context 1's last slice finishes its writes during context
+       0's abort drain and its record lands, then the replay rewrites
+       the slice, counts it twice and writes the record again.
+     - Medium
+     - A slice that finished its data writes before the flush is
+       complete, and only the other slices run again.
+     - top_ctx_abort_drain_finish (an abort of one context timed while
+       another context's last slice is in write-back), planned
