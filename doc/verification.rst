@@ -171,7 +171,7 @@ tb_selftest                 Hex load of ``dv/tests/cases/tb_selftest/memory.hex`
                             the first cycle after reset, 300 random accesses with strobes and
                             SLVERR offsets, an access cut off by reset
 tb_selftest_backpressure    The same at 30 percent stalls on every channel, seed 2
-tb_regs_header              Every value of ``sw/vmd_regs.h`` against ``rtl/vmd_defs.vh`` (243
+tb_regs_header              Every value of ``sw/vmd_regs.h`` against ``rtl/vmd_defs.vh`` (256
                             values), names without a counterpart on either side, and a
                             compile of the header with its layout assertions
 =========================== ====================================================================
@@ -395,6 +395,121 @@ reads outstanding), 41 to 42 percent at 3,500 and 86 to 87 percent at
 5,500, and the iterative one 8, 46 and 83 percent. A job that was fetched
 before the abort completes ABORTED as well, so each case has three jobs
 of its kind after the first.
+
+Component-carrier contexts (planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below are planned with the RTL of contexts and do not exist
+yet. The transaction model stays a model of one job: each job's regions
+and record are compared with the model's image of that job run alone, so
+a sliced, interleaved or replayed job must produce exactly the model's
+bytes.
+
+A case for several contexts names the context of every job, each
+context's SLICE_PRBS and WEIGHT, and the cycle of each context's doorbell
+(all at once by default). The case generator gives every context its own
+descriptor ring and completion ring in the one memory image. The
+testbench programs every page, writes each DESC_PROD at its cycle and
+serves each context on its own: it waits for that context's ``irq``
+line, reads and clears that page's IRQ_STATUS, copies the new records
+out of that ring and advances that page's CPL_CONS. An option holds one
+context's completion ring full for a number of cycles after each of its
+records, and another gives each context its own ring sizes, so that ring
+back-pressure meets running contexts. The testbench then checks per
+context that the records arrived once each, in descriptor order, with
+DESC_INDEX of that ring, that the page's counters, LAST_TAG and
+LAST_STATUS match them, and that the line of an unused context never
+rose. For aborts and injected errors the three-way check of "Outcomes
+that depend on timing" applies per job. A job of a context that was not
+aborted and had no error is checked byte for byte whether or not its
+slices ran again. The slices of a job that were cancelled after a read
+error must have written no byte (the memory's write record).
+
+The slot span of a multi-context slot runs from the first descriptor
+fetch of its jobs to the last write response of its jobs. The start
+latency is read by a bound monitor, from the DESC_PROD write of context 1
+to the acceptance of the first array pass of its first slice.
+
+=============================== ======================================= ==============================================
+Test                            Case and options                        Checks
+=============================== ======================================= ==============================================
+top_ctx_regs                    ``regs --contexts``                     Every page: reset values, VERSION 0x00020000,
+                                                                        RW read-back with strobes, ID, VERSION and
+                                                                        AXI_ATTR unmapped outside page 0, offsets
+                                                                        0x070 to 0x0FF and pages from CONTEXTS
+                                                                        unmapped, SLICE_PRBS and WEIGHT (a WEIGHT of
+                                                                        0 ignored), ring registers locked per
+                                                                        context, abort while idle per context, each
+                                                                        ``irq`` line against its page
+top_ctx_two                     ``tb_ctx_two --backpressure 20``        Two contexts interleaved at SLICE_PRBS 4 and
+                                                                        16: direct and iterative jobs, 16 to 64
+                                                                        antennas, 1 to 16 layers, 1-, 2- and 4-PRB
+                                                                        blocks, all modulations
+top_ctx_four                    ``tb_ctx_four --backpressure 20``       Four contexts with WEIGHT 1 to 3 and the same
+                                                                        mix
+top_ctx_short                   ``tb_ctx_short``                        Jobs shorter than a slice, of exactly one
+                                                                        slice and of one PRB, beside a context at
+                                                                        SLICE_PRBS 0
+top_ctx_block_edges             ``tb_ctx_blocks``                       Slices ending on 2- and 4-PRB block
+                                                                        boundaries, SLICE_PRBS rounded up to whole
+                                                                        blocks (5 at 4-PRB blocks, 1 at 2-PRB
+                                                                        blocks), a short last block as a slice of its
+                                                                        own, jobs ending at PRB 272
+top_ctx_sweep_1 to _4           ``ctx_sweep:<seed>``, 10 to 30 percent  Jobs drawn across the range over two to four
+                                stalls                                  contexts with random SLICE_PRBS and WEIGHT,
+                                                                        an abort of one context at a random record,
+                                                                        injected read and write errors, one
+                                                                        completion ring held full at random and small
+                                                                        rings elsewhere
+top_ctx_back_to_back            ``tb_ctx_b2b``                          Review row 38: back-to-back sliced jobs in
+                                                                        one context, every record equal to the model
+top_ctx_abort_replay_next       ``tb_ctx_b2b --abort-ctx 1              Review row 38: an abort of context 1 while
+                                --abort-at-cycle N``                    context 0's slice computes and its next job
+                                                                        is loaded; context 0's jobs byte for byte
+top_ctx_cpl_full                ``tb_ctx_cpl_full --cpl-hold-ctx 0``    Review row 39: context 0's ring held full
+                                                                        while it takes a read error, an invalid
+                                                                        descriptor and an abort; context 1's
+                                                                        records keep arriving meanwhile
+top_ctx_error_next_read         ``tb_ctx_errors --inject data:1:N``     Review row 40: SLVERR in a slice whose
+                                                                        successor is loaded; the job's record, no
+                                                                        byte of its later slices written
+top_ctx_error_next_write        ``tb_ctx_errors --inject llr:1:N:2``    Review row 40: a write error in such a
+                                                                        slice; exact ERROR_ADDR and LLR_BYTES, every
+                                                                        written byte equal to the model
+top_ctx_start_latency           ``tb_ctx_latency``                      Review row 41: context 1 posted at eight
+(contexts)                                                              points of a slice period while context 0 runs
+                                                                        273 PRBs at 64 x 16, SLICE_PRBS 16, WEIGHT 1;
+                                                                        the worst start latency at most 13,300
+                                                                        cycles
+top_ctx_abort_drain_finish      ``tb_ctx_drain --abort-ctx 0``          Review row 42: an abort of context 0 timed
+                                                                        while context 1's last slice is in
+                                                                        write-back; that record written once, with
+                                                                        the model's LLR_BYTES
+top_ctx_reset_traffic           ``tb_ctx_four --reset-traffic``         Reset 500 to 4,000 cycles after the
+                                                                        doorbells with three contexts busy, a read of
+                                                                        page 2's STATUS in the first cycle after
+                                                                        reset, then the whole case again
+top_ctx_throughput              ``tb_ctx_throughput``                   Four contexts of 68 PRBs, 64 x 16, 256QAM,
+(contexts)                                                              13 data symbols, direct, 1-PRB blocks,
+                                                                        SLICE_PRBS 16, WEIGHT 1, posted together, for
+                                                                        two back-to-back slots: each slot's span at
+                                                                        most 245,760 cycles and within 2 percent of
+                                                                        the span of one 272-PRB job run alone in the
+                                                                        same test
+=============================== ======================================= ==============================================
+
+``make contexts`` will run top_ctx_throughput, top_ctx_start_latency and
+top_throughput, which checks that one context at SLICE_PRBS 0 keeps the
+slot figures of release 1.0. The scheduler's unit testbench gains
+job_sched_ctx_turns (the pick order against a model of the turn rule at
+every WEIGHT), job_sched_ctx_reserve (fetches held by small completion
+rings), job_sched_ctx_cancel and job_sched_ctx_replay, and the register
+unit's testbench gains regs_pages. The scheduler proof job_sched_ctx_order
+(BMC) runs two contexts of two jobs each with one-block slices: every
+fetched job gets exactly one record, in order within its context, and a
+full completion ring of one context does not stop the records of the
+other. job_sched_ctx_reach covers both contexts completing, an abort with
+a replay and a cancelled slice.
 
 Cover points
 ------------
