@@ -552,7 +552,8 @@ when all of these hold:
 * its completion ring has more free entries than it has jobs in flight,
 * each of its jobs in flight has reached its fetch point or has ended. A
   job reaches its fetch point when its last slice issues the first sample
-  read of its last channel block.
+  read of its last channel block, and it has ended when its last slice has
+  finished or it has failed, been found invalid or been aborted.
 
 Of the contexts that may fetch, the first after the context that fetched
 last, in context order, fetches next. No fetch starts while an abort

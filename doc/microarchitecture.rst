@@ -1881,9 +1881,10 @@ Abort and replay
 
 ``vmd_job_sched`` keeps today's abort machine for the pipeline drain
 (``ABORT_ARM``, ``ABORT_WAIT``, ``ABORT_FLUSH``) and a state per context.
-An abort request of context A first stops A's fetches and picks. If no
-entry of A is in RUN, A needs no drain: its LOAD and READY entries are
-freed, its store empties, and once a fetch of A in progress has returned
+An abort request of context A first stops A's fetches, picks and dispatch
+offers. An entry of A already offered on ``job_start_valid`` cannot be
+withdrawn without a flush, so it counts as RUN. If no entry of A is in
+RUN, A needs no drain: its LOAD and READY entries are freed, its store empties, and once a fetch of A in progress has returned
 and been validated, its busy records that are not ready close with
 ``aborted`` set. A record that is ready keeps its own status, and the
 writer's order of statuses (DESC_INVALID, READ_ERROR, WRITE_ERROR,
