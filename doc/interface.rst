@@ -587,9 +587,9 @@ order, and the first slice of a job is picked after the last slice of the
 job before it. A job posted to an idle context while other contexts
 compute therefore starts computing within one slice period of the
 computing context, plus two channel blocks, plus its descriptor fetch,
-for WEIGHT 1 and one other busy context (about 16 x 722 + 1,444 + 300 =
-13,300 cycles at 64 x 16, 13 data symbols, 1-PRB blocks and SLICE_PRBS
-16).
+for WEIGHT 1 and one other busy context. At 64 x 16, 13 data symbols,
+1-PRB blocks and SLICE_PRBS 16 that is about 16 x 722 + 1,444 + 300, or
+13,300 cycles.
 
 Completion space
 ~~~~~~~~~~~~~~~~
@@ -614,9 +614,9 @@ The block guarantees the following, and nothing else about order:
 * A record is written only after every data write of its job, in every
   run of its slices, has its response. No write of a job follows its
   record.
-* The slices of all contexts use the read and write ports in pick order.
-  A slice run again after an abort keeps its place ahead of every slice
-  picked after it.
+* Between two flushes, the slices of all contexts use the read and write
+  ports in pick order. The slices that run again after a flush keep their
+  pick order and come ahead of every slice picked after the flush.
 
 The order of fetches, records and interrupts of different contexts is
 free, and so is the number of times a byte of a job is written before its
