@@ -498,6 +498,12 @@ top_ctx_throughput              ``tb_ctx_throughput``                   Four con
                                                                         same test
 =============================== ======================================= ==============================================
 
+top_regs reads 0x068 and 0x100 as unmapped offsets and VERSION from the
+header's ``VMD_VERSION_VALUE``, so it changes with the RTL of contexts:
+0x068 and 0x100 become registers, another unmapped offset such as 0x070
+takes their place, and ``VMD_VERSION_VALUE`` takes the value of
+``VMD_CTX_VERSION_VALUE``.
+
 ``make contexts`` will run top_ctx_throughput, top_ctx_start_latency and
 top_throughput, which checks that one context at SLICE_PRBS 0 keeps the
 slot figures of release 1.0. The scheduler's unit testbench gains
