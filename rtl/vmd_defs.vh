@@ -124,8 +124,10 @@
 // SLICE_PRBS and WEIGHT fields
 `define VMD_CTX_SLICE_PRBS_LSB  0
 `define VMD_CTX_SLICE_PRBS_MSB  8
+`define VMD_CTX_SLICE_PRBS_W    9
 `define VMD_CTX_WEIGHT_LSB      0
 `define VMD_CTX_WEIGHT_MSB      3
+`define VMD_CTX_WEIGHT_W        4
 `define VMD_CTX_WEIGHT_MIN      1
 `define VMD_CTX_WEIGHT_MAX      15
 

@@ -1,1 +1,2 @@
+rtl/vmd_regs_page.v
 rtl/vmd_regs.v

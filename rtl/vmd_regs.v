@@ -2,7 +2,9 @@
 
 `include "vmd_defs.vh"
 
-module vmd_regs (
+module vmd_regs #(
+    parameter CONTEXTS = `VMD_CTX_MAX
+) (
     input wire clk,
     input wire rst_n,
 
@@ -26,73 +28,84 @@ module vmd_regs (
     output wire [                 1:0] s_axil_rresp,
     output wire                        s_axil_rvalid,
     input  wire                        s_axil_rready,
-    output wire                        irq,
+    output wire [        CONTEXTS-1:0] irq,
 
-    // Control and ring state to the scheduler
-    output wire                        ctrl_enable,
-    output wire                        ctrl_abort,
-    output wire [ `VMD_AXI_ADDR_W-1:0] desc_base,
-    output wire [`VMD_RING_LOG2_W-1:0] desc_size,
-    output wire [ `VMD_RING_IDX_W-1:0] desc_prod,
-    output wire [ `VMD_RING_IDX_W-1:0] desc_cons,
-    output wire [ `VMD_AXI_ADDR_W-1:0] cpl_base,
-    output wire [`VMD_RING_LOG2_W-1:0] cpl_size,
-    output wire [ `VMD_RING_IDX_W-1:0] cpl_prod,
-    output wire [ `VMD_RING_IDX_W-1:0] cpl_cons,
-    output wire [                31:0] axi_attr,
+    // Control and ring state to the scheduler, context c at index c
+    output wire [                      CONTEXTS-1:0] ctrl_enable,
+    output wire [                      CONTEXTS-1:0] ctrl_abort,
+    output wire [      CONTEXTS*`VMD_AXI_ADDR_W-1:0] desc_base,
+    output wire [     CONTEXTS*`VMD_RING_LOG2_W-1:0] desc_size,
+    output wire [      CONTEXTS*`VMD_RING_IDX_W-1:0] desc_prod,
+    output wire [      CONTEXTS*`VMD_RING_IDX_W-1:0] desc_cons,
+    output wire [      CONTEXTS*`VMD_AXI_ADDR_W-1:0] cpl_base,
+    output wire [     CONTEXTS*`VMD_RING_LOG2_W-1:0] cpl_size,
+    output wire [      CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_prod,
+    output wire [      CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_cons,
+    output wire [CONTEXTS*`VMD_CTX_SLICE_PRBS_W-1:0] slice_prbs,
+    output wire [    CONTEXTS*`VMD_CTX_WEIGHT_W-1:0] weight,
+    output wire [                              31:0] axi_attr,
 
-    // Status and events from the scheduler
-    input wire                       sched_idle,
-    input wire                       sched_busy,
-    input wire                       desc_cons_inc,
-    input wire                       cpl_event_valid,
-    input wire [               31:0] cpl_event_tag,
-    input wire [  `VMD_STATUS_W-1:0] cpl_event_status,
-    input wire [   `VMD_FIELD_W-1:0] cpl_event_detail,
-    input wire [               31:0] cpl_event_pivot_blocks,
-    input wire                       abort_done,
-    input wire                       fatal_valid,
-    input wire [   `VMD_FATAL_W-1:0] fatal_cause,
-    input wire [`VMD_RING_IDX_W-1:0] fatal_index
+    // Status and events from the scheduler; one record event at a time
+    input wire [                CONTEXTS-1:0] sched_idle,
+    input wire [                CONTEXTS-1:0] sched_busy,
+    input wire [                CONTEXTS-1:0] desc_cons_inc,
+    input wire [                CONTEXTS-1:0] cpl_event_valid,
+    input wire [                        31:0] cpl_event_tag,
+    input wire [           `VMD_STATUS_W-1:0] cpl_event_status,
+    input wire [            `VMD_FIELD_W-1:0] cpl_event_detail,
+    input wire [                        31:0] cpl_event_pivot_blocks,
+    input wire [                CONTEXTS-1:0] abort_done,
+    input wire [                CONTEXTS-1:0] fatal_valid,
+    input wire [   CONTEXTS*`VMD_FATAL_W-1:0] fatal_cause,
+    input wire [CONTEXTS*`VMD_RING_IDX_W-1:0] fatal_index
 );
 
   localparam ADDR_W = `VMD_AXIL_ADDR_W;
   localparam DATA_W = `VMD_AXIL_DATA_W;
   localparam STRB_W = `VMD_AXIL_STRB_W;
+  localparam PAGE_SHIFT = `VMD_CTX_PAGE_SHIFT;
+  localparam PAGE_W = ADDR_W - PAGE_SHIFT;
   localparam IDX_W = `VMD_RING_IDX_W;
   localparam LOG2_W = `VMD_RING_LOG2_W;
-  localparam IRQ_W = `VMD_IRQ_W;
-  localparam CNT_N = `VMD_CNT_N;
-  localparam BASE_KEEP = 64 - `VMD_BEAT_SHIFT;
+  localparam AXI_ADDR_W = `VMD_AXI_ADDR_W;
+  localparam FATAL_W = `VMD_FATAL_W;
+  localparam SLICE_W = `VMD_CTX_SLICE_PRBS_W;
+  localparam WEIGHT_W = `VMD_CTX_WEIGHT_W;
   localparam [31:0] RESET_ATTR = `VMD_ATTR_RESET;
 
-  // Apply byte strobes to a 32-bit register image
-  function [DATA_W-1:0] merge;
-    input [DATA_W-1:0] old_value;
-    input [DATA_W-1:0] new_value;
-    input [STRB_W-1:0] strobe;
-    integer byte_index;
+  // One context keeps the map of interface version 1.0, without SLICE_PRBS and WEIGHT
+  localparam SLICING = CONTEXTS > 1;
+  localparam [31:0] CONTEXT_COUNT = CONTEXTS;
+  localparam [PAGE_W:0] PAGE_COUNT = CONTEXT_COUNT[PAGE_W:0];
+  localparam [ADDR_W-1:0] LAST_OFFSET = SLICING ? `VMD_REG_WEIGHT : `VMD_REG_AXI_ATTR;
+
+  // Offset within its page, page field cleared
+  function [ADDR_W-1:0] page_offset;
+    input [PAGE_SHIFT-3:0] word;
     begin
-      for (byte_index = 0; byte_index < STRB_W; byte_index = byte_index + 1) begin
-        merge[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8]
-                                                    : old_value[8*byte_index+:8];
-      end
+      page_offset = {{PAGE_W{1'b0}}, word, 2'b00};
     end
   endfunction
 
-  // Index mask for a ring of 2^size entries
-  function [IDX_W-1:0] ring_mask;
-    input [LOG2_W-1:0] size;
+  // Registers of page 0 only
+  function global_offset;
+    input [ADDR_W-1:0] offset;
     begin
-      ring_mask = ~({IDX_W{1'b1}} << size);
+      global_offset = offset == `VMD_REG_ID || offset == `VMD_REG_VERSION ||
+               offset == `VMD_REG_AXI_ATTR;
     end
   endfunction
 
-  // Offsets that decode to a register
+  // Addresses that decode to a register
   function mapped;
     input [ADDR_W-3:0] word;
+    reg [PAGE_W-1:0] page;
+    reg [ADDR_W-1:0] offset;
     begin
-      mapped = ({word, 2'b00} <= `VMD_REG_AXI_ATTR);
+      page = word[ADDR_W-3:PAGE_SHIFT-2];
+      offset = page_offset(word[PAGE_SHIFT-3:0]);
+      mapped = {1'b0, page} < PAGE_COUNT && offset <= LAST_OFFSET &&
+          (page == 0 || !global_offset(offset));
     end
   endfunction
 
@@ -108,31 +121,7 @@ module vmd_regs (
   reg r_valid_reg;
   reg [DATA_W-1:0] r_data_reg;
   reg [1:0] r_resp_reg;
-
-  reg enable_reg;
-  reg abort_reg;
-  reg abort_done_reg;
-  reg halted_reg;
-  reg [`VMD_FATAL_W-1:0] fatal_cause_reg;
-  reg [IDX_W-1:0] fatal_index_reg;
-  reg [BASE_KEEP-1:0] desc_base_reg;
-  reg [LOG2_W-1:0] desc_size_reg;
-  reg [IDX_W-1:0] desc_prod_reg;
-  reg [IDX_W-1:0] desc_cons_reg;
-  reg [BASE_KEEP-1:0] cpl_base_reg;
-  reg [LOG2_W-1:0] cpl_size_reg;
-  reg [IDX_W-1:0] cpl_prod_reg;
-  reg [IDX_W-1:0] cpl_cons_reg;
-  reg [IRQ_W-1:0] irq_status_reg;
-  reg [IRQ_W-1:0] irq_enable_reg;
-  reg irq_reg;
-  reg [31:0] last_tag_reg;
-  reg [16:0] last_status_reg;
-  reg [31:0] counter_reg[0:CNT_N-1];
   reg [14:0] axi_attr_reg;
-
-  wire [IDX_W-1:0] desc_mask = ring_mask(desc_size_reg);
-  wire [IDX_W-1:0] cpl_mask = ring_mask(cpl_size_reg);
 
   // Write channel: one address and one data entry, drained into B. The readies come from
   // registers only, so BREADY never reaches AWREADY or WREADY in the same cycle.
@@ -184,253 +173,59 @@ module vmd_regs (
   end
 
   // Decode the write in its apply cycle
-  wire [ADDR_W-1:0] write_offset = {aw_addr_reg[ADDR_W-1:2], 2'b00};
-  wire [DATA_W-1:0] write_image;
-  wire [DATA_W-1:0] write_merged = merge(write_image, w_data_reg, w_strb_reg);
-  wire ring_write_ok = ~enable_reg & ~sched_busy;
-  wire size_zero = write_merged[LOG2_W-1:0] == {LOG2_W{1'b0}};
-  wire desc_size_write = write_fire && write_offset == `VMD_REG_DESC_SIZE && ring_write_ok &&
-                         !size_zero;
-  wire cpl_size_write = write_fire && write_offset == `VMD_REG_CPL_SIZE && ring_write_ok &&
-                        !size_zero;
-  // CTRL writes have no effect during an abort, and an abort request overrides ENABLE
-  wire write_ctrl = write_fire && write_offset == `VMD_REG_CTRL && !abort_reg;
-  wire abort_set = write_ctrl && w_strb_reg[0] && w_data_reg[`VMD_CTRL_ABORT];
-  wire enable_write = write_ctrl && !abort_set;
-  wire enable_set = enable_write && write_merged[`VMD_CTRL_ENABLE];
-  wire write_irq_status = write_fire && write_offset == `VMD_REG_IRQ_STATUS;
-  wire write_cnt_clear = write_fire && write_offset == `VMD_REG_CNT_CLEAR;
-  wire [DATA_W-1:0] strobed_word = merge(32'd0, w_data_reg, w_strb_reg);
-  wire [IRQ_W-1:0] irq_clear = {IRQ_W{write_irq_status}} & strobed_word[IRQ_W-1:0];
-
-  // Control and status
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      enable_reg      <= 1'b0;
-      abort_reg       <= 1'b0;
-      abort_done_reg  <= 1'b0;
-      halted_reg      <= 1'b0;
-      fatal_cause_reg <= `VMD_FATAL_NONE;
-      fatal_index_reg <= {IDX_W{1'b0}};
-    end else begin
-      if (enable_write) begin
-        enable_reg <= write_merged[`VMD_CTRL_ENABLE];
-      end
-      if (abort_set) begin
-        enable_reg <= 1'b0;
-        abort_reg  <= 1'b1;
-      end
-      if (enable_set) begin
-        abort_done_reg  <= 1'b0;
-        halted_reg      <= 1'b0;
-        fatal_cause_reg <= `VMD_FATAL_NONE;
-        fatal_index_reg <= {IDX_W{1'b0}};
-      end
-
-      // Events from the scheduler land after a write in the same cycle
-      if (abort_done) begin
-        enable_reg     <= 1'b0;
-        abort_reg      <= 1'b0;
-        abort_done_reg <= 1'b1;
-      end
-      if (fatal_valid) begin
-        enable_reg      <= 1'b0;
-        halted_reg      <= 1'b1;
-        fatal_cause_reg <= fatal_cause;
-        fatal_index_reg <= fatal_index;
-      end
-    end
-  end
-
-  // Ring registers
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      desc_base_reg <= {BASE_KEEP{1'b0}};
-      desc_size_reg <= `VMD_RING_LOG2_MIN;
-      desc_prod_reg <= {IDX_W{1'b0}};
-      desc_cons_reg <= {IDX_W{1'b0}};
-      cpl_base_reg  <= {BASE_KEEP{1'b0}};
-      cpl_size_reg  <= `VMD_RING_LOG2_MIN;
-      cpl_prod_reg  <= {IDX_W{1'b0}};
-      cpl_cons_reg  <= {IDX_W{1'b0}};
-    end else begin
-      if (write_fire) begin
-        case (write_offset)
-          `VMD_REG_DESC_BASE_LO: if (ring_write_ok) desc_base_reg[25:0] <= write_merged[31:6];
-          `VMD_REG_DESC_BASE_HI: if (ring_write_ok) desc_base_reg[BASE_KEEP-1:26] <= write_merged;
-          `VMD_REG_DESC_SIZE: if (desc_size_write) desc_size_reg <= write_merged[LOG2_W-1:0];
-          `VMD_REG_DESC_PROD: desc_prod_reg <= write_merged[IDX_W-1:0];
-          `VMD_REG_DESC_CONS: if (ring_write_ok) desc_cons_reg <= write_merged[IDX_W-1:0];
-          `VMD_REG_CPL_BASE_LO: if (ring_write_ok) cpl_base_reg[25:0] <= write_merged[31:6];
-          `VMD_REG_CPL_BASE_HI: if (ring_write_ok) cpl_base_reg[BASE_KEEP-1:26] <= write_merged;
-          `VMD_REG_CPL_SIZE: if (cpl_size_write) cpl_size_reg <= write_merged[LOG2_W-1:0];
-          `VMD_REG_CPL_PROD: if (ring_write_ok) cpl_prod_reg <= write_merged[IDX_W-1:0];
-          `VMD_REG_CPL_CONS: cpl_cons_reg <= write_merged[IDX_W-1:0];
-          default: ;
-        endcase
-      end
-
-      // Clear both indices of a resized ring
-      if (desc_size_write) begin
-        desc_prod_reg <= {IDX_W{1'b0}};
-        desc_cons_reg <= {IDX_W{1'b0}};
-      end
-      if (cpl_size_write) begin
-        cpl_prod_reg <= {IDX_W{1'b0}};
-        cpl_cons_reg <= {IDX_W{1'b0}};
-      end
-
-      // Advance the indices owned by the scheduler
-      if (desc_cons_inc) begin
-        desc_cons_reg <= (desc_cons_reg + 1'b1) & desc_mask;
-      end
-      if (cpl_event_valid) begin
-        cpl_prod_reg <= (cpl_prod_reg + 1'b1) & cpl_mask;
-      end
-    end
-  end
-
-  // Interrupt status, enable and line
-  wire [IRQ_W-1:0] irq_event;
-  wire [IRQ_W-1:0] irq_status_next;
-  reg  [IRQ_W-1:0] irq_enable_next;
-
-  assign irq_event[`VMD_IRQ_JOB_DONE] = cpl_event_valid;
-  assign irq_event[`VMD_IRQ_JOB_ERROR] = cpl_event_valid && cpl_event_status != `VMD_ST_OK;
-  assign irq_event[`VMD_IRQ_ABORT_DONE] = abort_done;
-  assign irq_event[`VMD_IRQ_FATAL] = fatal_valid;
-  assign irq_status_next = (irq_status_reg & ~irq_clear) | irq_event;
-
-  always @(*) begin
-    irq_enable_next = irq_enable_reg;
-    if (write_fire && write_offset == `VMD_REG_IRQ_ENABLE) begin
-      irq_enable_next = write_merged[IRQ_W-1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status_reg <= {IRQ_W{1'b0}};
-      irq_enable_reg <= {IRQ_W{1'b0}};
-      irq_reg        <= 1'b0;
-    end else begin
-      irq_status_reg <= irq_status_next;
-      irq_enable_reg <= irq_enable_next;
-      irq_reg        <= |(irq_status_next & irq_enable_next);
-    end
-  end
-
-  assign irq = irq_reg;
-
-  // Last completion
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      last_tag_reg    <= 32'd0;
-      last_status_reg <= 17'd0;
-    end else if (cpl_event_valid) begin
-      last_tag_reg    <= cpl_event_tag;
-      last_status_reg <= {cpl_event_pivot_blocks != 32'd0, cpl_event_detail, cpl_event_status};
-    end
-  end
-
-  // Counters: a clear and an increment in one cycle leave the increment
-  wire [CNT_N-1:0] counter_clear = {CNT_N{write_cnt_clear}} & strobed_word[CNT_N-1:0];
-  wire [     31:0] counter_add                                                        [0:CNT_N-1];
-
-  assign counter_add[`VMD_CNT_JOBS] = {31'd0, cpl_event_valid};
-  assign counter_add[`VMD_CNT_DESC_INV] = {
-    31'd0, cpl_event_valid && cpl_event_status == `VMD_ST_DESC_INVALID
+  wire [PAGE_W-1:0] write_page = aw_addr_reg[ADDR_W-1:PAGE_SHIFT];
+  wire [ADDR_W-1:0] write_offset = page_offset(aw_addr_reg[PAGE_SHIFT-1:2]);
+  wire [14:0] attr_merged = {
+    w_strb_reg[1] ? w_data_reg[14:8] : axi_attr_reg[14:8],
+    w_strb_reg[0] ? w_data_reg[7:0] : axi_attr_reg[7:0]
   };
-  assign counter_add[`VMD_CNT_READ_ERR] = {
-    31'd0, cpl_event_valid && cpl_event_status == `VMD_ST_READ_ERROR
-  };
-  assign counter_add[`VMD_CNT_WRITE_ERR] = {
-    31'd0, cpl_event_valid && cpl_event_status == `VMD_ST_WRITE_ERROR
-  };
-  assign counter_add[`VMD_CNT_ABORTED] = {
-    31'd0, cpl_event_valid && cpl_event_status == `VMD_ST_ABORTED
-  };
-  assign counter_add[`VMD_CNT_PIVOT] = cpl_event_valid ? cpl_event_pivot_blocks : 32'd0;
-
-  genvar counter_index;
-  generate
-    for (
-        counter_index = 0; counter_index < CNT_N; counter_index = counter_index + 1
-    ) begin : gen_counter
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          counter_reg[counter_index] <= 32'd0;
-        end else if (counter_clear[counter_index]) begin
-          counter_reg[counter_index] <= counter_add[counter_index];
-        end else begin
-          counter_reg[counter_index] <= counter_reg[counter_index] + counter_add[counter_index];
-        end
-      end
-    end
-  endgenerate
 
   // Bus attributes
   always @(posedge clk) begin
     if (!rst_n) begin
       axi_attr_reg <= RESET_ATTR[14:0];
-    end else if (write_fire && write_offset == `VMD_REG_AXI_ATTR) begin
-      axi_attr_reg <= write_merged[14:0] & 15'h7F7F;
+    end else if (write_fire && write_page == {PAGE_W{1'b0}} &&
+                 write_offset == `VMD_REG_AXI_ATTR) begin
+      axi_attr_reg <= attr_merged & 15'h7F7F;
     end
   end
 
-  // Read channel: the value sampled is the one before a same-cycle write
+  // Read decode: the value sampled is the one before a same-cycle write
   wire read_fire = s_axil_arvalid & s_axil_arready;
-  wire [ADDR_W-1:0] read_offset = {s_axil_araddr[ADDR_W-1:2], 2'b00};
-  wire [DATA_W-1:0] status_word;
-  wire [DATA_W-1:0] read_value;
+  wire [PAGE_W-1:0] read_page = s_axil_araddr[ADDR_W-1:PAGE_SHIFT];
+  wire [ADDR_W-1:0] read_offset = page_offset(s_axil_araddr[PAGE_SHIFT-1:2]);
+  wire [CONTEXTS*DATA_W-1:0] page_read_data;
+  reg [DATA_W-1:0] global_value;
+  reg [DATA_W-1:0] page_value;
+  integer read_index;
 
-  assign status_word = {
-    fatal_index_reg, 10'd0, fatal_cause_reg, halted_reg, abort_done_reg, sched_busy, sched_idle
-  };
-
-  // Register image at an offset, before any write of this cycle
-  function [DATA_W-1:0] image;
-    input [ADDR_W-1:0] offset;
-    begin
-      case (offset)
-        `VMD_REG_ID:            image = `VMD_ID_VALUE;
-        `VMD_REG_VERSION:       image = `VMD_VERSION_VALUE;
-        `VMD_REG_CTRL:          image = {30'd0, abort_reg, enable_reg};
-        `VMD_REG_STATUS:        image = status_word;
-        `VMD_REG_DESC_BASE_LO:  image = {desc_base_reg[25:0], 6'd0};
-        `VMD_REG_DESC_BASE_HI:  image = desc_base_reg[BASE_KEEP-1:26];
-        `VMD_REG_DESC_SIZE:     image = {28'd0, desc_size_reg};
-        `VMD_REG_DESC_PROD:     image = {16'd0, desc_prod_reg & desc_mask};
-        `VMD_REG_DESC_CONS:     image = {16'd0, desc_cons_reg & desc_mask};
-        `VMD_REG_CPL_BASE_LO:   image = {cpl_base_reg[25:0], 6'd0};
-        `VMD_REG_CPL_BASE_HI:   image = cpl_base_reg[BASE_KEEP-1:26];
-        `VMD_REG_CPL_SIZE:      image = {28'd0, cpl_size_reg};
-        `VMD_REG_CPL_PROD:      image = {16'd0, cpl_prod_reg & cpl_mask};
-        `VMD_REG_CPL_CONS:      image = {16'd0, cpl_cons_reg & cpl_mask};
-        `VMD_REG_IRQ_STATUS:    image = {28'd0, irq_status_reg};
-        `VMD_REG_IRQ_ENABLE:    image = {28'd0, irq_enable_reg};
-        `VMD_REG_LAST_TAG:      image = last_tag_reg;
-        `VMD_REG_LAST_STATUS:   image = {15'd0, last_status_reg};
-        `VMD_REG_CNT_JOBS:      image = counter_reg[`VMD_CNT_JOBS];
-        `VMD_REG_CNT_DESC_INV:  image = counter_reg[`VMD_CNT_DESC_INV];
-        `VMD_REG_CNT_READ_ERR:  image = counter_reg[`VMD_CNT_READ_ERR];
-        `VMD_REG_CNT_WRITE_ERR: image = counter_reg[`VMD_CNT_WRITE_ERR];
-        `VMD_REG_CNT_ABORTED:   image = counter_reg[`VMD_CNT_ABORTED];
-        `VMD_REG_CNT_PIVOT:     image = counter_reg[`VMD_CNT_PIVOT];
-        `VMD_REG_AXI_ATTR:      image = {17'd0, axi_attr_reg};
-        default:                image = 32'd0;
+  always @(*) begin
+    global_value = 32'd0;
+    if (read_page == {PAGE_W{1'b0}}) begin
+      case (read_offset)
+        `VMD_REG_ID:       global_value = `VMD_ID_VALUE;
+        `VMD_REG_VERSION:  global_value = `VMD_VERSION_VALUE;
+        `VMD_REG_AXI_ATTR: global_value = {17'd0, axi_attr_reg};
+        default:           global_value = 32'd0;
       endcase
     end
-  endfunction
+  end
 
-  assign read_value = image(read_offset);
-  assign write_image = image(write_offset);
+  // Select the page; a page at or past CONTEXTS reads zero
+  always @(*) begin
+    page_value = 32'd0;
+    for (read_index = 0; read_index < CONTEXTS; read_index = read_index + 1) begin
+      if (read_page == read_index[PAGE_W-1:0]) begin
+        page_value = page_read_data[read_index*DATA_W+:DATA_W];
+      end
+    end
+  end
 
   // Take a read only into an empty response slot, so RREADY never reaches ARREADY
   assign s_axil_arready = ready_en_reg & ~r_valid_reg;
-  assign s_axil_rvalid = r_valid_reg;
-  assign s_axil_rdata = r_data_reg;
-  assign s_axil_rresp = r_resp_reg;
+  assign s_axil_rvalid  = r_valid_reg;
+  assign s_axil_rdata   = r_data_reg;
+  assign s_axil_rresp   = r_resp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -440,28 +235,73 @@ module vmd_regs (
     end else if (read_fire) begin
       r_valid_reg <= 1'b1;
       r_resp_reg  <= mapped(s_axil_araddr[ADDR_W-1:2]) ? `VMD_RESP_OKAY : `VMD_RESP_SLVERR;
-      r_data_reg  <= read_value;
+      r_data_reg  <= global_value | page_value;
     end else if (s_axil_rready) begin
       r_valid_reg <= 1'b0;
     end
   end
 
+  // Context pages
+  wire [CONTEXTS-1:0] page_write;
+
+  genvar context_index;
+  generate
+    for (
+        context_index = 0; context_index < CONTEXTS; context_index = context_index + 1
+    ) begin : gen_page
+      assign page_write[context_index] = write_fire && write_page == context_index;
+
+      vmd_regs_page #(
+          .SLICING(SLICING)
+      ) u_page (
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .write_valid           (page_write[context_index]),
+          .write_offset          (write_offset),
+          .write_data            (w_data_reg),
+          .write_strobe          (w_strb_reg),
+          .read_offset           (read_offset),
+          .read_data             (page_read_data[context_index*DATA_W+:DATA_W]),
+          .irq                   (irq[context_index]),
+          .ctrl_enable           (ctrl_enable[context_index]),
+          .ctrl_abort            (ctrl_abort[context_index]),
+          .desc_base             (desc_base[context_index*AXI_ADDR_W+:AXI_ADDR_W]),
+          .desc_size             (desc_size[context_index*LOG2_W+:LOG2_W]),
+          .desc_prod             (desc_prod[context_index*IDX_W+:IDX_W]),
+          .desc_cons             (desc_cons[context_index*IDX_W+:IDX_W]),
+          .cpl_base              (cpl_base[context_index*AXI_ADDR_W+:AXI_ADDR_W]),
+          .cpl_size              (cpl_size[context_index*LOG2_W+:LOG2_W]),
+          .cpl_prod              (cpl_prod[context_index*IDX_W+:IDX_W]),
+          .cpl_cons              (cpl_cons[context_index*IDX_W+:IDX_W]),
+          .slice_prbs            (slice_prbs[context_index*SLICE_W+:SLICE_W]),
+          .weight                (weight[context_index*WEIGHT_W+:WEIGHT_W]),
+          .sched_idle            (sched_idle[context_index]),
+          .sched_busy            (sched_busy[context_index]),
+          .desc_cons_inc         (desc_cons_inc[context_index]),
+          .cpl_event_valid       (cpl_event_valid[context_index]),
+          .cpl_event_tag         (cpl_event_tag),
+          .cpl_event_status      (cpl_event_status),
+          .cpl_event_detail      (cpl_event_detail),
+          .cpl_event_pivot_blocks(cpl_event_pivot_blocks),
+          .abort_done            (abort_done[context_index]),
+          .fatal_valid           (fatal_valid[context_index]),
+          .fatal_cause           (fatal_cause[context_index*FATAL_W+:FATAL_W]),
+          .fatal_index           (fatal_index[context_index*IDX_W+:IDX_W])
+      );
+    end
+  endgenerate
+
   // Inputs and bits that hold no state here
   wire unused_bits = &{
-    1'b0, s_axil_awprot, s_axil_arprot, s_axil_araddr[1:0], aw_addr_reg[1:0], strobed_word[31:6]
+    1'b0,
+    s_axil_awprot,
+    s_axil_arprot,
+    s_axil_araddr[1:0],
+    aw_addr_reg[1:0],
+    w_data_reg[31:15],
+    w_strb_reg[3:2]
   };
 
-  // Outputs to the scheduler
-  assign ctrl_enable = enable_reg;
-  assign ctrl_abort  = abort_reg;
-  assign desc_base   = {desc_base_reg, 6'd0};
-  assign desc_size   = desc_size_reg;
-  assign desc_prod   = desc_prod_reg & desc_mask;
-  assign desc_cons   = desc_cons_reg & desc_mask;
-  assign cpl_base    = {cpl_base_reg, 6'd0};
-  assign cpl_size    = cpl_size_reg;
-  assign cpl_prod    = cpl_prod_reg & cpl_mask;
-  assign cpl_cons    = cpl_cons_reg & cpl_mask;
-  assign axi_attr    = {17'd0, axi_attr_reg};
+  assign axi_attr = {17'd0, axi_attr_reg};
 
 endmodule

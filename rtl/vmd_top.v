@@ -103,6 +103,11 @@ module vmd_top #(
   wire [                `VMD_RING_IDX_W-1:0] cpl_prod;
   wire [                `VMD_RING_IDX_W-1:0] cpl_cons;
   wire [                               31:0] axi_attr;
+  // The scheduler serves one queue and does not slice yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          `VMD_CTX_SLICE_PRBS_W-1:0] slice_prbs;
+  wire [              `VMD_CTX_WEIGHT_W-1:0] weight;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                       sched_idle;
   wire                                       sched_busy;
   wire                                       desc_cons_inc;
@@ -386,7 +391,9 @@ module vmd_top #(
   assign m_axi_bready   = m_axi_bready_unit & rst_sync_n;
   assign irq            = irq_unit & rst_sync_n;
 
-  vmd_regs u_regs (
+  vmd_regs #(
+      .CONTEXTS(1)
+  ) u_regs (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .s_axil_awaddr         (s_axil_awaddr),
@@ -419,6 +426,8 @@ module vmd_top #(
       .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod),
       .cpl_cons              (cpl_cons),
+      .slice_prbs            (slice_prbs),
+      .weight                (weight),
       .axi_attr              (axi_attr),
       .sched_idle            (sched_idle),
       .sched_busy            (sched_busy),

@@ -96,7 +96,9 @@ module tb_job_sched;
   logic cpl_done_valid, cpl_done_err;
   logic abort, rd_quiet, seq_quiet, dem_quiet, wr_quiet, flush;
 
-  vmd_regs u_regs (
+  vmd_regs #(
+      .CONTEXTS(1)
+  ) u_regs (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .s_axil_awaddr         (s_axil_awaddr),
@@ -129,6 +131,8 @@ module tb_job_sched;
       .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod),
       .cpl_cons              (cpl_cons),
+      .slice_prbs            (),
+      .weight                (),
       .axi_attr              (axi_attr),
       .sched_idle            (sched_idle),
       .sched_busy            (sched_busy),
@@ -862,7 +866,8 @@ module tb_job_sched;
     if (rst_n && cpl_killed && fatal_valid && fatal_cause == `VMD_FATAL_CPL_WRITE &&
         cycle - cpl_err_cycle > 2)
       fail($sformatf("halt %0d cycles after the failed record write", cycle - cpl_err_cycle));
-    if (rst_n && cpl_killed && cycle - cpl_err_cycle == 3 && !u_regs.halted_reg)
+    if (rst_n && cpl_killed && cycle - cpl_err_cycle == 3 &&
+        !u_regs.gen_page[0].u_page.halted_reg)
       fail("not halted two cycles after the failed record write");
   end
 
