@@ -1,4 +1,4 @@
-// Checker binding for the register file
+// Checker bindings for the register file
 
 bind vmd_regs vmd_axil_checker u_axil_checker (
     .clk    (clk),
@@ -22,4 +22,67 @@ bind vmd_regs vmd_axil_checker u_axil_checker (
     .rresp  (s_axil_rresp),
     .rvalid (s_axil_rvalid),
     .rready (s_axil_rready)
+);
+
+bind vmd_regs vmd_regs_checker #(
+    .CONTEXTS(CONTEXTS)
+) u_regs_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .write_fire     (write_fire),
+    .aw_addr        (aw_addr_reg),
+    .page_write     (page_write),
+    .bvalid         (s_axil_bvalid),
+    .bready         (s_axil_bready),
+    .bresp          (s_axil_bresp),
+    .arvalid        (s_axil_arvalid),
+    .arready        (s_axil_arready),
+    .araddr         (s_axil_araddr),
+    .rvalid         (s_axil_rvalid),
+    .rresp          (s_axil_rresp),
+    .rdata          (s_axil_rdata),
+    .irq            (irq),
+    .cpl_event_valid(cpl_event_valid)
+);
+
+bind vmd_regs_page vmd_regs_page_checker u_page_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .write_valid           (write_valid),
+    .write_offset          (write_offset),
+    .write_data            (write_data),
+    .write_strobe          (write_strobe),
+    .irq                   (irq),
+    .ctrl_enable           (ctrl_enable),
+    .ctrl_abort            (ctrl_abort),
+    .desc_base             (desc_base),
+    .desc_size             (desc_size),
+    .desc_prod             (desc_prod),
+    .desc_cons             (desc_cons),
+    .cpl_base              (cpl_base),
+    .cpl_size              (cpl_size),
+    .cpl_prod              (cpl_prod),
+    .cpl_cons              (cpl_cons),
+    .slice_prbs            (slice_prbs),
+    .weight                (weight),
+    .sched_busy            (sched_busy),
+    .desc_cons_inc         (desc_cons_inc),
+    .cpl_event_valid       (cpl_event_valid),
+    .cpl_event_tag         (cpl_event_tag),
+    .cpl_event_status      (cpl_event_status),
+    .cpl_event_detail      (cpl_event_detail),
+    .cpl_event_pivot_blocks(cpl_event_pivot_blocks),
+    .abort_done            (abort_done),
+    .fatal_valid           (fatal_valid),
+    .fatal_cause           (fatal_cause),
+    .fatal_index           (fatal_index),
+    .abort_done_reg        (abort_done_reg),
+    .halted_reg            (halted_reg),
+    .fatal_cause_reg       (fatal_cause_reg),
+    .fatal_index_reg       (fatal_index_reg),
+    .irq_status_reg        (irq_status_reg),
+    .irq_enable_reg        (irq_enable_reg),
+    .last_tag_reg          (last_tag_reg),
+    .last_status_reg       (last_status_reg),
+    .jobs_count            (counter_reg[`VMD_CNT_JOBS])
 );
