@@ -1130,6 +1130,9 @@ tag, status, detail and pivot count (the registers then advance CPL_PROD,
 update LAST_TAG, LAST_STATUS and the counters, and raise the interrupt
 bits), and reports ``abort_done``, ``fatal_valid`` with ``fatal_cause``
 and ``fatal_index``, and ``sched_idle`` and ``sched_busy`` for STATUS.
+Each of these ports is a vector with one field per context (see Register
+pages), and ``vmd_top`` builds the register file with one context until
+the scheduler serves several.
 
 Inside the scheduler, ``vmd_job_fetch`` fetches descriptors, runs
 ``vmd_desc_check`` and stores the job table, one ``vmd_job_slot`` per
@@ -1609,26 +1612,49 @@ desc_req_slot      sched>rd   Context of the descriptor fetch
 Register pages
 ~~~~~~~~~~~~~~
 
-``vmd_regs`` decodes the page from address bits 11:8 and the register from
-bits 7:2. Page ``c`` below CONTEXTS holds context ``c``'s copy of every
-per-context register, and ID, VERSION and AXI_ATTR decode in page 0 only.
-The slave's handshake, its one write and one read at a time and its
-registered readies are unchanged. The read image is a mux over the pages
-of the mux over the offsets, both ahead of the read data register, as the
-offset mux is today. Each context has about 470 flop bits, so four
-contexts hold about 1,900.
+``vmd_regs`` keeps the AXI4-Lite slave, the page decode, AXI_ATTR and the
+read multiplexer, and instantiates ``vmd_regs_page`` once per context.
+The page module holds one context's registers, its ring and interrupt
+logic and its own image multiplexer. The slave decodes the page from
+address bits 11:8 and the register from bits 7:2. Page ``c`` below
+CONTEXTS holds context ``c``'s copy of every per-context register, and ID,
+VERSION and AXI_ATTR decode in page 0 only. The slave's handshake, its one
+write and one read at a time and its registered readies are unchanged.
 
-The ports to the scheduler become vectors of CONTEXTS fields, context
-``c`` at index ``c``: ``ctrl_enable``, ``ctrl_abort``, ``desc_base``,
+A write is applied in the cycle in which both its address and its data are
+held and the B slot is free, as before. The slave then raises one bit of
+``page_write`` (the page of the address, none for a page at or past
+CONTEXTS) and gives every page the offset with its page field cleared,
+the data and the strobes. Each page merges the strobes into its own image
+of the addressed register. A read multiplexes each page's image at the
+read offset, then selects the page and ORs in the global registers of
+page 0, ahead of the read data register. The response is SLVERR for every
+offset that the interface lists as unmapped, and its data is zero. Each
+context has 473 flop bits, so four contexts hold 1,892 and the slave 104
+more.
+
+The ports to the scheduler are vectors of CONTEXTS fields, context ``c``
+at index ``c``: ``ctrl_enable``, ``ctrl_abort``, ``desc_base``,
 ``desc_size``, ``desc_prod``, ``desc_cons``, ``cpl_base``, ``cpl_size``,
 ``cpl_prod``, ``cpl_cons``, ``slice_prbs`` (9 bits) and ``weight`` (4
 bits) towards the scheduler, and ``sched_idle``, ``sched_busy``,
 ``desc_cons_inc``, ``cpl_event_valid``, ``abort_done``, ``fatal_valid``,
-``fatal_cause`` and ``fatal_index`` back. The payload of a record event
-(``cpl_event_tag``, ``_status``, ``_detail``, ``_pivot_blocks``) stays
-shared, because one record is written at a time. Two contexts can halt in
-one cycle, so the fatal cause and index are per context. ``irq[c]`` is the
-registered OR of context ``c``'s enabled causes, as ``irq`` is today.
+``fatal_cause`` and ``fatal_index`` back. A multi-bit field of context
+``c`` sits at ``[c*W +: W]`` for its width W. ``axi_attr`` stays one
+field. The payload of a record event (``cpl_event_tag``, ``_status``,
+``_detail``, ``_pivot_blocks``) stays shared, because one record is
+written at a time, and the scheduler must raise at most one bit of
+``cpl_event_valid`` in a cycle. Two contexts can halt in one cycle, so the
+fatal cause and index are per context. ``irq[c]`` is the registered OR of
+context ``c``'s enabled causes, as ``irq`` is today. No port of
+``vmd_regs`` reaches an output without a flop.
+
+``vmd_regs`` also builds with CONTEXTS = 1, which gives the register map
+of interface version 1.0: one page, no SLICE_PRBS or WEIGHT (offsets
+0x068 and 0x06C answer SLVERR), ``slice_prbs`` held at 0 and ``weight``
+at 1. ``vmd_top`` uses it that way until the scheduler serves several
+contexts, with context 0's vectors wired to the scheduler's scalars. The
+page checker and the unit testbench run both sizes.
 
 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~
@@ -2094,3 +2120,22 @@ replayed (``a_done_not_replayed``). The sequencer checker adds
 ``a_cancel_no_group``, and the write engine checker holds that no burst of
 an entry is loaded while its ``job_cancel`` is high
 (``a_cancel_no_burst``).
+
+``vmd_regs_page_checker`` is bound into every page. It holds that
+``irq`` is the OR of the page's enabled causes (``a_irq_line``), that
+ENABLE and ABORT rise only by a CTRL write to the page
+(``a_enable_by_write``, ``a_abort_by_write``) and ABORT never with ENABLE
+(``a_abort_without_enable``), that the page's own events land in the next
+cycle whatever the write of that edge (``a_abort_done_lands``,
+``a_fatal_lands``, ``a_record_lands``, ``a_record_counted``,
+``a_record_advances``), that a cause falls only by an IRQ_STATUS write
+(``a_cause_cleared_by_write``), that ring bases and sizes hold while the
+context is enabled or busy (``a_ring_locked``), that a page without a
+write or an event keeps every register (``a_page_quiet``), and that
+``weight`` is never 0 (``a_weight_nonzero``). ``vmd_regs_checker`` holds
+that a write reaches exactly the page it addresses (``a_one_page``), that
+the responses and read data of unmapped offsets follow the interface
+(``a_write_resp``, ``a_read_resp``, ``a_unmapped_read_zero``), that every
+``irq`` line is low in and right after reset
+(``a_irq_quiet_after_reset``) and that at most one record event comes
+in a cycle (``a_one_record``).

@@ -509,13 +509,68 @@ top_throughput, which checks that one context at SLICE_PRBS 0 keeps the
 slot figures of release 1.0. The scheduler's unit testbench gains
 job_sched_ctx_turns (the pick order against a model of the turn rule at
 every WEIGHT), job_sched_ctx_reserve (fetches held by small completion
-rings), job_sched_ctx_cancel and job_sched_ctx_replay, and the register
-unit's testbench gains regs_pages. The scheduler proof job_sched_ctx_order
+rings), job_sched_ctx_cancel and job_sched_ctx_replay. The scheduler proof job_sched_ctx_order
 (BMC) runs two contexts of two jobs each with one-block slices: every
 fetched job gets exactly one record, in order within its context, and a
 full completion ring of one context does not stop the records of the
 other. job_sched_ctx_reach covers both contexts completing, an abort with
 a replay and a cancelled slice.
+
+Register pages
+~~~~~~~~~~~~~~
+
+The register file's part of the contexts exists and is tested in its unit
+testbench (``dv/units/regs``). One script builds the testbench twice, with
+one context (the map of interface version 1.0) and with four
+(``run_regs.py --contexts 4``). Its model of the pages is written from the
+register tables of the interface. In every mode it checks every read and
+every response, and in every cycle every output to the scheduler and
+every ``irq`` line. The scheduler side is driven per context, with at
+most one record event in a cycle.
+
+=================== ======== =========================================================
+Test                Contexts Checks
+=================== ======== =========================================================
+regs_random         1        Random accesses with strobes against the model, unmapped
+                             offsets, events of the scheduler side, eight resets in
+                             mid-traffic and every channel's transfer in the first
+                             cycle after each, on 8 seeds
+regs_pages          4        A read of page 3's STATUS in the first cycle after reset;
+                             every word of the 4 KB space at reset (value, OKAY or
+                             SLVERR); per page the access type of every register with
+                             strobes, SIZE and WEIGHT writes of 0 ignored, ID,
+                             VERSION, AXI_ATTR and offsets 0x070 to 0x0FC unmapped
+                             outside their place; ENABLE and BUSY locking the ring
+                             registers of their own context only; abort of each
+                             context while the others stay enabled; each ``irq``
+                             line against its page's causes and enables; two
+                             contexts halting in one cycle; 40 records and
+                             descriptor counts spread over the contexts, counters,
+                             LAST_TAG and LAST_STATUS per page, CNT_CLEAR of one
+                             page; page 0 unchanged by writes and events of the
+                             others; a reset with a write, a read and events in
+                             flight, then the reset sweep again
+regs_pages_random   4        regs_random across pages 0 to 15, page 0 half of the
+                             time, on 8 seeds
+=================== ======== =========================================================
+
+In the run of this branch every test passed. regs_pages checked 2,677
+reads and 547 writes. regs_pages_random checked 251,159 reads and 261,633
+writes over its 8 seeds, and each seed reached every collision that
+regs_random counts (at least 24 counter clears against an increment and
+35 W1C writes against an event) and, with several contexts, WEIGHT
+writes of 0, global offsets outside page 0, two contexts halting in one
+cycle and events of one context beside a write to another. The bound
+checkers ``vmd_regs_checker`` and ``vmd_regs_page_checker`` (see the
+microarchitecture) ran in every one of these runs. Four faults planted by
+hand in a copy of the RTL (writes reaching two pages, a WEIGHT write of 0
+taken, the ``irq`` lines swapped between contexts, ID, VERSION and
+AXI_ATTR mapped in every page) each made regs_pages and
+regs_pages_random fail. The lint, slang and elaboration of ``vmd_regs``
+at four contexts run in the ``lint`` and ``elab`` suites
+(``lint-verilator-regs``, ``lint-slang-regs``, ``elab-regs``), and
+``regs_comb_paths`` elaborates it at four contexts. top_ctx_regs waits
+for a top level of four contexts.
 
 Cover points
 ------------
