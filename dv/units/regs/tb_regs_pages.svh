@@ -1,7 +1,4 @@
 // Directed tests of the register pages
-//
-// Included in tb_regs. Every access also passes through the model check of the
-// testbench; the values below are typed in from the register table.
 
 localparam logic [1:0] OKAY = `VMD_RESP_OKAY;
 localparam logic [1:0] SLVERR = `VMD_RESP_SLVERR;
