@@ -1,39 +1,40 @@
-// Completion records in descriptor order
+// Completion records, in order within a context and in turn across contexts
 
 `include "vmd_defs.vh"
 
-module vmd_job_cpl (
+module vmd_job_cpl #(
+    parameter CONTEXTS = 1,
+    parameter CTX_W    = (CONTEXTS > 2) ? 2 : 1
+) (
     input wire clk,
     input wire rst_n,
 
-    // Completion ring
-    input wire [ `VMD_AXI_ADDR_W-1:0] cpl_base,
-    input wire [`VMD_RING_LOG2_W-1:0] cpl_size,
-    input wire [ `VMD_RING_IDX_W-1:0] cpl_prod,
-    input wire [ `VMD_RING_IDX_W-1:0] cpl_cons,
+    // Completion rings
+    input wire [ CONTEXTS*`VMD_AXI_ADDR_W-1:0] cpl_base,
+    input wire [CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_prod,
 
-    // Table head, muxed by head_ptr
-    output wire [    `VMD_SLOT_W-1:0] head_ptr,
-    input  wire                       head_ready,
+    // Records at each context's write sequence bit
+    input  wire [CONTEXTS-1:0] record_ready,
+    input  wire [CONTEXTS-1:0] kill,
+    input  wire [CONTEXTS-1:0] ctx_busy,
+    input  wire [CONTEXTS-1:0] fetch_seq,
+    output wire [CONTEXTS-1:0] write_seq,
+
+    // Selected record, muxed by head_ctx and head_seq
+    output wire [          CTX_W-1:0] head_ctx,
+    output wire                       head_seq,
     input  wire [               31:0] head_tag,
     input  wire                       head_invalid,
     input  wire [   `VMD_FIELD_W-1:0] head_field,
-    input  wire                       head_read_failed,
-    input  wire [                3:0] head_read_detail,
-    input  wire [`VMD_AXI_ADDR_W-1:0] head_read_addr,
-    input  wire                       head_write_failed,
-    input  wire [                1:0] head_write_resp,
-    input  wire [`VMD_AXI_ADDR_W-1:0] head_write_addr,
+    input  wire                       head_failed,
+    input  wire                       head_failed_write,
+    input  wire [                3:0] head_failed_detail,
+    input  wire [`VMD_AXI_ADDR_W-1:0] head_failed_addr,
     input  wire                       head_aborted,
     input  wire [               31:0] head_llr_bytes,
     input  wire [               31:0] head_pivots,
     input  wire [               31:0] head_cycles,
     input  wire [`VMD_RING_IDX_W-1:0] head_index,
-
-    // Halt and purge
-    input wire                   kill,
-    input wire                   purge,
-    input wire [`VMD_SLOT_W-1:0] alloc_ptr,
 
     // Record write port
     output wire                       cpl_valid,
@@ -44,23 +45,23 @@ module vmd_job_cpl (
     input  wire                       cpl_done_err,
 
     // Written records
-    output wire                       cpl_retire,
-    output wire                       cpl_failed,
+    output wire [       CONTEXTS-1:0] cpl_failed,
     output wire [`VMD_RING_IDX_W-1:0] cpl_failed_index,
     output wire                       cpl_idle,
     output wire [                2:0] cpl_state,
-    output wire                       event_valid,
+    output wire [       CONTEXTS-1:0] event_valid,
+    output wire                       event_seq,
     output wire [               31:0] event_tag,
     output wire [  `VMD_STATUS_W-1:0] event_status,
     output wire [   `VMD_FIELD_W-1:0] event_detail,
     output wire [               31:0] event_pivot_blocks
 );
 
-  localparam SLOTS = `VMD_SLOTS;
-  localparam SLOT_W = `VMD_SLOT_W;
   localparam BEAT_W = `VMD_AXI_DATA_W;
   localparam ADDR_W = `VMD_AXI_ADDR_W;
   localparam IDX_W = `VMD_RING_IDX_W;
+  localparam [CTX_W:0] CTX_COUNT = CONTEXTS[CTX_W:0];
+  localparam [CTX_W-1:0] LAST_CTX = CTX_COUNT[CTX_W-1:0] - 1'b1;
 
   // Completion states
   localparam [2:0] CPL_IDLE = 3'd0;
@@ -71,11 +72,13 @@ module vmd_job_cpl (
   localparam [2:0] CPL_RESP = 3'd5;
 
   reg [2:0] cpl_state_reg;
-  reg [SLOT_W-1:0] head_ptr_reg;
+  reg [CTX_W-1:0] head_ctx_reg;
+  reg head_seq_reg;
+  reg [CTX_W-1:0] last_ctx_reg;
+  reg [CONTEXTS-1:0] write_seq_reg;
   reg [32:0] cpl_addr_lo_reg;
   reg [ADDR_W-1:0] cpl_addr_reg;
   reg cpl_valid_reg;
-  reg cpl_full_reg;
   reg [31:0] rec_tag_reg;
   reg [`VMD_STATUS_W-1:0] rec_status_reg;
   reg [`VMD_FIELD_W-1:0] rec_detail_reg;
@@ -87,18 +90,27 @@ module vmd_job_cpl (
   reg [IDX_W-1:0] rec_cpl_index_reg;
   reg event_valid_reg;
 
-  wire [IDX_W-1:0] cpl_mask = ~({IDX_W{1'b1}} << cpl_size);
-  wire cpl_start = cpl_state_reg == CPL_IDLE && !kill && head_ready;
+  wire retire = cpl_state_reg == CPL_RESP && cpl_done_valid;
 
-  assign cpl_retire = cpl_state_reg == CPL_RESP && cpl_done_valid;
-  assign cpl_failed = cpl_retire && cpl_done_err;
+  // Take the first ready context after the one written last
+  wire [CONTEXTS-1:0] candidates = record_ready & ~kill;
+  reg [CTX_W-1:0] next_ctx;
+  reg found;
+  integer step;
+  reg [CTX_W:0] probe;
 
-  // Track a full completion ring one cycle behind the indices
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cpl_full_reg <= 1'b1;
-    end else begin
-      cpl_full_reg <= ((cpl_prod + 1'b1) & cpl_mask) == cpl_cons;
+  always @(*) begin
+    next_ctx = last_ctx_reg;
+    found    = 1'b0;
+    for (step = 1; step <= CONTEXTS; step = step + 1) begin
+      probe = {1'b0, last_ctx_reg} + step[CTX_W:0];
+      if (probe >= CTX_COUNT) begin
+        probe = probe - CTX_COUNT;
+      end
+      if (!found && candidates[probe[CTX_W-1:0]]) begin
+        found    = 1'b1;
+        next_ctx = probe[CTX_W-1:0];
+      end
     end
   end
 
@@ -106,14 +118,18 @@ module vmd_job_cpl (
     if (!rst_n) begin
       cpl_state_reg   <= CPL_IDLE;
       cpl_valid_reg   <= 1'b0;
-      head_ptr_reg    <= {SLOT_W{1'b0}};
+      head_ctx_reg    <= {CTX_W{1'b0}};
+      head_seq_reg    <= 1'b0;
+      last_ctx_reg    <= LAST_CTX;
       event_valid_reg <= 1'b0;
     end else begin
-      event_valid_reg <= cpl_retire && !cpl_done_err;
+      event_valid_reg <= retire && !cpl_done_err;
       case (cpl_state_reg)
         CPL_IDLE: begin
-          if (cpl_start) begin
+          if (found) begin
             cpl_state_reg <= CPL_BUILD;
+            head_ctx_reg  <= next_ctx;
+            head_seq_reg  <= write_seq_reg[next_ctx];
           end
         end
         CPL_BUILD: begin
@@ -122,11 +138,10 @@ module vmd_job_cpl (
         CPL_ADDR_HI: begin
           cpl_state_reg <= CPL_SPACE;
         end
+        // The entry was reserved at the fetch, so the record never waits for space
         CPL_SPACE: begin
-          if (!cpl_full_reg) begin
-            cpl_state_reg <= CPL_REQ;
-            cpl_valid_reg <= 1'b1;
-          end
+          cpl_state_reg <= CPL_REQ;
+          cpl_valid_reg <= 1'b1;
         end
         CPL_REQ: begin
           if (cpl_ready) begin
@@ -137,24 +152,39 @@ module vmd_job_cpl (
         CPL_RESP: begin
           if (cpl_done_valid) begin
             cpl_state_reg <= CPL_IDLE;
-            head_ptr_reg  <= (head_ptr_reg == SLOTS - 1) ? {SLOT_W{1'b0}} : head_ptr_reg + 1'b1;
+            last_ctx_reg  <= head_ctx_reg;
           end
         end
         default: cpl_state_reg <= CPL_IDLE;
       endcase
-
-      // Purge empties the whole table, so the head restarts at the next allocation
-      if (purge) begin
-        head_ptr_reg <= alloc_ptr;
-      end
     end
   end
 
-  // Resolve the head job's status and build its record
+  // Toggle the write sequence bit per record, and follow the fetch bit once a context is empty
+  genvar ctx_g;
+  generate
+    for (ctx_g = 0; ctx_g < CONTEXTS; ctx_g = ctx_g + 1) begin : gen_seq
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_seq_reg[ctx_g] <= 1'b0;
+        end else if (retire && head_ctx_reg == ctx_g) begin
+          write_seq_reg[ctx_g] <= !write_seq_reg[ctx_g];
+        end else if (!ctx_busy[ctx_g]) begin
+          write_seq_reg[ctx_g] <= fetch_seq[ctx_g];
+        end
+      end
+
+      assign event_valid[ctx_g] = event_valid_reg && head_ctx_reg == ctx_g;
+      assign cpl_failed[ctx_g] = retire && cpl_done_err && head_ctx_reg == ctx_g;
+    end
+  endgenerate
+
+  // Resolve the record's status and build it
   always @(posedge clk) begin
     if (cpl_state_reg == CPL_BUILD) begin
-      cpl_addr_lo_reg   <= {1'b0, cpl_base[31:0]} + {11'd0, cpl_prod, 6'd0};
-      rec_cpl_index_reg <= cpl_prod;
+      cpl_addr_lo_reg <= {1'b0, cpl_base[ADDR_W*head_ctx_reg+:32]} +
+          {11'd0, cpl_prod[IDX_W*head_ctx_reg+:IDX_W], 6'd0};
+      rec_cpl_index_reg <= cpl_prod[IDX_W*head_ctx_reg+:IDX_W];
       rec_tag_reg       <= head_tag;
       rec_pivots_reg    <= head_pivots;
       rec_index_reg     <= head_index;
@@ -163,14 +193,10 @@ module vmd_job_cpl (
         rec_status_reg <= `VMD_ST_DESC_INVALID;
         rec_detail_reg <= head_field;
         rec_addr_reg   <= {ADDR_W{1'b0}};
-      end else if (head_read_failed) begin
-        rec_status_reg <= `VMD_ST_READ_ERROR;
-        rec_detail_reg <= {4'd0, head_read_detail};
-        rec_addr_reg   <= head_read_addr;
-      end else if (head_write_failed) begin
-        rec_status_reg <= `VMD_ST_WRITE_ERROR;
-        rec_detail_reg <= {4'd0, `VMD_STREAM_WRITE, head_write_resp};
-        rec_addr_reg   <= head_write_addr;
+      end else if (head_failed) begin
+        rec_status_reg <= head_failed_write ? `VMD_ST_WRITE_ERROR : `VMD_ST_READ_ERROR;
+        rec_detail_reg <= {4'd0, head_failed_detail};
+        rec_addr_reg   <= head_failed_addr;
       end else if (head_aborted) begin
         rec_status_reg <= `VMD_ST_ABORTED;
         rec_detail_reg <= {`VMD_FIELD_W{1'b0}};
@@ -182,11 +208,12 @@ module vmd_job_cpl (
       end
     end
     if (cpl_state_reg == CPL_ADDR_HI) begin
-      cpl_addr_reg <= {cpl_base[ADDR_W-1:32] + cpl_addr_lo_reg[32], cpl_addr_lo_reg[31:0]};
+      cpl_addr_reg <= {cpl_base[ADDR_W*head_ctx_reg+32+:32] + cpl_addr_lo_reg[32],
+                       cpl_addr_lo_reg[31:0]};
     end
 
     // Take the cycle count as the record issues; a job that wrote no data counts until here
-    if (cpl_state_reg == CPL_SPACE && !cpl_full_reg) begin
+    if (cpl_state_reg == CPL_SPACE) begin
       rec_cycles_reg <= head_cycles;
     end
   end
@@ -210,11 +237,13 @@ module vmd_job_cpl (
   assign cpl_addr = cpl_addr_reg;
   assign cpl_data = record;
 
-  assign head_ptr = head_ptr_reg;
+  assign write_seq = write_seq_reg;
+  assign head_ctx = head_ctx_reg;
+  assign head_seq = head_seq_reg;
   assign cpl_failed_index = rec_cpl_index_reg;
   assign cpl_idle = cpl_state_reg == CPL_IDLE;
   assign cpl_state = cpl_state_reg;
-  assign event_valid = event_valid_reg;
+  assign event_seq = head_seq_reg;
   assign event_tag = rec_tag_reg;
   assign event_status = rec_status_reg;
   assign event_detail = rec_detail_reg;

@@ -1,30 +1,42 @@
-// Descriptor fetch and job table storage
+// Descriptor fetch and context store state
 
 `include "vmd_defs.vh"
 
 module vmd_job_fetch #(
-    parameter [4:0] FEATURES = 5'b00000
+    parameter [4:0] FEATURES = 5'b00000,
+    parameter       CONTEXTS = 1,
+    parameter       CTX_W    = (CONTEXTS > 2) ? 2 : 1
 ) (
     input wire clk,
     input wire rst_n,
 
     // Register file
-    input wire                       ctrl_enable,
-    input wire                       ctrl_abort,
-    input wire [`VMD_AXI_ADDR_W-1:0] desc_base,
-    input wire [`VMD_RING_IDX_W-1:0] desc_prod,
-    input wire [`VMD_RING_IDX_W-1:0] desc_cons,
+    input wire [                 CONTEXTS-1:0] ctrl_enable,
+    input wire [CONTEXTS*`VMD_AXI_ADDR_W-1:0] desc_base,
+    input wire [CONTEXTS*`VMD_RING_IDX_W-1:0] desc_prod,
+    input wire [CONTEXTS*`VMD_RING_IDX_W-1:0] desc_cons,
+    input wire [                CONTEXTS*9-1:0] slice_prbs,
 
     // Scheduler state
-    input wire                  abort_level,
-    input wire                  abort_idle,
-    input wire                  flush,
-    input wire                  fatal_valid,
-    input wire                  fatal_desc_fire,
-    input wire                  cpl_failed,
-    input wire                  fetch_hint,
-    input wire [`VMD_SLOTS-1:0] slot_free,
-    input wire [`VMD_SLOTS-1:0] slot_live,
+    input wire [CONTEXTS-1:0] ctx_stop,
+    input wire [CONTEXTS-1:0] ctx_halt,
+    input wire [CONTEXTS-1:0] cpl_failed,
+    input wire [CONTEXTS-1:0] fatal_desc_fire,
+    input wire                drain_idle,
+    input wire                drain_level,
+    input wire                flush,
+    input wire [CONTEXTS-1:0] record_free,
+    input wire [CONTEXTS-1:0] cpl_space,
+    input wire [CONTEXTS-1:0] gate_open,
+    input wire [CONTEXTS-1:0] ctx_live,
+    input wire [CONTEXTS-1:0] copy_ctx,
+    input wire [CONTEXTS-1:0] store_clear,
+
+    // Slices taken from the store
+    input wire                   pick_commit,
+    input wire [     CTX_W-1:0] pick_ctx,
+    input wire [           8:0] pick_prbs,
+    input wire                   pick_last,
 
     // Descriptor read port
     output wire                       desc_req_valid,
@@ -35,39 +47,44 @@ module vmd_job_fetch #(
     input  wire                       desc_beat_valid,
     input  wire [`VMD_AXI_DATA_W-1:0] desc_beat_data,
     input  wire                       desc_beat_err,
-    output wire                       desc_cons_inc,
+    output wire [       CONTEXTS-1:0] desc_cons_inc,
 
-    // Job table
-    output wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    // Store writes
+    output wire        beat_write,
+    output wire [ 2:0] beat_index,
 
-    // Fetch events for the slots
+    // Store state per context
+    output wire [ CONTEXTS*2-1:0] store_state,
+    output wire [   CONTEXTS-1:0] store_seq,
+    output wire [ CONTEXTS*9-1:0] store_next_first,
+    output wire [ CONTEXTS*9-1:0] store_left,
+    output wire [CONTEXTS*10-1:0] store_slice_len,
+    output wire [   CONTEXTS-1:0] fetch_seq,
+
+    // Fetch events, all of the fetch context
     output wire                    fetch_alloc,
-    output wire [ `VMD_SLOT_W-1:0] alloc_ptr,
-    output wire [ `VMD_SLOT_W-1:0] fetch_slot,
+    output wire [     CTX_W-1:0] fetch_ctx,
+    output wire                    fetch_rec_seq,
     output wire                    fetch_requesting,
-    output wire                    fetch_cancel,
-    output wire                    beat_failed,
-    output wire                    fetch_drop,
+    output wire                    fetch_release,
+    output wire                    fetch_tag_valid,
     output wire                    check_finish,
     output wire [`VMD_FIELD_W-1:0] check_field,
-    output wire [             2:0] fetch_state,
     output wire                    fetch_idle,
     output wire                    fetch_settled,
 
     // Descriptor read halt
-    output wire                       stop_pending,
-    output wire [`VMD_RING_IDX_W-1:0] stop_index
+    output wire [                 CONTEXTS-1:0] stop_pending,
+    output wire [CONTEXTS*`VMD_RING_IDX_W-1:0] stop_index
 );
 
-  localparam SLOTS = `VMD_SLOTS;
-  localparam SLOT_W = `VMD_SLOT_W;
-  localparam DESC_W = `VMD_DESC_W;
-  localparam BEAT_W = `VMD_AXI_DATA_W;
   localparam ADDR_W = `VMD_AXI_ADDR_W;
   localparam IDX_W = `VMD_RING_IDX_W;
   localparam BEATS = `VMD_DESC_BEATS;
   localparam integer LAST_BEAT_INDEX = BEATS - 1;
   localparam [2:0] LAST_BEAT = LAST_BEAT_INDEX[2:0];
+  localparam [CTX_W:0] CTX_COUNT = CONTEXTS[CTX_W:0];
+  localparam [CTX_W-1:0] LAST_CTX = CTX_COUNT[CTX_W-1:0] - 1'b1;
 
   // Fetch states
   localparam [2:0] FETCH_IDLE = 3'd0;
@@ -77,13 +94,16 @@ module vmd_job_fetch #(
   localparam [2:0] FETCH_BEATS = 3'd4;
   localparam [2:0] FETCH_CHECK = 3'd5;
 
+  // Store states
+  localparam [1:0] STORE_EMPTY = 2'd0;
+  localparam [1:0] STORE_FETCH = 2'd1;
+  localparam [1:0] STORE_CHECK = 2'd2;
+  localparam [1:0] STORE_HOLD = 2'd3;
+
   reg [2:0] fetch_state_reg;
-  reg [SLOT_W-1:0] alloc_ptr_reg;
-  reg hint_ok_reg;
-  reg stop_reg;
-  reg stop_reported_reg;
-  reg [IDX_W-1:0] stop_index_reg;
-  reg [SLOT_W-1:0] fetch_slot_reg;
+  reg [CTX_W-1:0] fetch_ctx_reg;
+  reg [CTX_W-1:0] last_ctx_reg;
+  reg fetch_rec_seq_reg;
   reg [IDX_W-1:0] fetch_index_reg;
   reg [32:0] fetch_addr_lo_reg;
   reg [ADDR_W-1:0] fetch_addr_reg;
@@ -91,23 +111,70 @@ module vmd_job_fetch #(
   reg [2:0] beat_count_reg;
   reg beat_err_reg;
   reg cons_inc_reg;
+  reg [8:0] slice_prbs_reg;
+  reg [CONTEXTS-1:0] may_fetch_reg;
+  reg [CONTEXTS-1:0] gate_reg;
+  reg [CONTEXTS-1:0] stop_reg;
+  reg [CONTEXTS-1:0] stop_reported_reg;
+  reg [CONTEXTS-1:0] fetch_seq_reg;
 
-  // A halt reported this cycle clears ENABLE only at its end
-  wire fetch_allowed = ctrl_enable && !ctrl_abort && abort_idle && !stop_reg && !fatal_valid &&
-                       hint_ok_reg && desc_prod != desc_cons && slot_free[alloc_ptr_reg];
   wire check_done;
+  wire fetch_stopped = ctx_stop[fetch_ctx_reg] || drain_level;
   wire beat_take = fetch_state_reg == FETCH_BEATS && desc_beat_valid && !flush;
   wire beat_final = beat_take && beat_count_reg == LAST_BEAT;
   wire beat_passed = beat_final && !(beat_err_reg || desc_beat_err);
-
-  assign fetch_alloc = fetch_state_reg == FETCH_IDLE && fetch_allowed;
-  assign fetch_cancel = (fetch_state_reg == FETCH_ADDR_LO || fetch_state_reg == FETCH_ADDR_HI) &&
-                        abort_level;
-  assign beat_failed = beat_final && (beat_err_reg || desc_beat_err);
+  wire beat_failed = beat_final && (beat_err_reg || desc_beat_err);
+  wire fetch_cancel = (fetch_state_reg == FETCH_ADDR_LO || fetch_state_reg == FETCH_ADDR_HI) &&
+                      fetch_stopped;
   // The read engine refuses requests under abort, so flush withdraws a pending one
-  assign fetch_drop = (fetch_state_reg == FETCH_REQ || fetch_state_reg == FETCH_BEATS) && flush;
+  wire fetch_drop = (fetch_state_reg == FETCH_REQ || fetch_state_reg == FETCH_BEATS) && flush;
+
+  // Pick the first context after the one that fetched last
+  wire [CONTEXTS-1:0] fetch_candidates = may_fetch_reg & ctrl_enable & ~ctx_stop & ~ctx_halt &
+                                         ~stop_reg;
+  reg [CTX_W-1:0] alloc_ctx;
+  reg alloc_found;
+  integer step;
+  reg [CTX_W:0] probe;
+
+  always @(*) begin
+    alloc_ctx   = last_ctx_reg;
+    alloc_found = 1'b0;
+    for (step = 1; step <= CONTEXTS; step = step + 1) begin
+      probe = {1'b0, last_ctx_reg} + step[CTX_W:0];
+      if (probe >= CTX_COUNT) begin
+        probe = probe - CTX_COUNT;
+      end
+      if (!alloc_found && fetch_candidates[probe[CTX_W-1:0]]) begin
+        alloc_found = 1'b1;
+        alloc_ctx   = probe[CTX_W-1:0];
+      end
+    end
+  end
+
+  assign fetch_alloc = fetch_state_reg == FETCH_IDLE && alloc_found && drain_idle && !flush;
   assign check_finish = fetch_state_reg == FETCH_CHECK && check_done;
 
+  // Register the fetch terms of every context
+  genvar ctx_g;
+  generate
+    for (ctx_g = 0; ctx_g < CONTEXTS; ctx_g = ctx_g + 1) begin : gen_may
+      wire [IDX_W-1:0] prod = desc_prod[IDX_W*ctx_g+:IDX_W];
+      wire [IDX_W-1:0] cons = desc_cons[IDX_W*ctx_g+:IDX_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          may_fetch_reg[ctx_g] <= 1'b0;
+        end else begin
+          may_fetch_reg[ctx_g] <= ctrl_enable[ctx_g] && !ctx_stop[ctx_g] && !stop_reg[ctx_g] &&
+              !ctx_halt[ctx_g] && prod != cons && store_state[2*ctx_g+:2] == STORE_EMPTY &&
+              record_free[ctx_g] && cpl_space[ctx_g] && gate_reg[ctx_g] && !copy_ctx[ctx_g];
+        end
+      end
+    end
+  endgenerate
+
+  // Fetch state machine, one fetch at a time
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_state_reg    <= FETCH_IDLE;
@@ -115,23 +182,23 @@ module vmd_job_fetch #(
       beat_count_reg     <= 3'd0;
       beat_err_reg       <= 1'b0;
       cons_inc_reg       <= 1'b0;
-      alloc_ptr_reg      <= {SLOT_W{1'b0}};
-      stop_reg           <= 1'b0;
-      stop_reported_reg  <= 1'b0;
-      stop_index_reg     <= {IDX_W{1'b0}};
+      fetch_ctx_reg      <= {CTX_W{1'b0}};
+      last_ctx_reg       <= LAST_CTX;
     end else begin
       cons_inc_reg <= beat_passed;
       case (fetch_state_reg)
         FETCH_IDLE: begin
           if (fetch_alloc) begin
             fetch_state_reg <= FETCH_ADDR_LO;
+            fetch_ctx_reg   <= alloc_ctx;
+            last_ctx_reg    <= alloc_ctx;
           end
         end
         FETCH_ADDR_LO: begin
-          fetch_state_reg <= abort_level ? FETCH_IDLE : FETCH_ADDR_HI;
+          fetch_state_reg <= fetch_stopped ? FETCH_IDLE : FETCH_ADDR_HI;
         end
         FETCH_ADDR_HI: begin
-          if (abort_level) begin
+          if (fetch_stopped) begin
             fetch_state_reg <= FETCH_IDLE;
           end else begin
             fetch_state_reg    <= FETCH_REQ;
@@ -157,11 +224,8 @@ module vmd_job_fetch #(
             beat_err_reg   <= beat_err_reg | desc_beat_err;
             if (beat_failed) begin
               fetch_state_reg <= FETCH_IDLE;
-              stop_reg        <= 1'b1;
-              stop_index_reg  <= fetch_index_reg;
             end else if (beat_passed) begin
               fetch_state_reg <= FETCH_CHECK;
-              alloc_ptr_reg <= (alloc_ptr_reg == SLOTS - 1) ? {SLOT_W{1'b0}} : alloc_ptr_reg + 1'b1;
             end
           end
         end
@@ -172,52 +236,123 @@ module vmd_job_fetch #(
         end
         default: fetch_state_reg <= FETCH_IDLE;
       endcase
-
-      // Release the stop once the halt has cleared ENABLE
-      if (fatal_desc_fire) begin
-        stop_reported_reg <= 1'b1;
-      end
-      if (stop_reported_reg && !ctrl_enable) begin
-        stop_reg          <= 1'b0;
-        stop_reported_reg <= 1'b0;
-      end
-
-      // Drop a pending fetch halt under a record write halt; the failed descriptor was not counted
-      if (cpl_failed) begin
-        stop_reg          <= 1'b0;
-        stop_reported_reg <= 1'b0;
-      end
     end
   end
 
-  // Compute the fetch address over two cycles
+  // Latch the fetch's ring index, record and slice length
   always @(posedge clk) begin
     if (fetch_alloc) begin
-      fetch_slot_reg  <= alloc_ptr_reg;
-      fetch_index_reg <= desc_cons;
+      fetch_index_reg   <= desc_cons[IDX_W*alloc_ctx+:IDX_W];
+      fetch_rec_seq_reg <= fetch_seq_reg[alloc_ctx];
+      slice_prbs_reg    <= slice_prbs[9*alloc_ctx+:9];
     end
     if (fetch_state_reg == FETCH_ADDR_LO) begin
-      fetch_addr_lo_reg <= {1'b0, desc_base[31:0]} + {8'd0, fetch_index_reg, 9'd0};
+      fetch_addr_lo_reg <= {1'b0, desc_base[ADDR_W*fetch_ctx_reg+:32]} +
+          {8'd0, fetch_index_reg, 9'd0};
     end
     if (fetch_state_reg == FETCH_ADDR_HI) begin
-      fetch_addr_reg <= {desc_base[ADDR_W-1:32] + fetch_addr_lo_reg[32], fetch_addr_lo_reg[31:0]};
+      fetch_addr_reg <= {desc_base[ADDR_W*fetch_ctx_reg+32+:32] + fetch_addr_lo_reg[32],
+                         fetch_addr_lo_reg[31:0]};
     end
   end
 
-  // Gate fetches on the sequencer's hint for the job fetched last. The gate
-  // closes at the fetch itself, not at dispatch, so that a second descriptor
-  // is not fetched while the first is still being validated; that would put
-  // the whole first job into the second job's span. A job that never reaches
-  // compute (invalid, failed fetch) reopens it once nothing is live.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hint_ok_reg <= 1'b1;
-    end else if (fetch_alloc) begin
-      hint_ok_reg <= 1'b0;
-    end else if (fetch_hint || slot_live == {SLOTS{1'b0}}) begin
-      hint_ok_reg <= 1'b1;
+  // Store state and halts per context
+  generate
+    for (ctx_g = 0; ctx_g < CONTEXTS; ctx_g = ctx_g + 1) begin : gen_store
+      wire is_fetch = fetch_ctx_reg == ctx_g;
+      wire is_pick = pick_commit && pick_ctx == ctx_g;
+      wire [1:0] block_shift = desc_beat_data[`VMD_D_BLOCK];
+      wire [9:0] block_round = ({1'b0, slice_prbs_reg} + ~({10{1'b1}} << block_shift)) >>
+          block_shift;
+      reg [1:0] state_reg;
+      reg seq_reg;
+      reg [8:0] next_first_reg;
+      reg [8:0] left_reg;
+      reg [9:0] slice_len_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          state_reg                  <= STORE_EMPTY;
+          fetch_seq_reg[ctx_g]       <= 1'b0;
+          gate_reg[ctx_g]            <= 1'b1;
+          stop_reg[ctx_g]            <= 1'b0;
+          stop_reported_reg[ctx_g]   <= 1'b0;
+        end else begin
+          // Advance the store
+          if (fetch_alloc && alloc_ctx == ctx_g) begin
+            state_reg <= STORE_FETCH;
+            seq_reg   <= fetch_seq_reg[ctx_g];
+          end
+          if (is_fetch && (fetch_cancel || fetch_drop || beat_failed)) begin
+            state_reg <= STORE_EMPTY;
+          end
+          if (is_fetch && beat_passed) begin
+            state_reg            <= STORE_CHECK;
+            fetch_seq_reg[ctx_g] <= !fetch_seq_reg[ctx_g];
+          end
+          if (is_fetch && check_finish) begin
+            state_reg <= (check_field == `VMD_FIELD_NONE && !ctx_stop[ctx_g]) ? STORE_HOLD :
+                STORE_EMPTY;
+          end
+          if (state_reg == STORE_HOLD && (store_clear[ctx_g] || (is_pick && pick_last))) begin
+            state_reg <= STORE_EMPTY;
+          end
+
+          // Close the gate at a fetch, open it at the hint of the last slice
+          if (fetch_alloc && alloc_ctx == ctx_g) begin
+            gate_reg[ctx_g] <= 1'b0;
+          end else if (gate_open[ctx_g] || !ctx_live[ctx_g]) begin
+            gate_reg[ctx_g] <= 1'b1;
+          end
+
+          // Hold a descriptor read halt until the halt has cleared ENABLE
+          if (is_fetch && beat_failed) begin
+            stop_reg[ctx_g] <= 1'b1;
+          end
+          if (fatal_desc_fire[ctx_g]) begin
+            stop_reported_reg[ctx_g] <= 1'b1;
+          end
+          if (stop_reported_reg[ctx_g] && !ctrl_enable[ctx_g]) begin
+            stop_reg[ctx_g]          <= 1'b0;
+            stop_reported_reg[ctx_g] <= 1'b0;
+          end
+          if (cpl_failed[ctx_g]) begin
+            stop_reg[ctx_g]          <= 1'b0;
+            stop_reported_reg[ctx_g] <= 1'b0;
+          end
+        end
+      end
+
+      // Take the slicing fields from beat 0 and advance them at each pick
+      always @(posedge clk) begin
+        if (is_fetch && beat_take && beat_count_reg == 3'd0) begin
+          next_first_reg <= 9'd0;
+          left_reg       <= desc_beat_data[`VMD_D_PRB_COUNT];
+          slice_len_reg  <= (slice_prbs_reg == 9'd0) ? 10'd0 : block_round << block_shift;
+        end
+        if (is_pick) begin
+          next_first_reg <= next_first_reg + pick_prbs;
+          left_reg       <= left_reg - pick_prbs;
+        end
+      end
+
+      reg [IDX_W-1:0] stop_index_reg;
+      always @(posedge clk) begin
+        if (is_fetch && beat_failed) begin
+          stop_index_reg <= fetch_index_reg;
+        end
+      end
+
+      assign store_state[2*ctx_g+:2] = state_reg;
+      assign store_seq[ctx_g] = seq_reg;
+      assign store_next_first[9*ctx_g+:9] = next_first_reg;
+      assign store_left[9*ctx_g+:9] = left_reg;
+      assign store_slice_len[10*ctx_g+:10] = slice_len_reg;
+      assign desc_cons_inc[ctx_g] = cons_inc_reg && is_fetch;
+      assign stop_pending[ctx_g] = stop_reg[ctx_g] && !stop_reported_reg[ctx_g];
+      assign stop_index[IDX_W*ctx_g+:IDX_W] = stop_index_reg;
     end
-  end
+  endgenerate
 
   vmd_desc_check #(
       .FEATURES(FEATURES)
@@ -232,39 +367,29 @@ module vmd_job_fetch #(
       .check_field(check_field)
   );
 
-  // Store descriptor beats in the fetch slot
-  genvar desc_slot_g;
-  generate
-    for (desc_slot_g = 0; desc_slot_g < SLOTS; desc_slot_g = desc_slot_g + 1) begin : gen_desc
-      reg     [DESC_W-1:0] data_reg;
-      integer              beat;
-
-      always @(posedge clk) begin
-        for (beat = 0; beat < BEATS; beat = beat + 1) begin
-          if (beat_take && fetch_slot_reg == desc_slot_g && beat_count_reg == beat[2:0]) begin
-            data_reg[BEAT_W*beat+:BEAT_W] <= desc_beat_data;
-          end
-        end
-      end
-
-      assign job_desc[DESC_W*desc_slot_g+:DESC_W] = data_reg;
-    end
-  endgenerate
-
   assign desc_req_valid = desc_req_valid_reg;
   assign desc_req_addr = fetch_addr_reg;
   assign desc_req_len = `VMD_DESC_BYTES;
-  assign desc_req_slot = fetch_slot_reg;
-  assign desc_cons_inc = cons_inc_reg;
+  generate
+    if (CTX_W < `VMD_SLOT_W) begin : gen_slot_pad
+      assign desc_req_slot = {{(`VMD_SLOT_W - CTX_W) {1'b0}}, fetch_ctx_reg};
+    end else begin : gen_slot_full
+      assign desc_req_slot = fetch_ctx_reg;
+    end
+  endgenerate
 
-  assign alloc_ptr = alloc_ptr_reg;
-  assign fetch_slot = fetch_slot_reg;
-  assign fetch_requesting = fetch_state_reg == FETCH_ADDR_HI && !abort_level;
-  assign fetch_state = fetch_state_reg;
+  assign beat_write = beat_take;
+  assign beat_index = beat_count_reg;
+  assign fetch_seq = fetch_seq_reg;
+
+  assign fetch_ctx = (fetch_state_reg == FETCH_IDLE) ? alloc_ctx : fetch_ctx_reg;
+  assign fetch_rec_seq = (fetch_state_reg == FETCH_IDLE) ? fetch_seq_reg[alloc_ctx] :
+      fetch_rec_seq_reg;
+  assign fetch_requesting = fetch_state_reg == FETCH_ADDR_HI && !fetch_stopped;
+  assign fetch_release = fetch_cancel || fetch_drop || beat_failed;
+  assign fetch_tag_valid = beat_take && beat_count_reg == 3'd0;
   assign fetch_idle = fetch_state_reg == FETCH_IDLE;
   assign fetch_settled = fetch_state_reg == FETCH_IDLE || fetch_state_reg == FETCH_REQ ||
                          fetch_state_reg == FETCH_BEATS;
-  assign stop_pending = stop_reg && !stop_reported_reg;
-  assign stop_index = stop_index_reg;
 
 endmodule

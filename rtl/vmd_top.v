@@ -122,6 +122,8 @@ module vmd_top #(
   wire                                       job_start_ready;
   wire [                    `VMD_SLOT_W-1:0] job_start_slot;
   wire [                     `VMD_SLOTS-1:0] job_fail;
+  wire [       `VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice;
+  wire [                     `VMD_SLOTS-1:0] job_cancel;
   wire                                       fetch_hint;
   wire                                       abort_req;
   wire                                       abort_flush_next;
@@ -434,8 +436,10 @@ module vmd_top #(
       .fatal_index           (fatal_index)
   );
 
+  // One context, whole jobs: the units behind the scheduler take no slice yet
   vmd_job_sched #(
-      .FEATURES(FEATURES)
+      .FEATURES(FEATURES),
+      .CONTEXTS(1)
   ) u_job_sched (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -449,6 +453,8 @@ module vmd_top #(
       .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod),
       .cpl_cons              (cpl_cons),
+      .slice_prbs            (9'd0),
+      .weight                (4'd1),
       .sched_idle            (sched_idle),
       .sched_busy            (sched_busy),
       .desc_cons_inc         (desc_cons_inc),
@@ -477,11 +483,15 @@ module vmd_top #(
       .rd_err_resp           (rd_err_resp),
       .rd_err_addr           (rd_err_addr),
       .job_desc              (job_desc),
+      .job_slice             (job_slice),
       .job_start_valid       (job_start_valid),
       .job_start_ready       (job_start_ready),
       .job_start_slot        (job_start_slot),
       .job_fail              (job_fail),
+      .job_cancel            (job_cancel),
+      .seq_lookahead         (1'b1),
       .fetch_hint            (fetch_hint),
+      .fetch_hint_slot       ({`VMD_SLOT_W{1'b0}}),
       .pivot_valid           (pivot_valid),
       .pivot_slot            (pivot_slot),
       .wr_job_done_valid     (wr_job_done_valid),
@@ -492,6 +502,9 @@ module vmd_top #(
       .wr_job_llr_bytes      (wr_job_llr_bytes),
       .wr_resp_valid         (wr_resp_valid),
       .wr_resp_slot          (wr_resp_slot),
+      .wr_resp_err           (1'b0),
+      .wr_resp_code          (2'b00),
+      .wr_resp_addr          ({`VMD_AXI_ADDR_W{1'b0}}),
       .wr_llr_bytes          (wr_llr_bytes),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
@@ -507,6 +520,8 @@ module vmd_top #(
       .wr_quiet              (wr_quiet),
       .flush                 (flush)
   );
+
+  wire unused_slices = ^{job_slice, job_cancel};
 
   vmd_rd_engine #(
       .BURST_BEATS    (BURST_BEATS),

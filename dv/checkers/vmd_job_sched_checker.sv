@@ -2,122 +2,110 @@
 
 `include "vmd_defs.vh"
 
-module vmd_job_sched_checker (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         ctrl_enable,
-    input logic [                  3:0] desc_size,
-    input logic [                  3:0] cpl_size,
-    input logic [                 15:0] cpl_prod,
-    input logic [                 15:0] cpl_cons,
-    input logic                         sched_idle,
-    input logic                         desc_cons_inc,
-    input logic                         desc_req_valid,
-    input logic                         desc_req_ready,
-    input logic [                 63:0] desc_req_addr,
-    input logic [                 15:0] desc_req_len,
-    input logic [                  1:0] desc_req_slot,
-    input logic                         desc_beat_valid,
-    input logic                         job_start_valid,
-    input logic                         job_start_ready,
-    input logic [                  1:0] job_start_slot,
-    input logic [                  2:0] job_fail,
-    input logic                         pivot_valid,
-    input logic [                  1:0] pivot_slot,
-    input logic                         wr_job_done_valid,
-    input logic [                  1:0] wr_job_done_slot,
-    input logic                         cpl_valid,
-    input logic                         cpl_ready,
-    input logic [                 63:0] cpl_addr,
-    input logic [                511:0] cpl_data,
-    input logic                         cpl_done_valid,
-    input logic                         abort,
-    input logic                         abort_flush_next,
-    input logic                         flush,
-    input logic                         purge,
-    input logic                         rd_quiet,
-    input logic                         seq_quiet,
-    input logic                         dem_quiet,
-    input logic                         wr_quiet,
-    input logic [                  8:0] slot_state_flat,
-    input logic [                 47:0] slot_index_flat,
-    input logic [                  1:0] alloc_ptr,
-    input logic [                  1:0] head_ptr,
-    input logic [                  2:0] fetch_state
+module vmd_job_sched_checker #(
+    parameter int CONTEXTS = 1,
+    parameter int CTX_W    = 1,
+    parameter int RECORDS  = 2
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [     CONTEXTS-1:0] ctrl_enable,
+    input logic [   CONTEXTS*4-1:0] desc_size,
+    input logic [   CONTEXTS*4-1:0] cpl_size,
+    input logic [  CONTEXTS*16-1:0] cpl_prod,
+    input logic [  CONTEXTS*16-1:0] cpl_cons,
+    input logic [     CONTEXTS-1:0] sched_idle,
+    input logic [     CONTEXTS-1:0] desc_cons_inc,
+    input logic                     desc_req_valid,
+    input logic                     desc_req_ready,
+    input logic [             63:0] desc_req_addr,
+    input logic [             15:0] desc_req_len,
+    input logic [              1:0] desc_req_slot,
+    input logic                     desc_beat_valid,
+    input logic                     job_start_valid,
+    input logic                     job_start_ready,
+    input logic [              1:0] job_start_slot,
+    input logic [              2:0] job_fail,
+    input logic [              2:0] job_cancel,
+    input logic                     seq_lookahead,
+    input logic                     pivot_valid,
+    input logic [              1:0] pivot_slot,
+    input logic                     rd_err_valid,
+    input logic [              1:0] rd_err_slot,
+    input logic [              1:0] rd_err_stream,
+    input logic                     wr_resp_valid,
+    input logic [              1:0] wr_resp_slot,
+    input logic                     wr_resp_err,
+    input logic                     wr_job_done_valid,
+    input logic [              1:0] wr_job_done_slot,
+    input logic                     wr_job_done_err,
+    input logic                     cpl_valid,
+    input logic                     cpl_ready,
+    input logic [             63:0] cpl_addr,
+    input logic [            511:0] cpl_data,
+    input logic                     cpl_done_valid,
+    input logic                     abort,
+    input logic                     abort_flush_next,
+    input logic                     flush,
+    input logic                     rd_quiet,
+    input logic                     seq_quiet,
+    input logic                     dem_quiet,
+    input logic                     wr_quiet,
+    input logic [              8:0] slot_state_flat,
+    input logic [      3*CTX_W-1:0] slot_ctx_flat,
+    input logic [              2:0] slot_seq_flat,
+    input logic [             26:0] slot_first_flat,
+    input logic [      RECORDS-1:0] rec_busy,
+    input logic [      RECORDS-1:0] rec_ready,
+    input logic [      RECORDS-1:0] rec_failed,
+    input logic [      RECORDS-1:0] rec_open_nonzero,
+    input logic [        CTX_W-1:0] head_ctx,
+    input logic                     head_seq,
+    input logic [   CONTEXTS*2-1:0] store_state,
+    input logic [   CONTEXTS*9-1:0] store_left,
+    input logic                     pick_commit,
+    input logic [        CTX_W-1:0] pick_ctx,
+    input logic [              8:0] pick_first,
+    input logic [              8:0] pick_prbs,
+    input logic                     pick_last,
+    input logic                     beat_write,
+    input logic [        CTX_W-1:0] fetch_ctx,
+    input logic                     copy_busy,
+    input logic                     fetch_beats,
+    input logic [     CONTEXTS-1:0] kill
 );
 
   localparam logic [2:0] SLOT_FREE = 3'd0;
-  localparam logic [2:0] SLOT_FETCH = 3'd1;
+  localparam logic [2:0] SLOT_LOAD = 3'd1;
   localparam logic [2:0] SLOT_READY = 3'd2;
   localparam logic [2:0] SLOT_RUN = 3'd3;
-  localparam logic [2:0] SLOT_INVALID = 3'd4;
-  localparam logic [2:0] SLOT_DONE = 3'd5;
-  localparam logic [2:0] FETCH_IDLE = 3'd0;
-  localparam logic [2:0] FETCH_BEATS = 3'd4;
-  localparam logic [2:0] FETCH_CHECK = 3'd5;
+  localparam logic [2:0] SLOT_END = 3'd4;
+  localparam logic [1:0] STORE_EMPTY = 2'd0;
+  localparam logic [1:0] STORE_FETCH = 2'd1;
 
   function automatic logic [2:0] state_of(input logic [1:0] slot);
     return slot_state_flat[3*slot+:3];
   endfunction
 
-  function automatic logic [1:0] slot_after(input logic [1:0] slot, input int steps);
-    return 2'((int'(slot) + steps) % 3);
+  function automatic int ctx_of(input logic [1:0] slot);
+    return int'(slot_ctx_flat[CTX_W*slot+:CTX_W]);
   endfunction
 
-  wire [15:0] cpl_mask = 16'((32'd1 << cpl_size) - 1);
-  wire [15:0] desc_mask = 16'((32'd1 << desc_size) - 1);
+  function automatic int record_of(input logic [1:0] slot);
+    return 2 * ctx_of(slot) + int'(slot_seq_flat[slot]);
+  endfunction
 
-  // Occupied entries run from head to alloc in ring order
-  logic [2:0] occupied;
-  logic [2:0] occupied_now;
-  logic [1:0] alloc_prev;
-  logic [1:0] head_prev;
-  logic       record_pending;
-  logic       purge_prev;
-  int         consumed;
-  int         completed;
-  logic       chain_valid;
-  logic [15:0] last_index;
+  function automatic logic [8:0] first_of(input logic [1:0] slot);
+    return slot_first_flat[9*slot+:9];
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_prev     <= 2'd0;
-      head_prev      <= 2'd0;
-      record_pending <= 1'b0;
-      purge_prev     <= 1'b0;
-      chain_valid    <= 1'b0;
-      consumed       <= 0;
-      completed      <= 0;
-    end else begin
-      consumed  <= consumed + int'(desc_cons_inc);
-      // Jobs purged after a failed record write are resolved without a record
-      completed <= purge ? consumed : completed + int'(cpl_valid && cpl_ready);
-      purge_prev <= purge;
-      alloc_prev <= alloc_ptr;
-      head_prev  <= head_ptr;
-      if (cpl_valid && cpl_ready) record_pending <= 1'b1;
-      else if (cpl_done_valid) record_pending <= 1'b0;
-      if (cpl_valid && cpl_ready) begin
-        chain_valid <= 1'b1;
-        last_index  <= cpl_data[`VMD_C_DESC_INDEX];
-      end else if ((!ctrl_enable && sched_idle) || purge) begin
-        chain_valid <= 1'b0;
-      end
-    end
-  end
+  function automatic logic [15:0] mask_of(input int c);
+    return 16'((32'd1 << cpl_size[4*c+:4]) - 1);
+  endfunction
 
-  // Entries counted from the pointer moves seen so far
-  always_comb begin
-    if (purge_prev) occupied_now = 3'd0;
-    else
-      occupied_now = occupied + ((alloc_ptr != alloc_prev) ? 3'd1 : 3'd0) -
-                     ((head_ptr != head_prev) ? 3'd1 : 3'd0);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) occupied <= 3'd0;
-    else occupied <= occupied_now;
-  end
+  function automatic logic [15:0] free_of(input int c);
+    return (cpl_cons[16*c+:16] - cpl_prod[16*c+:16] - 16'd1) & mask_of(c);
+  endfunction
 
   // Handshakes hold their payload until accepted
   a_desc_req_hold :
@@ -132,77 +120,150 @@ module vmd_job_sched_checker (
     job_start_valid && !job_start_ready && !flush |=> job_start_valid && $stable(job_start_slot));
   a_no_x :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({desc_req_valid, job_start_valid, cpl_valid, abort, flush, job_fail}));
+    !$isunknown({desc_req_valid, job_start_valid, cpl_valid, abort, flush, job_fail, job_cancel,
+                 desc_cons_inc, sched_idle}));
 
-  // One completion record in flight, never into a full ring
-  a_one_record :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cpl_valid && record_pending));
-  a_ring_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid |-> ((cpl_prod + 16'd1) & cpl_mask) != cpl_cons);
-
-  // Records only for finished jobs, at the head, freed once answered
-  a_record_finished :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid |-> state_of(head_ptr) == SLOT_DONE || state_of(head_ptr) == SLOT_INVALID);
-  a_record_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid |-> cpl_data[`VMD_C_DESC_INDEX] == slot_index_flat[16*head_ptr+:16]);
-  a_record_freed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    record_pending && cpl_done_valid |=> state_of($past(head_ptr)) == SLOT_FREE &&
-    head_ptr == slot_after($past(head_ptr), 1));
-
-  // No record without a consumed descriptor, and at most three jobs held
-  a_completed_le_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    completed <= consumed && consumed - completed <= 3);
-
-  // Successive records carry successive ring indices
-  a_record_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl_ready && chain_valid |->
-    cpl_data[`VMD_C_DESC_INDEX] == ((last_index + 16'd1) & desc_mask));
-
-  // Occupancy matches the pointers; the fetch slot sits at alloc
-  a_occupancy_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) occupied_now <= 3'd3);
-  for (genvar k = 0; k < 3; k++) begin : gen_occupancy
-    a_occupied :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (k < occupied_now) |-> state_of(slot_after(head_ptr, k)) inside
-        {SLOT_READY, SLOT_RUN, SLOT_INVALID, SLOT_DONE} ||
-        (state_of(slot_after(head_ptr, k)) == SLOT_FETCH && fetch_state == FETCH_CHECK));
-    a_vacant :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (k >= occupied_now) |-> state_of(slot_after(head_ptr, k)) inside {SLOT_FREE, SLOT_FETCH});
-    a_fetch_at_alloc :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      state_of(2'(k)) == SLOT_FETCH |-> fetch_state != FETCH_IDLE &&
-        (fetch_state == FETCH_CHECK ? slot_after(2'(k), 1) == alloc_ptr : alloc_ptr == 2'(k)));
-    a_fail_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      job_fail[k] |-> state_of(2'(k)) == SLOT_RUN || state_of(2'(k)) == SLOT_DONE);
+  // One completion record in flight, only for a ready record, never into a full ring
+  logic record_pending;
+  always_ff @(posedge clk) begin
+    if (!rst_n) record_pending <= 1'b0;
+    else if (cpl_valid && cpl_ready) record_pending <= 1'b1;
+    else if (cpl_done_valid) record_pending <= 1'b0;
   end
 
-  // Dispatch and requests name slots in the right state
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cpl_valid && record_pending));
+  a_record_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid |-> rec_ready[2*int'(head_ctx)+int'(head_seq)]);
+  a_cpl_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid |-> ((cpl_prod[16*head_ctx+:16] + 16'd1) & mask_of(int'(head_ctx))) !=
+      cpl_cons[16*head_ctx+:16]);
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : gen_ctx
+    wire [1:0] reserved = 2'(rec_busy[2*c]) + 2'(rec_busy[2*c+1]);
+    wire [15:0] desc_mask = 16'((32'd1 << desc_size[4*c+:4]) - 1);
+    wire record_fire = cpl_valid && cpl_ready && int'(head_ctx) == c;
+    int consumed;
+    int completed;
+    logic chain_valid;
+    logic [15:0] last_index;
+    logic [8:0] next_first;
+
+    // Reservations never exceed the free entries of the ring
+    a_reserve_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 16'(reserved) <= free_of(c));
+
+    // Records in order and once per counted descriptor; a killed context drops its records
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        consumed    <= 0;
+        completed   <= 0;
+        chain_valid <= 1'b0;
+      end else begin
+        consumed <= consumed + int'(desc_cons_inc[c]);
+        if (kill[c]) completed <= consumed + int'(desc_cons_inc[c]);
+        else completed <= completed + int'(record_fire);
+        if (record_fire) begin
+          chain_valid <= 1'b1;
+          last_index  <= cpl_data[`VMD_C_DESC_INDEX];
+        end else if (!ctrl_enable[c] && sched_idle[c]) begin
+          chain_valid <= 1'b0;
+        end
+      end
+    end
+
+    a_completed_le_consumed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      completed <= consumed && consumed - completed <= 2);
+    a_record_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      record_fire && chain_valid |->
+      cpl_data[`VMD_C_DESC_INDEX] == ((last_index + 16'd1) & desc_mask));
+
+    // Slices of a job are picked in PRB order and cover it once
+    always_ff @(posedge clk) begin
+      if (!rst_n) next_first <= 9'd0;
+      else if (store_state[2*c+:2] == STORE_FETCH) next_first <= 9'd0;
+      else if (pick_commit && int'(pick_ctx) == c) next_first <= pick_first + pick_prbs;
+    end
+
+    a_slice_cover :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_commit && int'(pick_ctx) == c |-> pick_first == next_first && pick_prbs != 9'd0 &&
+        pick_prbs <= store_left[9*c+:9] && pick_last == (pick_prbs == store_left[9*c+:9]));
+
+    // The store is written only while its descriptor arrives
+    a_store_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      beat_write && int'(fetch_ctx) == c |-> store_state[2*c+:2] == STORE_FETCH);
+    a_fetch_into_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(desc_req_valid) && int'(desc_req_slot) == c |-> store_state[2*c+:2] == STORE_FETCH);
+  end
+
+  // Picks only at the look-ahead point, with nothing waiting to start
+  a_pick_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_commit |-> seq_lookahead && !copy_busy && state_of(2'd0) != SLOT_LOAD &&
+      state_of(2'd0) != SLOT_READY && state_of(2'd1) != SLOT_LOAD &&
+      state_of(2'd1) != SLOT_READY && state_of(2'd2) != SLOT_LOAD &&
+      state_of(2'd2) != SLOT_READY);
+
+  // Dispatch and the neighbours' events name entries in the right state
   a_dispatch_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     job_start_valid |-> state_of(job_start_slot) == SLOT_READY);
-  a_fetch_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    desc_req_valid |-> state_of(desc_req_slot) == SLOT_FETCH);
-
-  // Contract of the neighbours: events name a running job, beats only while expected
   a_wr_done_running :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_job_done_valid |-> state_of(wr_job_done_slot) == SLOT_RUN);
   a_pivot_running :
   assert property (@(posedge clk) disable iff (!rst_n)
     pivot_valid |-> state_of(pivot_slot) == SLOT_RUN);
-  a_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    desc_beat_valid |-> fetch_state == FETCH_BEATS);
+
+  // Errors of a slice cancel the later slices of its job within two cycles
+  logic [2:0] error_hit;
+  always_comb begin
+    for (int e = 0; e < 3; e++) begin
+      logic [1:0] slot;
+      slot = 2'(e);
+      error_hit[e] = state_of(slot) inside {SLOT_LOAD, SLOT_READY, SLOT_RUN} && (
+          (rd_err_valid && rd_err_stream != `VMD_STREAM_DESC && state_of(rd_err_slot) == SLOT_RUN &&
+           record_of(rd_err_slot) == record_of(slot) && first_of(slot) > first_of(rd_err_slot)) ||
+          (wr_resp_valid && wr_resp_err && state_of(wr_resp_slot) == SLOT_RUN &&
+           record_of(wr_resp_slot) == record_of(slot) && first_of(slot) > first_of(wr_resp_slot)) ||
+          (wr_job_done_valid && wr_job_done_err && state_of(wr_job_done_slot) == SLOT_RUN &&
+           record_of(wr_job_done_slot) == record_of(slot) &&
+           first_of(slot) > first_of(wr_job_done_slot)));
+    end
+  end
+
+  for (genvar e = 0; e < 3; e++) begin : gen_entry
+    localparam logic [1:0] SLOT = 2'(e);
+
+    a_cancel_time :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      error_hit[e] && !flush |-> ##2 job_cancel[e] || state_of(SLOT) inside {SLOT_END, SLOT_FREE});
+    a_cancel_no_offer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(job_start_valid) && job_start_slot == SLOT |-> !job_cancel[e]);
+    a_fail_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_fail[e] || job_cancel[e] |-> state_of(SLOT) != SLOT_FREE);
+    a_no_failed_replay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flush && !(wr_job_done_valid && wr_job_done_slot == SLOT) &&
+      state_of(SLOT) inside {SLOT_READY, SLOT_RUN} && rec_failed[record_of(SLOT)] |=>
+      state_of(SLOT) == SLOT_END);
+    a_done_not_replayed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_job_done_valid && wr_job_done_slot == SLOT |=> state_of(SLOT) == SLOT_END);
+    a_entry_has_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state_of(SLOT) != SLOT_FREE |-> rec_busy[record_of(SLOT)] &&
+        rec_open_nonzero[record_of(SLOT)]);
+  end
 
   // Abort holds until a flush, and a flush follows quiet units
   a_flush_quiet :
@@ -216,5 +277,7 @@ module vmd_job_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !abort_flush_next |=> !abort && !flush);
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_beat_valid |-> fetch_beats);
 
 endmodule

@@ -10,7 +10,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 import simlib  # noqa: E402
 
-SOURCES = ["rtl/vmd_regs.f", "rtl/vmd_job_sched.f", "dv/checkers/vmd_regs.f",
+SOURCES = ["rtl/vmd_common.f", "rtl/vmd_regs.f", "rtl/vmd_job_sched.f", "dv/checkers/vmd_regs.f",
            "dv/checkers/vmd_job_sched.f", "dv/units/job_sched/tb_job_sched.sv"]
 STATES = ["fetch", "ready", "run", "invalid", "done"]
 

@@ -78,6 +78,9 @@ module tb_job_sched;
   logic [1:0] rd_err_slot, rd_err_stream, rd_err_resp;
   logic [63:0] rd_err_addr;
   logic [SLOTS*DESC_W-1:0] job_desc;
+  logic [SLOTS*`VMD_SLICE_W-1:0] job_slice;
+  logic [SLOTS-1:0] job_cancel;
+  logic [1:0] fetch_hint_slot;
   logic job_start_valid, job_start_ready;
   logic [1:0] job_start_slot;
   logic [SLOTS-1:0] job_fail;
@@ -157,6 +160,8 @@ module tb_job_sched;
       .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod),
       .cpl_cons              (cpl_cons),
+      .slice_prbs            (9'd0),
+      .weight                (4'd1),
       .sched_idle            (sched_idle),
       .sched_busy            (sched_busy),
       .desc_cons_inc         (desc_cons_inc),
@@ -185,11 +190,15 @@ module tb_job_sched;
       .rd_err_resp           (rd_err_resp),
       .rd_err_addr           (rd_err_addr),
       .job_desc              (job_desc),
+      .job_slice             (job_slice),
       .job_start_valid       (job_start_valid),
       .job_start_ready       (job_start_ready),
       .job_start_slot        (job_start_slot),
       .job_fail              (job_fail),
+      .job_cancel            (job_cancel),
+      .seq_lookahead         (1'b1),
       .fetch_hint            (fetch_hint),
+      .fetch_hint_slot       (fetch_hint_slot),
       .pivot_valid           (pivot_valid),
       .pivot_slot            (pivot_slot),
       .wr_job_done_valid     (wr_job_done_valid),
@@ -200,6 +209,9 @@ module tb_job_sched;
       .wr_job_llr_bytes      (wr_job_llr_bytes),
       .wr_resp_valid         (wr_resp_valid),
       .wr_resp_slot          (wr_resp_slot),
+      .wr_resp_err           (1'b0),
+      .wr_resp_code          (2'b00),
+      .wr_resp_addr          (64'd0),
       .wr_llr_bytes          (wr_llr_bytes),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
@@ -453,6 +465,8 @@ module tb_job_sched;
   bit desc_truncate;
   bit desc_hold;
   wire in_abort = sw_abort | abort_seen;
+  // Only a drain (abort) cuts descriptor fetches short; an abort without one reads them in full
+  wire desc_cut = abort_seen && desc_truncate;
   bit req_open;
   longint req_start;
 
@@ -493,13 +507,12 @@ module tb_job_sched;
         beat_gap = $urandom_range(0, 20);
       end
       if ($urandom_range(0, 999) < hold_permille) desc_hold = !desc_hold;
-      desc_req_ready <= ($urandom_range(0, 99) >= stall_pct) && !desc_hold &&
-                        !(in_abort && desc_truncate);
+      desc_req_ready <= ($urandom_range(0, 99) >= stall_pct) && !desc_hold && !desc_cut;
 
       // Deliver beats; under abort the remainder may be dropped
       if (fetch_queue.size() > 0) begin
         if (beat_gap > 0) beat_gap--;
-        else if (in_abort && desc_truncate) begin
+        else if (desc_cut) begin
           fetch_queue.delete();
           fetch_slot_queue.delete();
           beat_index = 0;
@@ -606,7 +619,10 @@ module tb_job_sched;
       if (!in_abort && seq_active.size() > 0) begin
         active_t a;
         a = seq_active[0];
-        if (cycle == a.hint_at) fetch_hint <= 1'b1;
+        if (cycle == a.hint_at) begin
+          fetch_hint      <= 1'b1;
+          fetch_hint_slot <= 2'(a.slot);
+        end
         if (a.pivots_left > 0 && $urandom_range(0, 7) == 0) begin
           pivot_valid <= 1'b1;
           pivot_slot  <= a.slot;
@@ -867,19 +883,32 @@ module tb_job_sched;
   end
 
   // ---------------------------------------------------------------------------
-  // Job table observation for abort coverage
+  // Job stages met by an abort, for coverage
   // ---------------------------------------------------------------------------
 
+  // Stages: 0 free entry, 1 fetch, 2 loaded or waiting, 3 computing, 4 invalid, 5 record ready
   int abort_state_seen[6];
 
+  function automatic string slot_states();
+    return $sformatf("%0d %0d %0d", u_sched.slot_state[0], u_sched.slot_state[1],
+                     u_sched.slot_state[2]);
+  endfunction
+
   task automatic note_abort_states();
-    int state;
-    state = u_sched.gen_slot[0].u_slot.state_reg;
-    abort_state_seen[state]++;
-    state = u_sched.gen_slot[1].u_slot.state_reg;
-    abort_state_seen[state]++;
-    state = u_sched.gen_slot[2].u_slot.state_reg;
-    abort_state_seen[state]++;
+    for (int e = 0; e < SLOTS; e++) begin
+      case (u_sched.slot_state[e])
+        0: abort_state_seen[0]++;
+        1, 2: abort_state_seen[2]++;
+        3: abort_state_seen[3]++;
+        default: abort_state_seen[5]++;
+      endcase
+    end
+    if (u_sched.u_fetch.fetch_state_reg != 0) abort_state_seen[1]++;
+    if (u_sched.store_state[1:0] == 2'd3) abort_state_seen[2]++;
+    for (int r = 0; r < 2; r++) begin
+      if (u_sched.rec_busy[r] && u_sched.rec_invalid[r]) abort_state_seen[4]++;
+      else if (u_sched.rec_ready[r]) abort_state_seen[5]++;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1039,8 +1068,8 @@ module tb_job_sched;
     int length;
     length = $urandom_range(8, 20);
     $display("reset at cycle %0d for %0d cycles: %0d posted, %0d records, slots %0d %0d %0d",
-             cycle, length, posted, records, u_sched.gen_slot[0].u_slot.state_reg,
-             u_sched.gen_slot[1].u_slot.state_reg, u_sched.gen_slot[2].u_slot.state_reg);
+             cycle, length, posted, records, u_sched.slot_state[0], u_sched.slot_state[1],
+             u_sched.slot_state[2]);
     rst_n <= 1'b0;
     @(posedge clk);
     repeat (length) begin
@@ -1060,7 +1089,8 @@ module tb_job_sched;
     reg_expect(`VMD_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
     reg_expect(`VMD_REG_CNT_JOBS, 32'h0, "CNT_JOBS after reset");
     reg_expect(`VMD_REG_LAST_TAG, 32'h0, "LAST_TAG after reset");
-    if (u_sched.slot_free_vec != {SLOTS{1'b1}}) fail("job table not empty after reset");
+    if (u_sched.slot_free_vec != {SLOTS{1'b1}} || u_sched.rec_busy != 0)
+      fail("job table or records not empty after reset");
     plan_jobs();
     program_rings();
     reg_write(`VMD_REG_CTRL, 32'h1);
@@ -1191,12 +1221,13 @@ module tb_job_sched;
       if (cycle > watchdog) begin
         fail($sformatf("watchdog: %0d of %0d jobs posted, %0d records, %0d outstanding", posted,
                        job_total, records, cpl_expect_serial.size()));
-        $display("  slots %0d %0d %0d fetch %0d cpl %0d abort %0d head %0d dispatch %0d alloc %0d",
-                 u_sched.gen_slot[0].u_slot.state_reg, u_sched.gen_slot[1].u_slot.state_reg,
-                 u_sched.gen_slot[2].u_slot.state_reg, u_sched.u_fetch.fetch_state_reg, u_sched.u_cpl.cpl_state_reg,
-                 u_sched.abort_state_reg, u_sched.u_cpl.head_ptr_reg, u_sched.dispatch_ptr_reg,
-                 u_sched.u_fetch.alloc_ptr_reg);
-        $display("  seq %0d wr %0d fetch queue %0d cpl_prod %0d cpl_cons %0d sw %0d full %0d", seq_active.size(), wr_queue.size(), fetch_queue.size(), cpl_prod, cpl_cons, cpl_sw_cons, u_sched.u_cpl.cpl_full_reg);
+        $display("  entries %s fetch %0d cpl %0d drain %0d records busy %b ready %b store %0d",
+                 slot_states(), u_sched.u_fetch.fetch_state_reg, u_sched.u_cpl.cpl_state_reg,
+                 u_sched.drain_state_reg, u_sched.rec_busy, u_sched.rec_ready,
+                 u_sched.store_state);
+        $display("  seq %0d wr %0d fetch queue %0d cpl_prod %0d cpl_cons %0d sw %0d space %0d",
+                 seq_active.size(), wr_queue.size(), fetch_queue.size(), cpl_prod, cpl_cons,
+                 cpl_sw_cons, u_sched.cpl_space_reg);
         break;
       end
     end
