@@ -503,6 +503,9 @@ module vmd_job_sched #(
       wire offered = job_start_valid_reg && job_start_slot_reg == slot_g;
       wire [CTX_W:0] key = {slot_ctx[slot_g], slot_seq[slot_g]};
       wire stop = ctx_stop[slot_ctx[slot_g]];
+      // An error still in its register stage fails the job for the flush as well
+      wire error_here = (rd_e_valid_reg && rd_key == key) || (wr_e_valid_reg && wr_key == key) ||
+          (dn_e_valid_reg && dn_key == key);
 
       vmd_job_slot #(
           .CTX_W(CTX_W)
@@ -527,7 +530,7 @@ module vmd_job_sched #(
           .write_llr_bytes  (wr_job_llr_bytes),
           .flush            (flush_reg),
           .flush_abort      (stop),
-          .record_failed    (rec_failed[record_of(key)]),
+          .record_failed    (rec_failed[record_of(key)] || error_here),
           .written_llr_bytes(wr_llr_bytes[32*slot_g+:32]),
           .retire           (retire_pick[slot_g]),
           .state            (slot_state[slot_g]),

@@ -7,7 +7,10 @@ module vmd_cover_checker (
     input logic                              rst_n,
     input logic [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
     input logic [         3*`VMD_SLOTS-1:0] slot_state,
-    input logic [           `VMD_SLOT_W-1:0] head_slot,
+    input logic                              fetch_busy,
+    input logic                              desc_beat_take,
+    input logic [                       2:0] desc_beat_index,
+    input logic [     `VMD_AXI_DATA_W-1:0]  desc_beat_data,
     input logic                              job_start_valid,
     input logic                              job_start_ready,
     input logic [           `VMD_SLOT_W-1:0] job_start_slot,
@@ -49,8 +52,7 @@ module vmd_cover_checker (
   localparam [1:0] KIND_SINR = 2'd1;
   localparam [1:0] KIND_CPL = 2'd2;
 
-  // Job table slot states (vmd_job_slot)
-  localparam [2:0] SLOT_FETCH = 3'd1;
+  // Job table entry states (vmd_job_slot)
   localparam [2:0] SLOT_RUN = 3'd3;
 
   // W slot owners
@@ -77,17 +79,42 @@ module vmd_cover_checker (
     end
   endfunction
 
+  // Descriptors as fetched, by tag, because a record outlives its job's entries
+  logic [DESC_W-1:0] fetch_desc_reg;
+  logic [DESC_W-1:0] desc_by_tag[logic [31:0]];
+  logic [DESC_W-1:0] record_desc_reg;
+
+  always_ff @(posedge clk) begin
+    if (desc_beat_take) begin
+      fetch_desc_reg[`VMD_AXI_DATA_W*desc_beat_index+:`VMD_AXI_DATA_W] <= desc_beat_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_beat_take && desc_beat_index == 3'd7)
+      desc_by_tag[fetch_desc_reg[31:0]] = {desc_beat_data, fetch_desc_reg[DESC_W-`VMD_AXI_DATA_W-1:0]};
+  end
+
+  function automatic logic [DESC_W-1:0] desc_of_tag(input logic [31:0] tag);
+    if (desc_by_tag.exists(tag)) return desc_by_tag[tag];
+    return '0;
+  endfunction
+
   // Records written and the job they name
   wire cpl_fire = cpl_valid && cpl_ready;
   wire [7:0] cpl_status = cpl_data[`VMD_C_STATUS];
-  wire [DESC_W-1:0] head_desc = desc_of(head_slot);
+  wire [DESC_W-1:0] head_desc = desc_of_tag(cpl_data[`VMD_C_TAG]);
+
+  always_ff @(posedge clk) begin
+    if (cpl_fire) record_desc_reg <= head_desc;
+  end
   wire job_ok = cpl_fire && (cpl_status == `VMD_ST_OK);
   wire job_invalid = cpl_fire && (cpl_status == `VMD_ST_DESC_INVALID);
 
   // Failed write responses and the job they belong to
   wire write_fail = b_handshake && b_fail;
   wire [1:0] write_fail_kind = b_kind;
-  wire [DESC_W-1:0] write_fail_desc = desc_of((b_kind == KIND_CPL) ? head_slot : b_slot);
+  wire [DESC_W-1:0] write_fail_desc = (b_kind == KIND_CPL) ? record_desc_reg : desc_of(b_slot);
 
   // Track which running jobs have had a data write response
   logic [SLOTS-1:0] written_reg;
@@ -113,11 +140,10 @@ module vmd_cover_checker (
   logic in_write;
 
   always_comb begin
-    in_fetch   = 1'b0;
+    in_fetch   = fetch_busy;
     in_compute = 1'b0;
     in_write   = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_state[3*slot+:3] == SLOT_FETCH) in_fetch = 1'b1;
       if (slot_state[3*slot+:3] == SLOT_RUN && !written_reg[slot]) in_compute = 1'b1;
       if (slot_state[3*slot+:3] == SLOT_RUN && written_reg[slot]) in_write = 1'b1;
     end

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build and run the job scheduler testbench for one scenario and seed list."""
+"""Build and run the job scheduler testbench for one scenario, context count and seed list."""
 
 import argparse
 import os
@@ -34,8 +34,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario")
     parser.add_argument("seeds", nargs="+", type=int)
+    parser.add_argument("--contexts", type=int, default=1,
+                        help="1 runs the register file; 2 to 4 model it in the testbench")
     args = parser.parse_args()
-    binary = simlib.build("job_sched", "tb_job_sched", SOURCES,
+    name, defines = "job_sched", {}
+    if args.contexts > 1:
+        name, defines = f"job_sched_ctx{args.contexts}", {"TB_MULTI": 1, "TB_CONTEXTS": args.contexts}
+    binary = simlib.build(name, "tb_job_sched", SOURCES, defines=defines,
                           flags=["-I" + os.path.join(simlib.ROOT, "dv", "units", "regs")])
     failed = 0
     seen = dict.fromkeys(STATES, 0)
@@ -65,7 +70,7 @@ def main():
     if failed:
         print(f"FAIL: {failed} problems in {len(args.seeds)} runs of {args.scenario}")
         return 1
-    print(f"PASS: job_sched {args.scenario}, {len(args.seeds)} seeds")
+    print(f"PASS: job_sched {args.scenario}, {args.contexts} contexts, {len(args.seeds)} seeds")
     return 0
 
 

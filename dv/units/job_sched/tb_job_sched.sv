@@ -5,6 +5,1198 @@
 
 module tb_job_sched;
 
+`ifdef TB_MULTI
+
+  // ===========================================================================
+  // Several contexts: register file, read engine, sequencer and write engine
+  // are modelled here from the interface chapter, and every record is checked
+  // against a reference of the ring, slice and record rules.
+  // ===========================================================================
+
+  localparam int C = `TB_CONTEXTS;
+  localparam int CW = (C > 2) ? 2 : 1;
+  localparam int SLOTS = `VMD_SLOTS;
+  localparam int DESC_W = `VMD_DESC_W;
+  localparam logic [31:0] TAG_BASE = 32'h5C00_0000;
+
+  // Scenario knobs
+  string  scenario;
+  int     seed;
+  int     jobs_per_ctx;
+  int     desc_log2[C];
+  int     cpl_log2[C];
+  int     slice_cfg[C];
+  int     weight_cfg[C];
+  int     invalid_pct;
+  int     rd_err_pct;
+  int     wr_err_pct;
+  int     stall_pct;
+  int     max_prbs;
+  int     hold_ctx;          // context whose completion ring is held full, -1 for none
+  int     hold_cycles;
+  int     abort_count;
+  bit     abort_at_writeback;
+  int     reset_count;
+  longint watchdog;
+
+  logic clk;
+  logic rst_n;
+
+  // Register side of the scheduler
+  logic [C-1:0] ctrl_enable, ctrl_abort;
+  logic [C*64-1:0] desc_base, cpl_base;
+  logic [C*4-1:0] desc_size, cpl_size;
+  logic [C*16-1:0] desc_prod, desc_cons, cpl_prod, cpl_cons;
+  logic [C*9-1:0] slice_prbs;
+  logic [C*4-1:0] weight;
+  logic [C-1:0] sched_idle, sched_busy, desc_cons_inc, cpl_event_valid, abort_done, fatal_valid;
+  logic [31:0] cpl_event_tag, cpl_event_pivot_blocks;
+  logic [7:0] cpl_event_status, cpl_event_detail;
+  logic [C*2-1:0] fatal_cause;
+  logic [C*16-1:0] fatal_index;
+
+  // Scheduler environment
+  logic desc_req_valid, desc_req_ready;
+  logic [63:0] desc_req_addr;
+  logic [15:0] desc_req_len;
+  logic [1:0] desc_req_slot;
+  logic desc_beat_valid, desc_beat_last, desc_beat_err;
+  logic [511:0] desc_beat_data;
+  logic rd_err_valid;
+  logic [1:0] rd_err_slot, rd_err_stream, rd_err_resp;
+  logic [63:0] rd_err_addr;
+  logic [SLOTS*DESC_W-1:0] job_desc;
+  logic [SLOTS*`VMD_SLICE_W-1:0] job_slice;
+  logic job_start_valid, job_start_ready;
+  logic [1:0] job_start_slot;
+  logic [SLOTS-1:0] job_fail, job_cancel;
+  logic seq_lookahead, fetch_hint;
+  logic [1:0] fetch_hint_slot;
+  logic pivot_valid;
+  logic [1:0] pivot_slot;
+  logic wr_job_done_valid, wr_job_done_err;
+  logic [1:0] wr_job_done_slot, wr_job_err_resp;
+  logic [63:0] wr_job_err_addr;
+  logic [31:0] wr_job_llr_bytes;
+  logic wr_resp_valid, wr_resp_err;
+  logic [1:0] wr_resp_slot, wr_resp_code;
+  logic [63:0] wr_resp_addr;
+  logic [SLOTS*32-1:0] wr_llr_bytes;
+  logic cpl_valid, cpl_ready;
+  logic [63:0] cpl_addr;
+  logic [511:0] cpl_data;
+  logic cpl_done_valid, cpl_done_err;
+  logic abort, abort_flush_next, rd_quiet, seq_quiet, dem_quiet, wr_quiet, flush;
+
+  vmd_job_sched #(
+      .FEATURES(5'b11111),
+      .CONTEXTS(C)
+  ) u_sched (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_enable           (ctrl_enable),
+      .ctrl_abort            (ctrl_abort),
+      .desc_base             (desc_base),
+      .desc_size             (desc_size),
+      .desc_prod             (desc_prod),
+      .desc_cons             (desc_cons),
+      .cpl_base              (cpl_base),
+      .cpl_size              (cpl_size),
+      .cpl_prod              (cpl_prod),
+      .cpl_cons              (cpl_cons),
+      .slice_prbs            (slice_prbs),
+      .weight                (weight),
+      .sched_idle            (sched_idle),
+      .sched_busy            (sched_busy),
+      .desc_cons_inc         (desc_cons_inc),
+      .cpl_event_valid       (cpl_event_valid),
+      .cpl_event_tag         (cpl_event_tag),
+      .cpl_event_status      (cpl_event_status),
+      .cpl_event_detail      (cpl_event_detail),
+      .cpl_event_pivot_blocks(cpl_event_pivot_blocks),
+      .abort_done            (abort_done),
+      .fatal_valid           (fatal_valid),
+      .fatal_cause           (fatal_cause),
+      .fatal_index           (fatal_index),
+      .desc_req_valid        (desc_req_valid),
+      .desc_req_ready        (desc_req_ready),
+      .desc_req_addr         (desc_req_addr),
+      .desc_req_len          (desc_req_len),
+      .desc_req_slot         (desc_req_slot),
+      .desc_beat_valid       (desc_beat_valid),
+      .desc_beat_data        (desc_beat_data),
+      .desc_beat_last        (desc_beat_last),
+      .desc_beat_err         (desc_beat_err),
+      .desc_beat_slot        (2'd0),
+      .rd_err_valid          (rd_err_valid),
+      .rd_err_slot           (rd_err_slot),
+      .rd_err_stream         (rd_err_stream),
+      .rd_err_resp           (rd_err_resp),
+      .rd_err_addr           (rd_err_addr),
+      .job_desc              (job_desc),
+      .job_slice             (job_slice),
+      .job_start_valid       (job_start_valid),
+      .job_start_ready       (job_start_ready),
+      .job_start_slot        (job_start_slot),
+      .job_fail              (job_fail),
+      .job_cancel            (job_cancel),
+      .seq_lookahead         (seq_lookahead),
+      .fetch_hint            (fetch_hint),
+      .fetch_hint_slot       (fetch_hint_slot),
+      .pivot_valid           (pivot_valid),
+      .pivot_slot            (pivot_slot),
+      .wr_job_done_valid     (wr_job_done_valid),
+      .wr_job_done_slot      (wr_job_done_slot),
+      .wr_job_done_err       (wr_job_done_err),
+      .wr_job_err_resp       (wr_job_err_resp),
+      .wr_job_err_addr       (wr_job_err_addr),
+      .wr_job_llr_bytes      (wr_job_llr_bytes),
+      .wr_resp_valid         (wr_resp_valid),
+      .wr_resp_slot          (wr_resp_slot),
+      .wr_resp_err           (wr_resp_err),
+      .wr_resp_code          (wr_resp_code),
+      .wr_resp_addr          (wr_resp_addr),
+      .wr_llr_bytes          (wr_llr_bytes),
+      .cpl_valid             (cpl_valid),
+      .cpl_ready             (cpl_ready),
+      .cpl_addr              (cpl_addr),
+      .cpl_data              (cpl_data),
+      .cpl_done_valid        (cpl_done_valid),
+      .cpl_done_err          (cpl_done_err),
+      .abort                 (abort),
+      .abort_flush_next      (abort_flush_next),
+      .rd_quiet              (rd_quiet),
+      .seq_quiet             (seq_quiet),
+      .dem_quiet             (dem_quiet),
+      .wr_quiet              (wr_quiet),
+      .flush                 (flush)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  longint cycle;
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
+
+  int errors;
+
+  task automatic fail(input string message);
+    $display("FAIL: cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors > 10) $fatal(1, "FAIL: too many errors");
+  endtask
+
+  function automatic logic [63:0] desc_base_of(int c);
+    return 64'h0000_0012_0000_0000 + 64'(c) * 64'h0100_0000;
+  endfunction
+
+  function automatic logic [63:0] cpl_base_of(int c);
+    return 64'h0000_0045_0000_0000 + 64'(c) * 64'h0100_0000;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Jobs and the reference of slices and records
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [DESC_W-1:0] desc;
+    int     ctx;
+    int     serial;
+    int     field;
+    int     ring_index;
+    int     prb_count;
+    int     block_prbs;
+    int     slice_len;        // L of the interface chapter, taken at the fetch request
+    int     slices;
+    int     next_first;       // first PRB of the next slice to be dispatched
+    int     slices_done;
+    bit     requested;
+    bit     consumed;
+    bit     completed;
+    longint req_cycle;
+    longint last_done_cycle;
+    bit     failed;
+    int     err_status;
+    int     err_detail;
+    logic [63:0] err_addr;
+    int     err_first;
+    longint err_cycle;
+    bit     read_failed;
+    longint llr_bytes;
+    int     pivots;
+    int     plan_rd_slice;    // slice index that takes a read error, -1 for none
+    int     plan_wr_slice;
+  } job_t;
+
+  job_t jobs[$];
+  int ring_job[C][int];       // ring index -> job number, per context
+  int posted[C];
+  int sw_prod[C];
+  int fetch_expect[C];
+  int in_flight[C];           // fetch requests accepted whose record is not written
+  int record_queue[C][$];     // counted jobs in ring order
+  int cpl_sw_cons[C];
+  longint hold_until[C];
+  int records[C];
+  int records_by_status[C][8];
+
+  // Validation rules of the interface chapter, every feature built
+  function automatic int field_of(input logic [DESC_W-1:0] d);
+    int mode, iters, block, time_mode, est, ant, layers, start, count, mask;
+    longint stride, span;
+    mode = d[`VMD_D_MODE];
+    iters = d[`VMD_D_ITERS];
+    block = d[`VMD_D_BLOCK];
+    time_mode = d[`VMD_D_TIME_MODE];
+    est = d[`VMD_D_EST_COUNT];
+    ant = d[`VMD_D_ANTENNAS];
+    layers = d[`VMD_D_LAYERS];
+    start = d[`VMD_D_PRB_START];
+    count = d[`VMD_D_PRB_COUNT];
+    mask = d[`VMD_D_SYMBOL_MASK];
+    stride = d[`VMD_D_SYMBOL_STRIDE];
+    if (mode > 1) return 1;
+    if (mode == 1 && (iters < 1 || iters > 4)) return 2;
+    if (block > 2) return 3;
+    if (time_mode == 1 && est != 2) return 4;
+    if (est < 1 || est > 4) return 5;
+    if (ant < 8 || ant > 64 || ant % 8 != 0) return 6;
+    if (layers < 1 || layers > 16 || layers > ant) return 7;
+    if (start > 272 || count < 1 || count > 273 || start + count > 273) return 8;
+    if (mask == 0) return 9;
+    for (int s = 0; s < 14; s++) begin
+      int cfg = d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16];
+      if (mask[s]) begin
+        if (time_mode == 0 && cfg >= est) return 10;
+        if (time_mode == 1 && cfg > 32768) return 10;
+      end
+    end
+    for (int l = 0; l < layers; l++) begin
+      int m = d[`VMD_D_LAYER_MOD_LSB+4*l+:4];
+      if (m < 1 || m > 4) return 11;
+    end
+    for (int l = 1; l < layers; l++) begin
+      int ue = d[`VMD_D_LAYER_UE_LSB+4*l+:4];
+      int prev = d[`VMD_D_LAYER_UE_LSB+4*(l-1)+:4];
+      if (ue != prev && ue != prev + 1) return 12;
+      if (ue == prev && d[`VMD_D_LAYER_MOD_LSB+4*l+:4] != d[`VMD_D_LAYER_MOD_LSB+4*(l-1)+:4])
+        return 12;
+    end
+    if (layers > 0 && d[`VMD_D_LAYER_UE_LSB+:4] != 0) return 12;
+    span = longint'(start + count) * 12 * ant * 4;
+    if (stride < span) return 13;
+    return 0;
+  endfunction
+
+  // A job of the given size; short jobs, slice edges and block sizes come from the scenario
+  function automatic logic [DESC_W-1:0] make_desc(input int serial, input bit invalid);
+    logic [DESC_W-1:0] d;
+    int est, layers, start, count, block;
+    for (int w = 0; w < DESC_W / 32; w++) d[32*w+:32] = $urandom;
+    d[`VMD_D_TAG] = TAG_BASE + serial;
+    d[`VMD_D_MODE] = $urandom_range(0, 1);
+    d[`VMD_D_ITERS] = $urandom_range(1, 4);
+    d[`VMD_D_WHITEN] = $urandom_range(0, 1);
+    block = $urandom_range(0, 2);
+    d[`VMD_D_BLOCK] = block;
+    d[`VMD_D_TIME_MODE] = 0;
+    est = $urandom_range(1, 4);
+    d[`VMD_D_EST_COUNT] = est;
+    d[`VMD_D_ANTENNAS] = 8 * $urandom_range(1, 8);
+    layers = $urandom_range(1, 8);
+    d[`VMD_D_LAYERS] = layers;
+    count = $urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : $urandom_range(1, max_prbs);
+    start = $urandom_range(0, 273 - count);
+    d[`VMD_D_PRB_START] = start;
+    d[`VMD_D_PRB_COUNT] = count;
+    d[`VMD_D_SYMBOL_MASK] = $urandom_range(1, 16383);
+    for (int s = 0; s < 14; s++) d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16] = $urandom_range(0, est - 1);
+    for (int l = 0; l < 16; l++) begin
+      d[`VMD_D_LAYER_UE_LSB+4*l+:4] = 0;
+      d[`VMD_D_LAYER_MOD_LSB+4*l+:4] = 2;
+    end
+    d[`VMD_D_SYMBOL_STRIDE] = (start + count) * 12 * 64 * 4;
+    if (invalid) begin
+      case ($urandom_range(0, 3))
+        0: d[`VMD_D_BLOCK] = 3;
+        1: d[`VMD_D_PRB_COUNT] = 0;
+        2: d[`VMD_D_SYMBOL_MASK] = 0;
+        default: d[`VMD_D_EST_COUNT] = 0;
+      endcase
+    end
+    return d;
+  endfunction
+
+  // Slice length of the interface chapter: SLICE_PRBS rounded up to whole blocks
+  function automatic int slice_len_of(input int slice_setting, input int block_prbs, input int count);
+    if (slice_setting == 0) return count;
+    return block_prbs * ((slice_setting + block_prbs - 1) / block_prbs);
+  endfunction
+
+  task automatic plan_jobs();
+    jobs.delete();
+    for (int c = 0; c < C; c++) begin
+      for (int i = 0; i < jobs_per_ctx; i++) begin
+        job_t j;
+        j.serial = jobs.size();
+        j.ctx = c;
+        j.desc = make_desc(j.serial, $urandom_range(0, 99) < invalid_pct);
+        j.field = field_of(j.desc);
+        j.prb_count = j.desc[`VMD_D_PRB_COUNT];
+        j.block_prbs = 1 << j.desc[`VMD_D_BLOCK];
+        j.plan_rd_slice = ($urandom_range(0, 99) < rd_err_pct) ? $urandom_range(0, 3) : -1;
+        j.plan_wr_slice = ($urandom_range(0, 99) < wr_err_pct) ? $urandom_range(0, 3) : -1;
+        jobs.push_back(j);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register file and software of every context
+  // ---------------------------------------------------------------------------
+
+  function automatic int free_entries(int c);
+    int size;
+    size = 1 << cpl_log2[c];
+    return (cpl_sw_cons[c] - int'(cpl_prod[16*c+:16]) - 1 + size) % size;
+  endfunction
+
+  bit abort_req[C];
+  longint abort_start[C];
+  int aborts_done;
+  int aborts_with_drain;
+  int held_progress;          // records of other contexts while the held ring is full
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_enable <= '0;
+      ctrl_abort  <= '0;
+      desc_cons   <= '0;
+      cpl_prod    <= '0;
+    end else begin
+      for (int c = 0; c < C; c++) begin
+        int size;
+        size = 1 << desc_log2[c];
+        if (desc_cons_inc[c]) desc_cons[16*c+:16] <= 16'((desc_cons[16*c+:16] + 1) % size);
+        if (cpl_event_valid[c]) begin
+          if (hold_ctx >= 0 && c != hold_ctx && cycle < hold_until[hold_ctx] &&
+              ((int'(cpl_prod[16*hold_ctx+:16]) + 1) % (1 << cpl_log2[hold_ctx])) == cpl_sw_cons[hold_ctx])
+            held_progress++;
+          cpl_prod[16*c+:16] <= 16'((cpl_prod[16*c+:16] + 1) % (1 << cpl_log2[c]));
+          if (cpl_event_status == `VMD_ST_OK) hold_until[c] = cycle + hold_cycles * (c == hold_ctx);
+        end
+        if (abort_done[c]) begin
+          ctrl_enable[c] <= 1'b0;
+          ctrl_abort[c]  <= 1'b0;
+        end
+        if (fatal_valid[c]) fail($sformatf("context %0d halted", c));
+      end
+    end
+  end
+
+  // Post, consume and abort per context
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      for (int c = 0; c < C; c++) begin
+        int size, room;
+        size = 1 << desc_log2[c];
+        // Post a burst of descriptors when the ring has room
+        room = (size - 1) - ((sw_prod[c] - int'(desc_cons[16*c+:16]) + size) % size);
+        if (room > 0 && posted[c] < jobs_per_ctx && $urandom_range(0, 7) == 0) begin
+          int burst;
+          burst = $urandom_range(1, room);
+          for (int i = 0; i < burst && posted[c] < jobs_per_ctx; i++) begin
+            int n;
+            n = c * jobs_per_ctx + posted[c];
+            jobs[n].ring_index = sw_prod[c];
+            ring_job[c][sw_prod[c]] = n;
+            posted[c]++;
+            sw_prod[c] = (sw_prod[c] + 1) % size;
+          end
+          desc_prod[16*c+:16] <= 16'(sw_prod[c]);
+        end
+        // Consume records some time after they land, unless the ring is held
+        if (int'(cpl_prod[16*c+:16]) != cpl_sw_cons[c] && cycle >= hold_until[c] &&
+            $urandom_range(0, 3) == 0) begin
+          cpl_sw_cons[c] = int'(cpl_prod[16*c+:16]);
+          cpl_cons[16*c+:16] <= 16'(cpl_sw_cons[c]);
+        end
+        // Re-enable after an abort
+        if (abort_req[c] && !ctrl_abort[c] && !abort_done[c] && cycle > abort_start[c] + 2) begin
+          abort_req[c] = 0;
+          aborts_done++;
+          if (!sched_idle[c] || sched_busy[c]) fail($sformatf("context %0d not idle after abort", c));
+          ctrl_enable[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Abort one context at a time; the write-back option waits for another context's last slice
+  task automatic start_abort(input int c);
+    abort_req[c] = 1;
+    abort_start[c] = cycle;
+    ctrl_abort[c] <= 1'b1;
+    $display("abort of context %0d at cycle %0d: entries %0d %0d %0d", c, cycle,
+             u_sched.slot_state[0], u_sched.slot_state[1], u_sched.slot_state[2]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Descriptor read port
+  // ---------------------------------------------------------------------------
+
+  int fetch_queue[$];
+  int beat_index;
+  int beat_gap;
+  bit desc_truncate;
+  bit in_reset;
+  bit req_open;
+  longint req_start;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_req_ready  <= 1'b0;
+      desc_beat_valid <= 1'b0;
+      fetch_queue.delete();
+      beat_index = 0;
+      beat_gap = 0;
+    end else begin
+      desc_beat_valid <= 1'b0;
+      if (flush) begin
+        // A fetch cut off by the drain is not counted and keeps no reservation
+        foreach (fetch_queue[i]) in_flight[jobs[fetch_queue[i]].ctx]--;
+        fetch_queue.delete();
+        beat_index = 0;
+      end
+      if (desc_req_valid && !req_open) begin
+        req_open = 1;
+        req_start = cycle;
+      end
+      if ((desc_req_valid && desc_req_ready) || flush) req_open = 0;
+      if (desc_req_valid && desc_req_ready && !flush) begin
+        int c, index, n;
+        c = int'(desc_req_slot);
+        index = int'((desc_req_addr - desc_base_of(c)) >> 9);
+        if (c >= C || desc_req_addr[8:0] != 0 || desc_req_len != 512)
+          fail($sformatf("descriptor request %h len %0d slot %0d", desc_req_addr, desc_req_len, c));
+        else if (index != fetch_expect[c])
+          fail($sformatf("context %0d fetched ring index %0d, expected %0d", c, index, fetch_expect[c]));
+        else if (!ring_job[c].exists(index)) fail($sformatf("context %0d fetched empty entry %0d", c, index));
+        else begin
+          n = ring_job[c][index];
+          // The job reserved its completion entry at the request
+          in_flight[c]++;
+          if (in_flight[c] > free_entries(c))
+            fail($sformatf("context %0d fetched with %0d jobs in flight and %0d free entries", c,
+                           in_flight[c], free_entries(c)));
+          if (in_flight[c] > 2) fail($sformatf("context %0d has %0d jobs in flight", c, in_flight[c]));
+          jobs[n].requested = 1;
+          jobs[n].req_cycle = req_start;
+          jobs[n].slice_len = slice_len_of(slice_cfg[c], jobs[n].block_prbs, jobs[n].prb_count);
+          jobs[n].slices = (jobs[n].slice_len == 0) ? 1 :
+              (jobs[n].prb_count + jobs[n].slice_len - 1) / jobs[n].slice_len;
+          fetch_queue.push_back(n);
+        end
+        beat_gap = $urandom_range(0, 12);
+      end
+      desc_req_ready <= ($urandom_range(0, 99) >= stall_pct) && !(abort && desc_truncate);
+
+      if (fetch_queue.size() > 0) begin
+        if (beat_gap > 0) beat_gap--;
+        else if (abort && desc_truncate) begin
+          foreach (fetch_queue[i]) in_flight[jobs[fetch_queue[i]].ctx]--;
+          fetch_queue.delete();
+          beat_index = 0;
+        end else begin
+          int n;
+          n = fetch_queue[0];
+          desc_beat_valid <= 1'b1;
+          desc_beat_data  <= jobs[n].desc[512*beat_index+:512];
+          desc_beat_last  <= beat_index == 7;
+          desc_beat_err   <= 1'b0;
+          if ($urandom_range(0, 99) < stall_pct) beat_gap = $urandom_range(1, 3);
+          if (beat_index == 7) begin
+            int c;
+            c = jobs[n].ctx;
+            beat_index = 0;
+            jobs[n].consumed = 1;
+            record_queue[c].push_back(n);
+            fetch_expect[c] = (fetch_expect[c] + 1) % (1 << desc_log2[c]);
+            void'(fetch_queue.pop_front());
+          end else beat_index++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer and write engine
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int     job;
+    int     slot;
+    int     first;
+    int     prbs;
+    int     index;            // slice number within the job
+    bit     last;
+    longint look_at;          // last channel request issued
+    longint hint_at;
+    longint end_at;
+    int     pivots_left;
+    int     pivots;
+    int     responses;
+    bit     rd_err_sent;
+    bit     wr_err_sent;
+    logic [1:0] wr_resp;
+    logic [63:0] wr_addr;
+    bit     hinted;
+  } slice_t;
+
+  slice_t seq_active[$];
+  slice_t wr_queue[$];
+  int wr_wait;
+  int quiet_delay;
+  int replays;
+  int cancels_seen;
+  int turn_ctx;
+  int turn_taken;
+  int turn_checks;
+  int slices_run;
+
+  function automatic int job_of_slot(int slot);
+    return int'(job_desc[DESC_W*slot+:32] - TAG_BASE);
+  endfunction
+
+  // Reference of the pick rule with WEIGHT, fed the contexts that had a slice ready
+  function automatic int expected_pick(input logic [C-1:0] ready);
+    if (ready[turn_ctx] && turn_taken < int'(weight[4*turn_ctx+:4])) return turn_ctx;
+    for (int i = 1; i <= C; i++) if (ready[(turn_ctx + i) % C]) return (turn_ctx + i) % C;
+    return -1;
+  endfunction
+
+  logic [C-1:0] ready_at_decision;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_ctx = C - 1;
+      turn_taken = 15;
+    end else begin
+      // The pick decides a cycle ahead of its commit
+      if (u_sched.pick_commit) begin
+        int want;
+        want = expected_pick(ready_at_decision);
+        turn_checks++;
+        if (want != int'(u_sched.pick_ctx))
+          fail($sformatf("picked context %0d, turn rule gives %0d (turn %0d taken %0d ready %b)",
+                         u_sched.pick_ctx, want, turn_ctx, turn_taken, ready_at_decision));
+        if (int'(u_sched.pick_ctx) == turn_ctx && turn_taken < int'(weight[4*turn_ctx+:4]))
+          turn_taken++;
+        else begin
+          turn_ctx = u_sched.pick_ctx;
+          turn_taken = 1;
+        end
+      end
+      ready_at_decision <= u_sched.slice_ready;
+    end
+  end
+
+  // Account one slice that ended for good
+  task automatic slice_ended(input slice_t s, input longint bytes, input bit by_done);
+    jobs[s.job].llr_bytes += bytes;
+    jobs[s.job].pivots += s.pivots;
+    if (by_done) begin
+      jobs[s.job].slices_done++;
+      // The scheduler sees the end a cycle after the model reports it
+      jobs[s.job].last_done_cycle = cycle + 1;
+    end
+    // After a read error, the later slices of the job write nothing
+    if (jobs[s.job].read_failed && s.first > jobs[s.job].err_first && bytes != 0)
+      fail($sformatf("job %0d slice at PRB %0d wrote %0d bytes after the read error", s.job,
+                     s.first, bytes));
+    slices_run++;
+  endtask
+
+  // Note the first error of a job; of two in one cycle the lower first PRB wins
+  task automatic note_error(input slice_t s, input int status, input int detail,
+                            input logic [63:0] addr);
+    job_t j;
+    j = jobs[s.job];
+    if (!j.failed || (j.err_cycle == cycle && s.first < j.err_first)) begin
+      jobs[s.job].failed = 1;
+      jobs[s.job].err_status = status;
+      jobs[s.job].err_detail = detail;
+      jobs[s.job].err_addr = addr;
+      jobs[s.job].err_first = s.first;
+      jobs[s.job].err_cycle = cycle;
+      jobs[s.job].read_failed = status == `VMD_ST_READ_ERROR;
+    end
+  endtask
+
+  function automatic bit stopped(input int slot);
+    return job_fail[slot] || job_cancel[slot];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_start_ready   <= 1'b0;
+      seq_lookahead     <= 1'b1;
+      fetch_hint        <= 1'b0;
+      pivot_valid       <= 1'b0;
+      rd_err_valid      <= 1'b0;
+      wr_job_done_valid <= 1'b0;
+      wr_resp_valid     <= 1'b0;
+      wr_resp_err       <= 1'b0;
+      wr_llr_bytes      <= '0;
+      seq_active.delete();
+      wr_queue.delete();
+      wr_wait = 0;
+    end else begin
+      bit look;
+      fetch_hint        <= 1'b0;
+      pivot_valid       <= 1'b0;
+      rd_err_valid      <= 1'b0;
+      wr_job_done_valid <= 1'b0;
+      wr_resp_valid     <= 1'b0;
+      wr_resp_err       <= 1'b0;
+
+      // Flush: slices of aborting contexts and failed jobs end, the others run again
+      if (flush) begin
+        slice_t all[$];
+        all = {wr_queue, seq_active};
+        foreach (all[i]) begin
+          slice_t s;
+          s = all[i];
+          if (ctrl_abort[jobs[s.job].ctx] || jobs[s.job].failed)
+            slice_ended(s, wr_llr_bytes[32*s.slot+:32], 0);
+          else begin
+            replays++;
+            if (s.first < jobs[s.job].next_first) jobs[s.job].next_first = s.first;
+          end
+        end
+        seq_active.delete();
+        wr_queue.delete();
+        wr_llr_bytes <= '0;
+      end
+
+      // Accept a slice and check it against the slicing rule
+      if (job_start_valid && job_start_ready && !flush) begin
+        slice_t s;
+        int n;
+        logic [`VMD_SLICE_W-1:0] fields;
+        n = job_of_slot(job_start_slot);
+        fields = job_slice[`VMD_SLICE_W*job_start_slot+:`VMD_SLICE_W];
+        if (n < 0 || n >= jobs.size() || !jobs[n].consumed) begin
+          fail($sformatf("dispatch of unknown job in entry %0d", job_start_slot));
+        end else begin
+          job_t j;
+          j = jobs[n];
+          s.job = n;
+          s.slot = job_start_slot;
+          s.first = fields[`VMD_S_FIRST];
+          s.prbs = fields[`VMD_S_PRBS];
+          s.index = s.first / j.slice_len;
+          s.last = s.first + s.prbs == j.prb_count;
+          if (j.field != 0) fail($sformatf("invalid job %0d dispatched", n));
+          // An offer made before the cancel cannot be withdrawn
+          if (j.failed && cycle > j.err_cycle + 3 && !job_cancel[job_start_slot])
+            fail($sformatf("job %0d dispatched after its error", n));
+          if (job_desc[DESC_W*s.slot+:DESC_W] != j.desc) fail($sformatf("job %0d descriptor differs", n));
+          if (s.first != j.next_first)
+            fail($sformatf("job %0d slice at PRB %0d, expected %0d", n, s.first, j.next_first));
+          if (s.first % j.block_prbs != 0 || s.prbs != ((j.prb_count - s.first < j.slice_len) ?
+              j.prb_count - s.first : j.slice_len))
+            fail($sformatf("job %0d slice %0d+%0d, slice length %0d of %0d PRBs", n, s.first,
+                           s.prbs, j.slice_len, j.prb_count));
+          // Jobs of a context go in descriptor order
+          for (int k = 0; k < jobs.size(); k++)
+            if (jobs[k].ctx == j.ctx && k < n && jobs[k].consumed && jobs[k].field == 0 &&
+                !jobs[k].failed && !jobs[k].completed && jobs[k].next_first < jobs[k].prb_count && !ctrl_abort[j.ctx])
+              fail($sformatf("job %0d dispatched before job %0d", n, k));
+          jobs[n].next_first = s.first + s.prbs;
+          s.look_at = cycle + $urandom_range(3, 60);
+          s.hint_at = s.look_at + $urandom_range(0, 40);
+          s.end_at = s.hint_at + $urandom_range(0, 80);
+          s.pivots_left = $urandom_range(0, 2);
+          s.pivots = 0;
+          s.responses = 0;
+          s.rd_err_sent = 0;
+          s.wr_err_sent = 0;
+          s.hinted = 0;
+          seq_active.push_back(s);
+        end
+      end
+      job_start_ready <= seq_active.size() < 2 && $urandom_range(0, 99) >= stall_pct;
+
+      // Channel look-ahead of the slices in the sequencer
+      look = 1;
+      foreach (seq_active[i]) if (cycle < seq_active[i].look_at) look = 0;
+      seq_lookahead <= look && !(job_start_valid && job_start_ready);
+
+      // Work of the oldest slice in the sequencer
+      if (!abort && seq_active.size() > 0) begin
+        slice_t s;
+        s = seq_active[0];
+        if (cycle >= s.hint_at && !s.hinted) begin
+          fetch_hint      <= 1'b1;
+          fetch_hint_slot <= 2'(s.slot);
+          seq_active[0].hinted = 1;
+        end else if (s.pivots_left > 0 && !stopped(s.slot) && $urandom_range(0, 7) == 0) begin
+          pivot_valid <= 1'b1;
+          pivot_slot  <= 2'(s.slot);
+          seq_active[0].pivots_left--;
+          seq_active[0].pivots++;
+        end else if (s.index == jobs[s.job].plan_rd_slice && !s.rd_err_sent && !stopped(s.slot) &&
+                     $urandom_range(0, 7) == 0) begin
+          logic [1:0] stream, resp;
+          logic [63:0] addr;
+          stream = $urandom_range(1, 2);
+          resp = $urandom_range(2, 3);
+          addr = {$urandom, $urandom};
+          rd_err_valid  <= 1'b1;
+          rd_err_slot   <= 2'(s.slot);
+          rd_err_stream <= stream;
+          rd_err_resp   <= resp;
+          rd_err_addr   <= addr;
+          note_error(s, `VMD_ST_READ_ERROR, {stream, resp}, {addr[63:6], 6'd0});
+          seq_active[0].rd_err_sent = 1;
+        end else if ((cycle >= s.end_at && s.hinted && (s.pivots_left == 0 || stopped(s.slot))) ||
+                     (s.hinted && stopped(s.slot))) begin
+          wr_queue.push_back(seq_active[0]);
+          void'(seq_active.pop_front());
+          if (wr_queue.size() == 1) wr_wait = $urandom_range(1, 30);
+        end
+      end
+
+      // Write responses belong to the oldest slice not yet done; a stopped slice writes no more
+      if (!flush && !(abort && wr_quiet) && (wr_queue.size() + seq_active.size()) > 0 &&
+          $urandom_range(0, 5) == 0) begin
+        slice_t s;
+        bit from_queue;
+        from_queue = wr_queue.size() > 0;
+        s = from_queue ? wr_queue[0] : seq_active[0];
+        if (!job_cancel[s.slot] && !(wr_job_done_valid && wr_job_done_slot == s.slot) &&
+            !(abort && !from_queue)) begin
+          bit bad;
+          bad = s.index == jobs[s.job].plan_wr_slice && !s.wr_err_sent && s.responses == 1 && !abort;
+          wr_resp_valid <= 1'b1;
+          wr_resp_slot  <= 2'(s.slot);
+          if (bad) begin
+            logic [1:0] code;
+            logic [63:0] addr;
+            code = $urandom_range(2, 3);
+            addr = {$urandom, $urandom};
+            wr_resp_err  <= 1'b1;
+            wr_resp_code <= code;
+            wr_resp_addr <= addr;
+            note_error(s, `VMD_ST_WRITE_ERROR, {2'd3, code}, addr);
+            if (from_queue) begin
+              wr_queue[0].wr_err_sent = 1;
+              wr_queue[0].wr_resp = code;
+              wr_queue[0].wr_addr = addr;
+            end else begin
+              seq_active[0].wr_err_sent = 1;
+              seq_active[0].wr_resp = code;
+              seq_active[0].wr_addr = addr;
+            end
+          end else begin
+            wr_llr_bytes[32*s.slot+:32] <= wr_llr_bytes[32*s.slot+:32] + 32'($urandom_range(1, 1536));
+          end
+          if (from_queue) wr_queue[0].responses++;
+          else seq_active[0].responses++;
+        end
+      end
+
+      // Report the end of the oldest slice once its writes are in
+      if (!(abort && wr_quiet) && !flush && wr_queue.size() > 0 && !wr_job_done_valid &&
+          !(wr_resp_valid && wr_resp_slot == wr_queue[0].slot)) begin
+        if (wr_wait > 0) wr_wait--;
+        else begin
+          slice_t s;
+          s = wr_queue.pop_front();
+          if (job_cancel[s.slot]) cancels_seen++;
+          wr_job_done_valid <= 1'b1;
+          wr_job_done_slot  <= 2'(s.slot);
+          wr_job_done_err   <= s.wr_err_sent;
+          wr_job_err_resp   <= s.wr_resp;
+          wr_job_err_addr   <= s.wr_addr;
+          wr_job_llr_bytes  <= wr_llr_bytes[32*s.slot+:32];
+          slice_ended(s, wr_llr_bytes[32*s.slot+:32], 1);
+          wr_llr_bytes[32*s.slot+:32] <= '0;
+          wr_wait = $urandom_range(1, 30);
+        end
+      end
+    end
+  end
+
+  // Every later slice of a failed job in the table is cancelled within two cycles
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < SLOTS; e++) begin
+        int st, n;
+        st = u_sched.slot_state[e];
+        n = job_of_slot(e);
+        if ((st == 2 || st == 3) && n >= 0 && n < jobs.size() && jobs[n].failed &&
+            cycle >= jobs[n].err_cycle + 4 &&
+            int'(job_slice[`VMD_SLICE_W*e+:9]) > jobs[n].err_first && !job_cancel[e])
+          fail($sformatf("entry %0d of failed job %0d not cancelled", e, n));
+      end
+    end
+  end
+
+  // Quiet flags under a drain
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_quiet  <= 1'b1;
+      seq_quiet <= 1'b1;
+      dem_quiet <= 1'b1;
+      wr_quiet  <= 1'b1;
+      quiet_delay = 0;
+    end else if (abort) begin
+      if (quiet_delay > 0) quiet_delay--;
+      rd_quiet  <= fetch_queue.size() == 0 && quiet_delay == 0;
+      seq_quiet <= quiet_delay < 3;
+      dem_quiet <= quiet_delay < 5;
+      wr_quiet  <= quiet_delay == 0;
+    end else begin
+      quiet_delay = $urandom_range(0, 80);
+      desc_truncate = $urandom_range(0, 1);
+      rd_quiet  <= 1'b0;
+      seq_quiet <= 1'b0;
+      dem_quiet <= 1'b0;
+      wr_quiet  <= 1'b0;
+    end
+    if (rst_n && flush) aborts_with_drain++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion records against the reference
+  // ---------------------------------------------------------------------------
+
+  bit cpl_pending;
+  int cpl_resp_wait;
+  int pending_ctx;
+  longint cpl_issue_cycle;
+  bit cpl_valid_prev;
+  longint cycles_worst;
+
+  always @(posedge clk) begin
+    if (!rst_n) cpl_valid_prev <= 1'b0;
+    else begin
+      if (cpl_valid && !cpl_valid_prev) cpl_issue_cycle = cycle;
+      cpl_valid_prev <= cpl_valid && !cpl_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_ready      <= 1'b0;
+      cpl_done_valid <= 1'b0;
+      cpl_done_err   <= 1'b0;
+      cpl_pending = 0;
+    end else begin
+      cpl_done_valid <= 1'b0;
+      cpl_ready <= $urandom_range(0, 99) >= stall_pct;
+      if (cpl_valid && cpl_ready) begin
+        int c, n, exp_status, exp_detail;
+        logic [63:0] exp_addr;
+        longint exp_llr;
+        c = -1;
+        for (int k = 0; k < C; k++)
+          if (cpl_addr >= cpl_base_of(k) && cpl_addr < cpl_base_of(k) + 64 * (1 << cpl_log2[k])) c = k;
+        if (cpl_pending) fail("second record before the response");
+        if (c < 0) fail($sformatf("record at %h outside every ring", cpl_addr));
+        else if (record_queue[c].size() == 0) fail($sformatf("context %0d record with no job counted", c));
+        else begin
+          n = record_queue[c].pop_front();
+          if (cpl_addr != cpl_base_of(c) + 64 * cpl_prod[16*c+:16])
+            fail($sformatf("context %0d record at %h, CPL_PROD %0d", c, cpl_addr, cpl_prod[16*c+:16]));
+          if (((int'(cpl_prod[16*c+:16]) + 1) % (1 << cpl_log2[c])) == cpl_sw_cons[c])
+            fail($sformatf("context %0d record written into a full ring", c));
+          exp_detail = 0;
+          exp_addr = 0;
+          exp_llr = jobs[n].llr_bytes;
+          if (jobs[n].field != 0) begin
+            exp_status = `VMD_ST_DESC_INVALID;
+            exp_detail = jobs[n].field;
+            exp_llr = 0;
+          end else if (jobs[n].failed) begin
+            exp_status = jobs[n].err_status;
+            exp_detail = jobs[n].err_detail;
+            exp_addr = jobs[n].err_addr;
+          end else if (jobs[n].slices_done == jobs[n].slices && jobs[n].next_first == jobs[n].prb_count)
+            exp_status = `VMD_ST_OK;
+          else exp_status = `VMD_ST_ABORTED;
+          if (cpl_data[`VMD_C_TAG] != TAG_BASE + n) fail($sformatf("context %0d record tag %h, expected job %0d", c, cpl_data[`VMD_C_TAG], n));
+          if (cpl_data[`VMD_C_STATUS] != exp_status || cpl_data[`VMD_C_DETAIL] != exp_detail ||
+              cpl_data[`VMD_C_ERROR_ADDR] != exp_addr)
+            fail($sformatf("job %0d status %0d detail %0d addr %h, expected %0d %0d %h", n,
+                           cpl_data[`VMD_C_STATUS], cpl_data[`VMD_C_DETAIL], cpl_data[`VMD_C_ERROR_ADDR],
+                           exp_status, exp_detail, exp_addr));
+          if (cpl_data[`VMD_C_DESC_INDEX] != jobs[n].ring_index)
+            fail($sformatf("job %0d ring index %0d, expected %0d", n, cpl_data[`VMD_C_DESC_INDEX], jobs[n].ring_index));
+          if (cpl_data[`VMD_C_LLR_BYTES] != 32'(exp_llr))
+            fail($sformatf("job %0d LLR bytes %0d, expected %0d", n, cpl_data[`VMD_C_LLR_BYTES], exp_llr));
+          if (cpl_data[`VMD_C_PIVOT_BLOCKS] != jobs[n].pivots || cpl_data[`VMD_C_FLAGS] != (jobs[n].pivots != 0))
+            fail($sformatf("job %0d pivots %0d, expected %0d", n, cpl_data[`VMD_C_PIVOT_BLOCKS], jobs[n].pivots));
+          if (cpl_data[`VMD_C_CYCLES] == 0) fail($sformatf("job %0d CYCLES zero", n));
+          if (exp_status == `VMD_ST_OK) begin
+            longint delta;
+            delta = longint'(cpl_data[`VMD_C_CYCLES]) - (jobs[n].last_done_cycle - jobs[n].req_cycle);
+            if (delta < 0) delta = -delta;
+            if (delta > cycles_worst) cycles_worst = delta;
+            if (delta > 1) fail($sformatf("job %0d CYCLES %0d, expected %0d", n, cpl_data[`VMD_C_CYCLES],
+                                          jobs[n].last_done_cycle - jobs[n].req_cycle));
+          end
+          if (jobs[n].completed) fail($sformatf("job %0d completed twice", n));
+          jobs[n].completed = 1;
+          records[c]++;
+          records_by_status[c][exp_status]++;
+          pending_ctx = c;
+        end
+        cpl_pending = 1;
+        cpl_resp_wait = $urandom_range(0, 20);
+      end else if (cpl_pending) begin
+        if (cpl_resp_wait > 0) cpl_resp_wait--;
+        else begin
+          cpl_done_valid <= 1'b1;
+          cpl_pending = 0;
+          in_flight[pending_ctx]--;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Runs
+  // ---------------------------------------------------------------------------
+
+  task automatic program_contexts();
+    for (int c = 0; c < C; c++) begin
+      desc_base[64*c+:64] <= desc_base_of(c);
+      cpl_base[64*c+:64] <= cpl_base_of(c);
+      desc_size[4*c+:4] <= 4'(desc_log2[c]);
+      cpl_size[4*c+:4] <= 4'(cpl_log2[c]);
+      desc_prod[16*c+:16] <= '0;
+      cpl_cons[16*c+:16] <= '0;
+      slice_prbs[9*c+:9] <= 9'(slice_cfg[c]);
+      weight[4*c+:4] <= 4'(weight_cfg[c]);
+      posted[c] = 0;
+      sw_prod[c] = 0;
+      fetch_expect[c] = 0;
+      in_flight[c] = 0;
+      cpl_sw_cons[c] = 0;
+      hold_until[c] = 0;
+      records[c] = 0;
+      abort_req[c] = 0;
+      record_queue[c].delete();
+      ring_job[c].delete();
+      for (int s = 0; s < 8; s++) records_by_status[c][s] = 0;
+    end
+  endtask
+
+  function automatic bit abort_pending();
+    for (int c = 0; c < C; c++) if (abort_req[c]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit all_complete();
+    foreach (jobs[n]) if (!jobs[n].completed) return 0;
+    for (int c = 0; c < C; c++) if (posted[c] < jobs_per_ctx) return 0;
+    return 1;
+  endfunction
+
+  // Outputs that must stay low through reset and in the cycle it is released
+  task automatic check_reset_outputs(input string when);
+    if (desc_req_valid || job_start_valid || cpl_valid || flush || abort || desc_cons_inc != 0 ||
+        cpl_event_valid != 0 || abort_done != 0 || fatal_valid != 0 || job_fail != 0 || job_cancel != 0)
+      fail($sformatf("request high %s", when));
+  endtask
+
+  task automatic start_run();
+    plan_jobs();
+    program_contexts();
+    @(posedge clk);
+    ctrl_enable <= '1;
+  endtask
+
+  initial begin
+    longint next_abort, reset_at;
+    errors = 0;
+    replays = 0;
+    cancels_seen = 0;
+    turn_checks = 0;
+    slices_run = 0;
+    aborts_done = 0;
+    aborts_with_drain = 0;
+    held_progress = 0;
+    cycles_worst = 0;
+    in_reset = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "ctx_normal";
+    void'($urandom(seed));
+    jobs_per_ctx = 24;
+    invalid_pct = 10;
+    rd_err_pct = 0;
+    wr_err_pct = 0;
+    stall_pct = 20;
+    max_prbs = 40;
+    hold_ctx = -1;
+    hold_cycles = 0;
+    abort_count = 0;
+    abort_at_writeback = 0;
+    reset_count = 0;
+    watchdog = 600000;
+    for (int c = 0; c < C; c++) begin
+      desc_log2[c] = $urandom_range(2, 4);
+      cpl_log2[c] = $urandom_range(2, 4);
+      slice_cfg[c] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 12);
+      weight_cfg[c] = $urandom_range(1, 4);
+    end
+    case (scenario)
+      "ctx_normal": ;
+      "ctx_slices": begin
+        // Short jobs, slices ending on 2- and 4-PRB block edges, settings off the block grid
+        max_prbs = 24;
+        for (int c = 0; c < C; c++) slice_cfg[c] = $urandom_range(1, 7);
+      end
+      "ctx_turns": begin
+        invalid_pct = 0;
+        for (int c = 0; c < C; c++) begin
+          weight_cfg[c] = $urandom_range(1, 6);
+          slice_cfg[c] = $urandom_range(1, 4);
+        end
+      end
+      "ctx_cpl_full": begin
+        // One context's ring held full after each record while the others run at full rate
+        hold_ctx = 0;
+        hold_cycles = 3000;
+        cpl_log2[0] = 1;
+        invalid_pct = 20;
+        rd_err_pct = 20;
+        stall_pct = 5;
+        abort_count = 4;
+      end
+      "ctx_errors": begin
+        invalid_pct = 15;
+        rd_err_pct = 25;
+        wr_err_pct = 25;
+        for (int c = 0; c < C; c++) slice_cfg[c] = $urandom_range(1, 6);
+      end
+      "ctx_abort": begin
+        abort_count = 12;
+        rd_err_pct = 10;
+        wr_err_pct = 10;
+        jobs_per_ctx = 60;
+      end
+      "ctx_abort_writeback": begin
+        abort_count = 10;
+        abort_at_writeback = 1;
+        jobs_per_ctx = 60;
+        for (int c = 0; c < C; c++) slice_cfg[c] = $urandom_range(2, 8);
+      end
+      "ctx_reset": begin
+        reset_count = 3;
+        jobs_per_ctx = 16;
+      end
+      default: $fatal(1, "FAIL: unknown scenario %s", scenario);
+    endcase
+    $display("scenario %s seed %0d contexts %0d jobs %0d per context", scenario, seed, C, jobs_per_ctx);
+    for (int c = 0; c < C; c++)
+      $display("  context %0d: descriptor ring %0d, completion ring %0d, SLICE_PRBS %0d, WEIGHT %0d", c,
+               1 << desc_log2[c], 1 << cpl_log2[c], slice_cfg[c], weight_cfg[c]);
+
+    rst_n = 1'b0;
+    ctrl_enable = '0;
+    ctrl_abort = '0;
+    desc_prod = '0;
+    cpl_cons = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    start_run();
+    in_reset = 0;
+
+    next_abort = cycle + $urandom_range(500, 4000);
+    reset_at = $urandom_range(500, 4000);
+    while (!all_complete() || (aborts_done < abort_count && abort_pending())) begin
+      @(posedge clk);
+      // Reset in mid-traffic, then a fresh run
+      if (reset_count > 0 && cycle >= reset_at) begin
+        int length;
+        length = $urandom_range(8, 20);
+        $display("reset at cycle %0d for %0d cycles", cycle, length);
+        in_reset = 1;
+        rst_n <= 1'b0;
+        @(posedge clk);
+        repeat (length) begin
+          @(posedge clk);
+          check_reset_outputs("during reset");
+        end
+        rst_n <= 1'b1;
+        @(posedge clk);
+        check_reset_outputs("in the release cycle");
+        if (u_sched.rec_busy != 0 || sched_busy != 0 || sched_idle != '1)
+          fail("records busy after reset");
+        start_run();
+        in_reset = 0;
+        reset_count--;
+        reset_at = cycle + $urandom_range(500, 4000);
+      end
+      if (aborts_done < abort_count && cycle >= next_abort) begin
+        int c;
+        bit go;
+        c = $urandom_range(0, C - 1);
+        go = !abort_req[c];
+        if (abort_at_writeback) begin
+          // Another context's last slice in write-back, and a slice of this one computing
+          go = 0;
+          if (!abort_req[c] && wr_queue.size() > 0 && wr_queue[0].last &&
+              jobs[wr_queue[0].job].ctx != c)
+            foreach (seq_active[i]) if (jobs[seq_active[i].job].ctx == c) go = !abort_req[c];
+        end
+        if (go) begin
+          start_abort(c);
+          next_abort = cycle + $urandom_range(200, 1500);
+        end
+      end
+      if (cycle > watchdog) begin
+        fail($sformatf("watchdog: entries %0d %0d %0d records busy %b ready %b stores %b drain %0d",
+                       u_sched.slot_state[0], u_sched.slot_state[1], u_sched.slot_state[2],
+                       u_sched.rec_busy, u_sched.rec_ready, u_sched.store_state,
+                       u_sched.drain_state_reg));
+        for (int c = 0; c < C; c++)
+          $display("  context %0d: posted %0d records %0d queue %0d enable %0d abort %0d", c,
+                   posted[c], records[c], record_queue[c].size(), ctrl_enable[c], ctrl_abort[c]);
+        break;
+      end
+    end
+    while (cpl_pending || abort_pending()) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    for (int c = 0; c < C; c++) begin
+      $display("context %0d: records %0d: ok %0d invalid %0d read_err %0d write_err %0d aborted %0d", c,
+               records[c], records_by_status[c][0], records_by_status[c][1], records_by_status[c][2],
+               records_by_status[c][3], records_by_status[c][4]);
+      if (!sched_idle[c] || sched_busy[c]) fail($sformatf("context %0d not idle at the end", c));
+      if (in_flight[c] != 0) fail($sformatf("context %0d ends with %0d jobs in flight", c, in_flight[c]));
+    end
+    $display("slices run %0d, replays %0d, cancelled slices ended %0d, picks checked %0d, aborts %0d with %0d drains",
+             slices_run, replays, cancels_seen, turn_checks, aborts_done, aborts_with_drain);
+    $display("largest CYCLES difference from the fetch request and last slice end: %0d, cycles %0d",
+             cycles_worst, cycle);
+    if (hold_ctx >= 0) begin
+      $display("records of other contexts while context %0d's ring was full: %0d", hold_ctx, held_progress);
+      if (held_progress == 0) fail("no other context made progress while the ring was held full");
+    end
+    // Traffic may run out before every planned abort; half of them must have met it
+    if (2 * aborts_done < abort_count) fail($sformatf("only %0d of %0d aborts ran", aborts_done, abort_count));
+    if (errors == 0) $display("PASS: job_sched %s contexts %0d seed %0d", scenario, C, seed);
+    else $fatal(1, "FAIL: job_sched %s contexts %0d seed %0d, %0d errors", scenario, C, seed, errors);
+    $finish;
+  end
+
+`else
+
   localparam int SLOTS = `VMD_SLOTS;
   localparam int DESC_W = `VMD_DESC_W;
   localparam logic [31:0] TAG_BASE = 32'h7A00_0000;
@@ -1287,5 +2479,7 @@ module tb_job_sched;
     else $fatal(1, "FAIL: job_sched %s seed %0d, %0d errors", scenario, seed, errors);
     $finish;
   end
+
+`endif
 
 endmodule
