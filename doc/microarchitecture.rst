@@ -1664,9 +1664,12 @@ descriptor one cycle later. A beat write takes the port from the copy in
 its cycle, so a copy takes 9 to 17 cycles.
 
 A context fetches only into an empty store, and its store empties when the
-job's last slice is picked, so a fetch never writes the descriptor that a
-copy of the same context reads. Beside the RAM, each context keeps its
-store state in flops:
+job's last slice is picked. The copy of that last slice still reads the
+store after it has emptied, so a context also does not fetch while a copy
+from its store is in progress, and a fetch never writes the descriptor that
+a copy reads. With one context the RAM holds 4,096 bits and the wrapper
+keeps it in flops. Beside the RAM, each context keeps its store state in
+flops:
 
 ============== ===== ========================================================
 Field          Bits  Meaning
@@ -1691,8 +1694,13 @@ Job table entries
 
 The table keeps three entries. Each holds a slice, not a job, and stays
 taken from its pick until the write engine reports the slice's end
-(``wr_job_done``) or the flush of an abort ends it. The job's figures live
-in its record, so an entry no longer waits for the completion record.
+(``wr_job_done``), the flush of an abort ends it, or it is ended before
+dispatch by a cancel or by an abort of its context. An ended entry sits in
+END until its figures have been moved into its job's record. The move
+takes one entry a cycle, the lowest index first, through a register stage,
+and the record adds the figures in the next cycle, so a flush that ends
+three entries at once needs no three-way sum. The job's figures live in
+its record, so an entry never waits for the completion record.
 
 ============== ===== ===================================================
 Field          Bits  Meaning
@@ -1705,11 +1713,13 @@ first          9     First PRB of the slice, relative to the job, a
                      multiple of the block size
 prbs           9     PRBs of the slice, 1 to 273
 last           1     The slice is the job's last
-state          2     FREE, LOAD (copy in progress), READY, RUN
+state          3     FREE, LOAD (copy in progress), READY, RUN, END
 cancel         1     Cancelled by an error of an earlier slice of its job
-read error     63    First read error of the slice: stream, response and
-                     beat address
+read failed    1     A read error of the slice, for ``job_fail``
 pivots         16    Pivot-flagged items of the slice
+llr bytes      32    LLR bytes of the ended slice, from ``wr_job_llr_bytes``
+                     or, at a flush, from ``wr_llr_bytes``
+aborted        1     The slice was ended by an abort of its context
 ============== ===== ===================================================
 
 The scheduler exports ``job_slice``, 18 bits per entry with ``first`` at
@@ -1717,12 +1727,14 @@ The scheduler exports ``job_slice``, 18 bits per entry with ``first`` at
 the entry is freed. The slice's LLR bytes and write error stay in the write
 engine, which reports them with the slice's end.
 
-The entries keep their pick order in a three-entry order list. A pick
-appends its entry, dispatch takes the oldest READY entry, an entry leaves
-the list when it is freed, and the list closes up over the gap. Without
-an abort entries are freed in list order, because the write engine
-reports the ends of slices in dispatch order. After a flush the replayed
-entries keep their places.
+The entries keep their pick order in a three-by-three age matrix, in
+which bit ``(i, j)`` is set when entry ``i`` was picked before entry ``j``.
+A pick clears the row of its entry and sets its column in every other
+row, and dispatch offers the READY entry that no other offerable READY
+entry is older than. A READY entry is offerable unless its context stops
+or it is cancelled. Freed entries need no update, because only READY
+entries are compared. After a flush the replayed entries keep their
+order, and the only entry in LOAD is always the newest.
 
 Job records
 ~~~~~~~~~~~
@@ -1752,14 +1764,19 @@ aborted        1     The job ends ABORTED
 llr_bytes      32    Sum over its ended slices
 pivots         32    Sum over its ended slices
 cycles         32    Counter from the fetch request, as the slot counts today
+done_cycles    32    ``cycles`` at the latest ``wr_job_done`` of a slice of the job
 resp_cycles    32    ``cycles`` at the job's last data write response
 ============== ===== ===========================================================
 
 A record is ready when it is busy and either invalid or closed with no
-slice open. Its cycle counter stops at the end of the job's last slice,
-takes ``resp_cycles`` at the flush that ends an aborted job that wrote
-data, and otherwise runs until the record is issued, as a slot's does
-today. The eight records of four contexts hold about 2,500 flop bits.
+slice open. The counter itself runs until the record is freed, and the
+record's CYCLES is chosen from the three counts: for an aborted job
+``resp_cycles`` if it wrote data and ``cycles`` otherwise, for any other
+job ``done_cycles`` once a slice has ended with ``wr_job_done``, else
+``resp_cycles`` if it wrote data, else ``cycles``. The writer samples the
+choice in ``CPL_SPACE``, so a job that wrote nothing counts until its
+record is issued. The eight records of four contexts hold about 2,500 flop
+bits.
 
 Fetch
 ~~~~~
@@ -1773,11 +1790,20 @@ fetched last that may fetch, registered from these terms:
 * ``desc_prod != desc_cons``,
 * an empty store and a free record at the fetch sequence bit,
 * a completion entry free and unreserved (below),
-* the context's fetch gate, and no abort drain in progress.
+* the context's fetch gate, no copy from its store in progress, and no
+  abort drain in progress.
+
+The allocation also takes the current ENABLE, stop and halt of each
+context, so a fetch never starts in the cycle after an abort or a halt.
+The arbiter is a rotate-and-find-first over the registered candidates.
 
 The fetch gate of a context closes at its fetch request and opens on
 ``fetch_hint`` from the sequencer when ``fetch_hint_slot`` names an entry
-that holds its job's last slice, or when the context has no job live. A
+that holds its job's last slice, or when the context has no job live. The
+test reads the entry's context and last flag without checking that the
+entry is taken. They reset to context 0 and last, so a top level that
+ties ``fetch_hint_slot`` to 0 with one context and whole jobs gets today's
+rule. A
 job is live from its fetch request until it is found invalid, fails or is
 aborted, or its last slice ends. This is today's rule per context, so one
 context with SLICE_PRBS 0 fetches at the same cycles as before.
@@ -1792,11 +1818,13 @@ counter of its own is needed. The fetch term is
 
 ``((cpl_cons - cpl_prod - 1) & mask) > busy``
 
-with ``busy`` 0, 1 or 2, registered one cycle behind the indices as
-``cpl_full_reg`` is today. A written record is freed with its
-``cpl_event_valid``, the cycle in which the register file advances
-CPL_PROD, so the free count and ``busy`` fall together and the term does
-not open early. ``vmd_job_sched_checker`` asserts that
+with ``busy`` 0, 1 or 2, registered one cycle behind the indices. A
+written record is freed at the end of its ``cpl_event_valid`` cycle, the
+edge at which the register file advances CPL_PROD, so the free count and
+``busy`` change at one edge and the registered term, formed from both in
+one cycle, never opens early. A stale term can only be too late, and a
+second fetch cannot follow within the cycle of staleness, because the
+fetch machine is busy for at least four cycles. ``vmd_job_sched_checker`` asserts that
 a record is never issued while its ring is full (``a_cpl_reserved``).
 
 Look-ahead and pick
@@ -1820,7 +1848,10 @@ and at ``turn_ctx + 1`` otherwise, and it is registered before the
 slicer. After reset ``turn_ctx`` is ``CONTEXTS - 1`` and ``turn_taken`` is
 15, which no WEIGHT exceeds.
 
-The slicer takes the picked context's store state in the next cycle. It
+The pick point also needs the copy engine idle and no drain in progress or
+about to start. The slicer takes the picked context's store state in the
+next cycle and commits only if the context still has a slice ready and the
+pick point still holds. A dropped pick leaves the turn unchanged. It
 computes ``prbs = (slice_len == 0 || slice_len >= left) ? left :
 slice_len`` and ``last = (prbs == left)``, writes ``first = next_first``,
 ``prbs``, ``last``, ``ctx`` and ``seq`` into the free entry, sets the entry
@@ -1832,6 +1863,13 @@ context and SLICE_PRBS 0 the level is already high when the next job is
 validated, so the pick, the copy and the dispatch add about 12 cycles to
 today's dispatch, which the next job's channel look-ahead hides.
 
+Until the sequencer drives ``seq_lookahead`` and ``fetch_hint_slot`` and
+the write engine drives ``wr_resp_err``, ``vmd_top`` builds the scheduler
+with CONTEXTS 1, SLICE_PRBS 0 and WEIGHT 1 and ties ``seq_lookahead``
+high, ``fetch_hint_slot`` to 0 and ``wr_resp_err`` low. A job is then one
+slice that is picked as soon as an entry is free and nothing waits to
+start, and write errors reach the record with ``wr_job_done_err``.
+
 Records and the writer
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1841,14 +1879,20 @@ context's write sequence bit and takes the first ready one after the
 context written last. ``CPL_SPACE`` no longer waits, because the entry is
 reserved. Its write response advances that context's CPL_PROD through
 ``cpl_event_valid[c]``, toggles its write sequence bit and frees the
-record. A failed record write halts only its context (below).
+record. A failed record write halts only its context (below). A context's
+write sequence bit follows its fetch sequence bit whenever the context has
+no busy record, which keeps the two in step after records were released
+without a write.
 
 Error cancellation
 ~~~~~~~~~~~~~~~~~~
 
 A slice's error reaches the scheduler as ``rd_err_valid`` with a sample or
-channel stream, or as ``wr_resp_valid`` with ``wr_resp_err``. In the next
-cycle the scheduler marks the entry, and if the job's record has no error
+channel stream, as ``wr_resp_valid`` with ``wr_resp_err``, or as
+``wr_job_done_err`` at the slice's end, which is how the write engine
+reports write errors until it drives ``wr_resp_err``. Each source is
+registered for an entry in RUN. In the next cycle the scheduler marks the
+entry, and if the job's record has no error
 yet, it takes this one and the job fails: its record closes, its store
 empties if it still held the job, and every entry with the same ``ctx``
 and ``seq`` and a higher ``first`` is cancelled. A cancelled entry raises
@@ -1880,9 +1924,11 @@ Abort and replay
 ~~~~~~~~~~~~~~~~
 
 ``vmd_job_sched`` keeps today's abort machine for the pipeline drain
-(``ABORT_ARM``, ``ABORT_WAIT``, ``ABORT_FLUSH``) and a state per context.
-An abort request of context A first stops A's fetches, picks and dispatch
-offers. An entry of A already offered on ``job_start_valid`` cannot be
+(``DRAIN_ARM``, ``DRAIN_WAIT`` and ``DRAIN_POST`` after the flush) and a
+stop term per context, which is ``ctrl_abort`` or the halt of a failed
+record write. A stop of context A first stops A's fetches, picks and
+dispatch offers, and at any time, drained or not, A's entries in LOAD and
+A's READY entries that are not offered end at once. An entry of A already offered on ``job_start_valid`` cannot be
 withdrawn without a flush, so it counts as RUN. If no entry of A is in
 RUN, A needs no drain: its LOAD and READY entries are freed, its store empties, and once a fetch of A in progress has returned
 and been validated, its busy records that are not ready close with
@@ -1923,6 +1969,8 @@ zero.
 
 A's abort is done when A has no busy record left: A's
 ``abort_done`` pulses, and the register file clears A's ENABLE and ABORT.
+STATUS.IDLE of A is formed from a registered copy of the abort state, so
+no path runs from ``ctrl_abort`` to ``sched_idle``.
 An abort request that comes after a flush starts another drain, if it
 needs one, once the machine is back in ``ABORT_IDLE``.
 
@@ -1936,7 +1984,8 @@ failed completion write of context A kills A's records: A's other busy
 records are released without being written, A stops as in an abort
 (drained only if it has an entry in RUN, and no record is written for
 it), and A halts with FATAL_CAUSE 2 in the cycle after the response. The
-writer goes on with the records of the other contexts.
+writer goes on with the records of the other contexts. A's kill ends
+once A has no busy record.
 
 Job-relative indices
 ~~~~~~~~~~~~~~~~~~~~
@@ -2080,17 +2129,34 @@ Checkers
 ~~~~~~~~
 
 ``vmd_job_sched_checker`` carries the rules of this chapter as concurrent
-assertions: one record per fetched job (``a_one_record`` per context),
-records in order per context (``a_record_order``), no record issued into a
-full ring (``a_cpl_reserved``), at most two busy records per context
-(``a_two_records``), a store written only while EMPTY or FETCH
-(``a_store_write``), no pick while an entry is in LOAD or READY or while
-``seq_lookahead`` is low (``a_pick_point``), slices of a job picked in PRB
-order and covering the job once (``a_slice_cover``), ``job_fail`` and
-``job_cancel`` within two cycles of a job's first error for every later
-entry of the job (``a_cancel_time``), no entry of a failed job replayed
-(``a_no_failed_replay``), and an entry freed at its ``wr_job_done`` never
-replayed (``a_done_not_replayed``). The sequencer checker adds
-``a_cancel_no_group``, and the write engine checker holds that no burst of
-an entry is loaded while its ``job_cancel`` is high
-(``a_cancel_no_burst``).
+assertions, bound with the scheduler's CONTEXTS:
+
+======================== ==========================================================
+Assertion                Rule
+======================== ==========================================================
+a_completed_le_consumed  Per context, records never outnumber counted descriptors,
+                         and at most two counted jobs wait for a record
+a_record_order           Per context, successive records name successive ring
+                         entries
+a_one_record             One record write in flight
+a_record_ready           A record is issued only for a ready record
+a_cpl_reserved           No record is issued into a full ring
+a_reserve_bound          Per context, busy records never exceed the free ring
+                         entries
+a_store_write            A store is written only while its descriptor arrives
+a_fetch_into_empty       A descriptor request names a context whose store fetches
+a_pick_point             No pick while an entry is in LOAD or READY, a copy runs
+                         or ``seq_lookahead`` is low
+a_slice_cover            Slices of a job are picked in PRB order, from PRB 0, and
+                         the last one ends at PRB_COUNT
+a_cancel_time            An error of a slice raises ``job_cancel`` of every later
+                         slice of its job in the table within two cycles
+a_cancel_no_offer        A cancelled entry is never newly offered for dispatch
+a_no_failed_replay       An entry of a failed job is not replayed by a flush
+a_done_not_replayed      An entry that reported ``wr_job_done`` ends
+a_entry_has_record       A taken entry belongs to a busy record with an open slice
+======================== ==========================================================
+
+The handshake, abort and flush assertions of the release stay. The
+sequencer's ``a_cancel_no_group`` and the write engine's
+``a_cancel_no_burst`` belong to those units and come with their changes.

@@ -506,16 +506,65 @@ takes their place, and ``VMD_VERSION_VALUE`` takes the value of
 
 ``make contexts`` will run top_ctx_throughput, top_ctx_start_latency and
 top_throughput, which checks that one context at SLICE_PRBS 0 keeps the
-slot figures of release 1.0. The scheduler's unit testbench gains
-job_sched_ctx_turns (the pick order against a model of the turn rule at
-every WEIGHT), job_sched_ctx_reserve (fetches held by small completion
-rings), job_sched_ctx_cancel and job_sched_ctx_replay, and the register
-unit's testbench gains regs_pages. The scheduler proof job_sched_ctx_order
+slot figures of release 1.0. The register unit's testbench gains
+regs_pages. The scheduler proof job_sched_ctx_order
 (BMC) runs two contexts of two jobs each with one-block slices: every
 fetched job gets exactly one record, in order within its context, and a
 full completion ring of one context does not stop the records of the
 other. job_sched_ctx_reach covers both contexts completing, an abort with
 a replay and a cancelled slice.
+
+Scheduler unit tests of contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests exist. ``tb_job_sched`` is built again with two and four
+contexts (``run_job_sched.py --contexts N``). In those builds the
+testbench models the register file of every context, the descriptor read
+port, the sequencer and the write engine, and checks each record against
+its own reference of the rules of the interface chapter: the slicing
+formula and slice order, descriptor order within a context, the WEIGHT
+turn (fed the scheduler's vector of contexts with a slice ready), the
+completion reservation at every descriptor request, the first error of a
+job with its address, the end or replay of every slice at a flush, and
+LLR_BYTES, PIVOT_BLOCKS, DESC_INDEX and, for OK jobs, CYCLES within one
+cycle. The sequencer model writes only for its oldest slice, so after a
+read error the cancelled slices must have written no byte. Every context
+gets its own ring sizes (4 to 16 entries), SLICE_PRBS (0 to 12) and WEIGHT
+(1 to 4), drawn from the seed, and jobs of 1 to 40 PRBs with 1-, 2- and
+4-PRB blocks.
+
+============================== ========================================================
+Test                           Checks
+============================== ========================================================
+job_sched_ctx2_normal,         Interleaved rings with invalid descriptors; every record
+job_sched_ctx4_normal          against the reference, 8 seeds each
+job_sched_ctx2_slices,         SLICE_PRBS 1 to 7 with jobs of up to 24 PRBs: jobs shorter
+job_sched_ctx4_slices          than a slice, settings off the block grid, slices ending
+                               on 2- and 4-PRB block edges, short last blocks
+job_sched_ctx_turns            Four contexts, WEIGHT 1 to 6, every pick against the
+                               turn rule
+job_sched_ctx2_reserve,        Context 0's one-entry completion ring held full for 3,000
+job_sched_ctx4_reserve         cycles after each OK record, with read errors, invalid
+                               descriptors and aborts; the other contexts' records
+                               must keep landing meanwhile (18 to 70 per run)
+job_sched_ctx2_cancel,         Read and write errors in slices with successors loaded:
+job_sched_ctx4_cancel          status, DETAIL, ERROR_ADDR, LLR_BYTES, every later entry
+                               of the job cancelled within four cycles of the report
+job_sched_ctx2_replay,         Twelve aborts of random contexts with errors; slices of
+job_sched_ctx4_replay          the other contexts replayed, records once and in order
+job_sched_ctx2_drain_finish,   Ten aborts, each timed while another context's last slice
+job_sched_ctx4_drain_finish    is in write-back and a slice of the aborted one computes
+job_sched_ctx4_reset           Three resets 500 to 4,000 cycles into traffic, requests
+                               low through reset and in the release cycle, a fresh run
+============================== ========================================================
+
+The one-context scenarios (job_sched_normal to job_sched_reset) run the
+scheduler with the register file as before. Two deliberate faults were
+tried by hand on a copy of the working tree and reverted: a turn that keeps
+one slice too many (caught by job_sched_ctx_turns) and cancellation
+switched off (caught by job_sched_ctx2_cancel). The context tests do not
+cover descriptor read errors, failed record writes or WEIGHT and
+SLICE_PRBS written while a context runs.
 
 Cover points
 ------------
@@ -861,10 +910,12 @@ Sequencer                  ``vmd_array_seq_checker``: handshakes held, requests 
                            (``a_job_ends``). The walk order of the groups and the completion
                            bound have no concurrent form; the unit testbench compares every
                            group with the model
-Scheduler                  ``vmd_job_sched_checker``: one record per job (``a_one_record``),
-                           its index and order (``a_record_index``, ``a_record_order``),
-                           completed never above consumed (``a_completed_le_consumed``).
-                           The record time bound has no concurrent form
+Scheduler                  ``vmd_job_sched_checker``: per context one record per counted
+                           descriptor and in ring order (``a_completed_le_consumed``,
+                           ``a_record_order``), records only when ready and never into a
+                           full ring (``a_record_ready``, ``a_cpl_reserved``), the slice,
+                           cancel and replay rules listed in the microarchitecture's
+                           contexts chapter. The record time bound has no concurrent form
 Read engine                ``vmd_rd_engine_checker``: beats owed and last flags
                            (``a_beat_owed``, ``a_beat_last``, ``a_beat_slot``), quiet only
                            when complete (``a_quiet_complete``), the beat bound

@@ -10,7 +10,7 @@ module vmd_job_cpl #(
     input wire rst_n,
 
     // Completion rings
-    input wire [ CONTEXTS*`VMD_AXI_ADDR_W-1:0] cpl_base,
+    input wire [CONTEXTS*`VMD_AXI_ADDR_W-1:0] cpl_base,
     input wire [CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_prod,
 
     // Records at each context's write sequence bit
@@ -175,7 +175,7 @@ module vmd_job_cpl #(
       end
 
       assign event_valid[ctx_g] = event_valid_reg && head_ctx_reg == ctx_g;
-      assign cpl_failed[ctx_g] = retire && cpl_done_err && head_ctx_reg == ctx_g;
+      assign cpl_failed[ctx_g]  = retire && cpl_done_err && head_ctx_reg == ctx_g;
     end
   endgenerate
 
@@ -185,9 +185,9 @@ module vmd_job_cpl #(
       cpl_addr_lo_reg <= {1'b0, cpl_base[ADDR_W*head_ctx_reg+:32]} +
           {11'd0, cpl_prod[IDX_W*head_ctx_reg+:IDX_W], 6'd0};
       rec_cpl_index_reg <= cpl_prod[IDX_W*head_ctx_reg+:IDX_W];
-      rec_tag_reg       <= head_tag;
-      rec_pivots_reg    <= head_pivots;
-      rec_index_reg     <= head_index;
+      rec_tag_reg <= head_tag;
+      rec_pivots_reg <= head_pivots;
+      rec_index_reg <= head_index;
       rec_llr_bytes_reg <= head_llr_bytes;
       if (head_invalid) begin
         rec_status_reg <= `VMD_ST_DESC_INVALID;
@@ -208,8 +208,9 @@ module vmd_job_cpl #(
       end
     end
     if (cpl_state_reg == CPL_ADDR_HI) begin
-      cpl_addr_reg <= {cpl_base[ADDR_W*head_ctx_reg+32+:32] + cpl_addr_lo_reg[32],
-                       cpl_addr_lo_reg[31:0]};
+      cpl_addr_reg <= {
+        cpl_base[ADDR_W*head_ctx_reg+32+:32] + cpl_addr_lo_reg[32], cpl_addr_lo_reg[31:0]
+      };
     end
 
     // Take the cycle count as the record issues; a job that wrote no data counts until here

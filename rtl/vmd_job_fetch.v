@@ -11,11 +11,11 @@ module vmd_job_fetch #(
     input wire rst_n,
 
     // Register file
-    input wire [                 CONTEXTS-1:0] ctrl_enable,
+    input wire [                CONTEXTS-1:0] ctrl_enable,
     input wire [CONTEXTS*`VMD_AXI_ADDR_W-1:0] desc_base,
     input wire [CONTEXTS*`VMD_RING_IDX_W-1:0] desc_prod,
     input wire [CONTEXTS*`VMD_RING_IDX_W-1:0] desc_cons,
-    input wire [                CONTEXTS*9-1:0] slice_prbs,
+    input wire [              CONTEXTS*9-1:0] slice_prbs,
 
     // Scheduler state
     input wire [CONTEXTS-1:0] ctx_stop,
@@ -33,10 +33,10 @@ module vmd_job_fetch #(
     input wire [CONTEXTS-1:0] store_clear,
 
     // Slices taken from the store
-    input wire                   pick_commit,
-    input wire [     CTX_W-1:0] pick_ctx,
-    input wire [           8:0] pick_prbs,
-    input wire                   pick_last,
+    input wire             pick_commit,
+    input wire [CTX_W-1:0] pick_ctx,
+    input wire [      8:0] pick_prbs,
+    input wire             pick_last,
 
     // Descriptor read port
     output wire                       desc_req_valid,
@@ -50,8 +50,8 @@ module vmd_job_fetch #(
     output wire [       CONTEXTS-1:0] desc_cons_inc,
 
     // Store writes
-    output wire        beat_write,
-    output wire [ 2:0] beat_index,
+    output wire       beat_write,
+    output wire [2:0] beat_index,
 
     // Store state per context
     output wire [ CONTEXTS*2-1:0] store_state,
@@ -63,7 +63,7 @@ module vmd_job_fetch #(
 
     // Fetch events, all of the fetch context
     output wire                    fetch_alloc,
-    output wire [     CTX_W-1:0] fetch_ctx,
+    output wire [       CTX_W-1:0] fetch_ctx,
     output wire                    fetch_rec_seq,
     output wire                    fetch_requesting,
     output wire                    fetch_release,
@@ -74,7 +74,7 @@ module vmd_job_fetch #(
     output wire                    fetch_settled,
 
     // Descriptor read halt
-    output wire [                 CONTEXTS-1:0] stop_pending,
+    output wire [                CONTEXTS-1:0] stop_pending,
     output wire [CONTEXTS*`VMD_RING_IDX_W-1:0] stop_index
 );
 
@@ -152,7 +152,7 @@ module vmd_job_fetch #(
     end
   end
 
-  assign fetch_alloc = fetch_state_reg == FETCH_IDLE && alloc_found && drain_idle && !flush;
+  assign fetch_alloc  = fetch_state_reg == FETCH_IDLE && alloc_found && drain_idle && !flush;
   assign check_finish = fetch_state_reg == FETCH_CHECK && check_done;
 
   // Register the fetch terms of every context
@@ -251,8 +251,9 @@ module vmd_job_fetch #(
           {8'd0, fetch_index_reg, 9'd0};
     end
     if (fetch_state_reg == FETCH_ADDR_HI) begin
-      fetch_addr_reg <= {desc_base[ADDR_W*fetch_ctx_reg+32+:32] + fetch_addr_lo_reg[32],
-                         fetch_addr_lo_reg[31:0]};
+      fetch_addr_reg <= {
+        desc_base[ADDR_W*fetch_ctx_reg+32+:32] + fetch_addr_lo_reg[32], fetch_addr_lo_reg[31:0]
+      };
     end
   end
 
@@ -272,11 +273,11 @@ module vmd_job_fetch #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          state_reg                  <= STORE_EMPTY;
-          fetch_seq_reg[ctx_g]       <= 1'b0;
-          gate_reg[ctx_g]            <= 1'b1;
-          stop_reg[ctx_g]            <= 1'b0;
-          stop_reported_reg[ctx_g]   <= 1'b0;
+          state_reg                <= STORE_EMPTY;
+          fetch_seq_reg[ctx_g]     <= 1'b0;
+          gate_reg[ctx_g]          <= 1'b1;
+          stop_reg[ctx_g]          <= 1'b0;
+          stop_reported_reg[ctx_g] <= 1'b0;
         end else begin
           // Advance the store
           if (fetch_alloc && alloc_ctx == ctx_g) begin
@@ -368,8 +369,8 @@ module vmd_job_fetch #(
   );
 
   assign desc_req_valid = desc_req_valid_reg;
-  assign desc_req_addr = fetch_addr_reg;
-  assign desc_req_len = `VMD_DESC_BYTES;
+  assign desc_req_addr  = fetch_addr_reg;
+  assign desc_req_len   = `VMD_DESC_BYTES;
   generate
     if (CTX_W < `VMD_SLOT_W) begin : gen_slot_pad
       assign desc_req_slot = {{(`VMD_SLOT_W - CTX_W) {1'b0}}, fetch_ctx_reg};

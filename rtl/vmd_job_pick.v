@@ -21,13 +21,13 @@ module vmd_job_pick #(
     input wire [CONTEXTS*10-1:0] store_slice_len,
 
     // Committed pick
-    output wire                  pick_busy,
-    output wire                  pick_commit,
-    output wire [     CTX_W-1:0] pick_ctx,
-    output wire                  pick_seq,
-    output wire [           8:0] pick_first,
-    output wire [           8:0] pick_prbs,
-    output wire                  pick_last
+    output wire             pick_busy,
+    output wire             pick_commit,
+    output wire [CTX_W-1:0] pick_ctx,
+    output wire             pick_seq,
+    output wire [      8:0] pick_first,
+    output wire [      8:0] pick_prbs,
+    output wire             pick_last
 );
 
   localparam [CTX_W:0] CTX_COUNT = CONTEXTS[CTX_W:0];
@@ -90,11 +90,11 @@ module vmd_job_pick #(
     end
   end
 
-  assign pick_busy = pending_reg;
-  assign pick_ctx = pending_ctx_reg;
-  assign pick_seq = store_seq[pending_ctx_reg];
+  assign pick_busy  = pending_reg;
+  assign pick_ctx   = pending_ctx_reg;
+  assign pick_seq   = store_seq[pending_ctx_reg];
   assign pick_first = store_next_first[9*pending_ctx_reg+:9];
-  assign pick_prbs = prbs;
-  assign pick_last = whole;
+  assign pick_prbs  = prbs;
+  assign pick_last  = whole;
 
 endmodule

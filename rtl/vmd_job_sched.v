@@ -11,8 +11,8 @@ module vmd_job_sched #(
     input wire rst_n,
 
     // Register file, context c at index c
-    input  wire [                  CONTEXTS-1:0] ctrl_enable,
-    input  wire [                  CONTEXTS-1:0] ctrl_abort,
+    input  wire [                 CONTEXTS-1:0] ctrl_enable,
+    input  wire [                 CONTEXTS-1:0] ctrl_abort,
     input  wire [ CONTEXTS*`VMD_AXI_ADDR_W-1:0] desc_base,
     input  wire [CONTEXTS*`VMD_RING_LOG2_W-1:0] desc_size,
     input  wire [ CONTEXTS*`VMD_RING_IDX_W-1:0] desc_prod,
@@ -21,18 +21,18 @@ module vmd_job_sched #(
     input  wire [CONTEXTS*`VMD_RING_LOG2_W-1:0] cpl_size,
     input  wire [ CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_prod,
     input  wire [ CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_cons,
-    input  wire [                CONTEXTS*9-1:0] slice_prbs,
-    input  wire [                CONTEXTS*4-1:0] weight,
-    output wire [                  CONTEXTS-1:0] sched_idle,
-    output wire [                  CONTEXTS-1:0] sched_busy,
-    output wire [                  CONTEXTS-1:0] desc_cons_inc,
-    output wire [                  CONTEXTS-1:0] cpl_event_valid,
-    output wire [                           31:0] cpl_event_tag,
-    output wire [              `VMD_STATUS_W-1:0] cpl_event_status,
-    output wire [               `VMD_FIELD_W-1:0] cpl_event_detail,
-    output wire [                           31:0] cpl_event_pivot_blocks,
-    output wire [                  CONTEXTS-1:0] abort_done,
-    output wire [                  CONTEXTS-1:0] fatal_valid,
+    input  wire [               CONTEXTS*9-1:0] slice_prbs,
+    input  wire [               CONTEXTS*4-1:0] weight,
+    output wire [                 CONTEXTS-1:0] sched_idle,
+    output wire [                 CONTEXTS-1:0] sched_busy,
+    output wire [                 CONTEXTS-1:0] desc_cons_inc,
+    output wire [                 CONTEXTS-1:0] cpl_event_valid,
+    output wire [                         31:0] cpl_event_tag,
+    output wire [            `VMD_STATUS_W-1:0] cpl_event_status,
+    output wire [             `VMD_FIELD_W-1:0] cpl_event_detail,
+    output wire [                         31:0] cpl_event_pivot_blocks,
+    output wire [                 CONTEXTS-1:0] abort_done,
+    output wire [                 CONTEXTS-1:0] fatal_valid,
     output wire [    CONTEXTS*`VMD_FATAL_W-1:0] fatal_cause,
     output wire [ CONTEXTS*`VMD_RING_IDX_W-1:0] fatal_index,
 
@@ -510,40 +510,40 @@ module vmd_job_sched #(
       vmd_job_slot #(
           .CTX_W(CTX_W)
       ) u_slot (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .alloc            (pick_commit && free_slot == slot_g),
-          .alloc_ctx        (pick_ctx),
-          .alloc_seq        (pick_seq),
-          .alloc_first      (pick_first),
-          .alloc_prbs       (pick_prbs),
-          .alloc_last       (pick_last),
-          .copy_done        (copy_done && copy_done_slot == slot_g),
-          .offered          (offered),
-          .started          (dispatch_fire && job_start_slot_reg == slot_g),
-          .stop             (stop),
-          .cancel_now       (cancel_now[slot_g]),
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc(pick_commit && free_slot == slot_g),
+          .alloc_ctx(pick_ctx),
+          .alloc_seq(pick_seq),
+          .alloc_first(pick_first),
+          .alloc_prbs(pick_prbs),
+          .alloc_last(pick_last),
+          .copy_done(copy_done && copy_done_slot == slot_g),
+          .offered(offered),
+          .started(dispatch_fire && job_start_slot_reg == slot_g),
+          .stop(stop),
+          .cancel_now(cancel_now[slot_g]),
           .read_error       (rd_err_valid && rd_err_slot == slot_g &&
                              rd_err_stream != `VMD_STREAM_DESC && !flush_reg),
-          .pivot            (pivot_valid && pivot_slot == slot_g),
-          .write_done       (wr_job_done_valid && wr_job_done_slot == slot_g),
-          .write_llr_bytes  (wr_job_llr_bytes),
-          .flush            (flush_reg),
-          .flush_abort      (stop),
-          .record_failed    (rec_failed[record_of(key)] || error_here),
+          .pivot(pivot_valid && pivot_slot == slot_g),
+          .write_done(wr_job_done_valid && wr_job_done_slot == slot_g),
+          .write_llr_bytes(wr_job_llr_bytes),
+          .flush(flush_reg),
+          .flush_abort(stop),
+          .record_failed(rec_failed[record_of(key)] || error_here),
           .written_llr_bytes(wr_llr_bytes[32*slot_g+:32]),
-          .retire           (retire_pick[slot_g]),
-          .state            (slot_state[slot_g]),
-          .ctx              (slot_ctx[slot_g]),
-          .seq              (slot_seq[slot_g]),
-          .first            (slot_first[slot_g]),
-          .prbs             (slot_prbs[slot_g]),
-          .last             (slot_last[slot_g]),
-          .fail             (job_fail[slot_g]),
-          .cancelled        (slot_cancelled[slot_g]),
-          .end_llr_bytes    (slot_end_llr[slot_g]),
-          .end_pivots       (slot_end_pivots[slot_g]),
-          .end_aborted      (slot_end_aborted[slot_g])
+          .retire(retire_pick[slot_g]),
+          .state(slot_state[slot_g]),
+          .ctx(slot_ctx[slot_g]),
+          .seq(slot_seq[slot_g]),
+          .first(slot_first[slot_g]),
+          .prbs(slot_prbs[slot_g]),
+          .last(slot_last[slot_g]),
+          .fail(job_fail[slot_g]),
+          .cancelled(slot_cancelled[slot_g]),
+          .end_llr_bytes(slot_end_llr[slot_g]),
+          .end_pivots(slot_end_pivots[slot_g]),
+          .end_aborted(slot_end_aborted[slot_g])
       );
 
       assign slot_free_vec[slot_g] = slot_state[slot_g] == SLOT_FREE;
@@ -632,56 +632,54 @@ module vmd_job_sched #(
       wire rec_seq = (rec_g % 2) != 0;
       wire is_fetch = fetch_key == rec_g;
       wire stop = ctx_stop[REC_CTX];
-      wire store_held = store_state[2*REC_CTX+:2] == STORE_HOLD &&
-          store_seq[REC_CTX] == rec_seq;
+      wire store_held = store_state[2*REC_CTX+:2] == STORE_HOLD && store_seq[REC_CTX] == rec_seq;
       wire error_rd = rd_win && rd_key == rec_g;
       wire error_wr = wr_win && wr_key == rec_g;
       wire error_dn = dn_win && dn_key == rec_g;
       wire [1:0] open;
 
       vmd_job_record u_record (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .alloc           (fetch_alloc && is_fetch),
-          .alloc_index     (desc_cons[IDX_W*REC_CTX+:IDX_W]),
-          .requesting      (fetch_requesting && is_fetch),
-          .release_fetch   ((fetch_release && is_fetch) || (kill_reg[REC_CTX] && rec_ready[rec_g])),
-          .tag_valid       (fetch_tag_valid && is_fetch),
-          .tag_data        (desc_beat_data[`VMD_D_TAG]),
-          .checked         (check_finish && is_fetch),
-          .check_field     (check_field),
-          .pick            (pick_commit && pick_key == rec_g),
-          .pick_last       (pick_last),
-          .retire          (retire_valid_reg && retire_key_reg == rec_g),
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc(fetch_alloc && is_fetch),
+          .alloc_index(desc_cons[IDX_W*REC_CTX+:IDX_W]),
+          .requesting(fetch_requesting && is_fetch),
+          .release_fetch((fetch_release && is_fetch) || (kill_reg[REC_CTX] && rec_ready[rec_g])),
+          .tag_valid(fetch_tag_valid && is_fetch),
+          .tag_data(desc_beat_data[`VMD_D_TAG]),
+          .checked(check_finish && is_fetch),
+          .check_field(check_field),
+          .pick(pick_commit && pick_key == rec_g),
+          .pick_last(pick_last),
+          .retire(retire_valid_reg && retire_key_reg == rec_g),
           .retire_llr_bytes(retire_llr_reg),
-          .retire_pivots   (retire_pivots_reg),
-          .retire_aborted  (retire_aborted_reg),
-          .slice_done      (done_run && done_key == rec_g),
-          .slice_resp      (resp_run && resp_key == rec_g),
-          .error_valid     (error_rd || error_wr || error_dn),
-          .error_write     (!error_rd),
-          .error_detail    (error_rd ? rd_e_detail_reg : error_wr ? wr_e_detail_reg :
-                            dn_e_detail_reg),
-          .error_addr      (error_rd ? rd_e_addr_reg : error_wr ? wr_e_addr_reg : dn_e_addr_reg),
+          .retire_pivots(retire_pivots_reg),
+          .retire_aborted(retire_aborted_reg),
+          .slice_done(done_run && done_key == rec_g),
+          .slice_resp(resp_run && resp_key == rec_g),
+          .error_valid(error_rd || error_wr || error_dn),
+          .error_write(!error_rd),
+          .error_detail(error_rd ? rd_e_detail_reg : error_wr ? wr_e_detail_reg : dn_e_detail_reg),
+          .error_addr(error_rd ? rd_e_addr_reg : error_wr ? wr_e_addr_reg : dn_e_addr_reg),
           .abort_close     (stop && (store_held || (check_finish && is_fetch &&
                                                     check_field == `VMD_FIELD_NONE))),
-          .written         (cpl_event_valid[REC_CTX] && event_seq == rec_seq),
-          .busy            (rec_busy[rec_g]),
-          .ready           (rec_ready[rec_g]),
-          .live            (rec_live[rec_g]),
-          .failed          (rec_failed[rec_g]),
-          .invalid         (rec_invalid[rec_g]),
-          .open            (open),
-          .tag             (rec_tag[rec_g]),
-          .index           (rec_index[rec_g]),
-          .field           (rec_field[rec_g]),
-          .failed_write    (rec_failed_write[rec_g]),
-          .failed_detail   (rec_detail[rec_g]),
-          .failed_addr     (rec_addr[rec_g]),
-          .aborted         (rec_aborted[rec_g]),
-          .llr_bytes       (rec_llr_bytes[rec_g]),
-          .pivots          (rec_pivots[rec_g]),
-          .cycles          (rec_cycles[rec_g])
+          .written(cpl_event_valid[REC_CTX] && event_seq == rec_seq),
+          .busy(rec_busy[rec_g]),
+          .ready(rec_ready[rec_g]),
+          .live(rec_live[rec_g]),
+          .failed(rec_failed[rec_g]),
+          .invalid(rec_invalid[rec_g]),
+          .open(open),
+          .tag(rec_tag[rec_g]),
+          .index(rec_index[rec_g]),
+          .field(rec_field[rec_g]),
+          .failed_write(rec_failed_write[rec_g]),
+          .failed_detail(rec_detail[rec_g]),
+          .failed_addr(rec_addr[rec_g]),
+          .aborted(rec_aborted[rec_g]),
+          .llr_bytes(rec_llr_bytes[rec_g]),
+          .pivots(rec_pivots[rec_g]),
+          .cycles(rec_cycles[rec_g])
       );
 
       assign rec_open_nonzero[rec_g] = open != 2'd0;
@@ -741,10 +739,8 @@ module vmd_job_sched #(
           end
 
           // An abort is done once the context has no job in flight
-          abort_done_reg[ctx_g] <= ctrl_abort[ctx_g] && !abort_done_reg[ctx_g] &&
-              !ctx_busy[ctx_g];
-          abort_seen_reg[ctx_g] <= ctrl_abort[ctx_g] && !abort_done_reg[ctx_g] &&
-              ctx_busy[ctx_g];
+          abort_done_reg[ctx_g]  <= ctrl_abort[ctx_g] && !abort_done_reg[ctx_g] && !ctx_busy[ctx_g];
+          abort_seen_reg[ctx_g]  <= ctrl_abort[ctx_g] && !abort_done_reg[ctx_g] && ctx_busy[ctx_g];
           fatal_valid_reg[ctx_g] <= cpl_failed[ctx_g] || fatal_desc_fire[ctx_g];
         end
       end
@@ -776,7 +772,7 @@ module vmd_job_sched #(
   endgenerate
 
   assign fatal_valid = fatal_valid_reg;
-  assign abort_done = abort_done_reg;
+  assign abort_done  = abort_done_reg;
 
   // Drain the pipeline for contexts that stop with slices computing
   always @(posedge clk) begin

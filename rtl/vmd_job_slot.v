@@ -9,12 +9,12 @@ module vmd_job_slot #(
     input wire rst_n,
 
     // Pick into this entry
-    input wire                  alloc,
-    input wire [     CTX_W-1:0] alloc_ctx,
-    input wire                  alloc_seq,
-    input wire [           8:0] alloc_first,
-    input wire [           8:0] alloc_prbs,
-    input wire                  alloc_last,
+    input wire             alloc,
+    input wire [CTX_W-1:0] alloc_ctx,
+    input wire             alloc_seq,
+    input wire [      8:0] alloc_first,
+    input wire [      8:0] alloc_prbs,
+    input wire             alloc_last,
 
     // Events that name this entry
     input wire        copy_done,
@@ -33,14 +33,14 @@ module vmd_job_slot #(
     input wire        retire,
 
     // Entry fields
-    output wire [           2:0] state,
-    output wire [     CTX_W-1:0] ctx,
-    output wire                  seq,
-    output wire [           8:0] first,
-    output wire [           8:0] prbs,
-    output wire                  last,
-    output wire                  fail,
-    output wire                  cancelled,
+    output wire [      2:0] state,
+    output wire [CTX_W-1:0] ctx,
+    output wire             seq,
+    output wire [      8:0] first,
+    output wire [      8:0] prbs,
+    output wire             last,
+    output wire             fail,
+    output wire             cancelled,
 
     // Figures of an ended slice
     output wire [31:0] end_llr_bytes,

@@ -122,7 +122,7 @@ module vmd_top #(
   wire                                       job_start_ready;
   wire [                    `VMD_SLOT_W-1:0] job_start_slot;
   wire [                     `VMD_SLOTS-1:0] job_fail;
-  wire [       `VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice;
+  wire [        `VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice;
   wire [                     `VMD_SLOTS-1:0] job_cancel;
   wire                                       fetch_hint;
   wire                                       abort_req;
