@@ -506,12 +506,10 @@ takes their place, and ``VMD_VERSION_VALUE`` takes the value of
 
 ``make contexts`` will run top_ctx_throughput, top_ctx_start_latency and
 top_throughput, which checks that one context at SLICE_PRBS 0 keeps the
-slot figures of release 1.0. The scheduler proof job_sched_ctx_order
-(BMC) runs two contexts of two jobs each with one-block slices: every
-fetched job gets exactly one record, in order within its context, and a
-full completion ring of one context does not stop the records of the
-other. job_sched_ctx_reach covers both contexts completing, an abort with
-a replay and a cancelled slice.
+slot figures of release 1.0. The scheduler's proofs of contexts
+(job_sched_ctx_order, job_sched_ctx_bound and job_sched_ctx_reach) exist
+and are described under formal proofs. A cover of a cancelled slice is
+still planned for job_sched_ctx_reach.
 
 Register pages
 ~~~~~~~~~~~~~~
@@ -909,14 +907,28 @@ array_seq_formal_bound     BMC, yices            42     1700     The same with e
 array_seq_formal_reach     cover, yices          40     1500     Direct, iterative (ITERS 1 and 2),
                                                                  interpolated and failed jobs each reach
                                                                  their end marker
-job_sched_order            BMC, bitwuzla         90     1500     Two jobs: every record names the next
+job_sched_proof            unbounded, abc pdr           600      One context at SLICE_PRBS 0 and WEIGHT 1,
+                                                                 two jobs: every record names the next
                                                                  consumed ring entry, once; a failed record
-                                                                 write resolves the jobs in flight; every
-                                                                 consumed job gets its record within 64
-                                                                 cycles of progress, 40 without an abort
-job_sched_reach            cover, bitwuzla       64     1200     Two completions, abort, fatal halt, drain
+                                                                 write resolves the jobs in flight
+job_sched_order            BMC, abc bmc3         40     1800     The same under free timing
+job_sched_bound            BMC, abc bmc3         60     1800     The same with every unit answering at once:
+                                                                 every consumed job gets its record within
+                                                                 40 cycles of progress, 32 without an abort
+job_sched_reach            cover, bitwuzla       64     1800     Two completions, abort, fatal halt, drain
                                                                  after a failed record write
-job_sched_proof (long)     unbounded, abc pdr           3000     The record order and exactly-once rules
+job_sched_ctx_order        BMC, abc bmc3         36     1800     Two contexts of two jobs each, one-block
+                                                                 slices, context 0's ring of one record read
+                                                                 only when the environment chooses: per
+                                                                 context, records once and in ring order
+job_sched_ctx_bound        BMC, abc bmc3         72     2400     The same with every unit answering at once:
+                                                                 every consumed job of either context gets
+                                                                 its record within 56 cycles of progress, 44
+                                                                 without an abort, whatever context 0's
+                                                                 software does
+job_sched_ctx_reach        cover, bitwuzla       90     1800     Both contexts complete, context 1 writes a
+                                                                 record while context 0's ring is full, a
+                                                                 flush with a replay
 rd_engine_formal_bound     unbounded, abc pdr           900      Beats in flight at most MAX_OUTSTANDING x
                                                                  BURST_BEATS, bursts at most twice
                                                                  MAX_OUTSTANDING
@@ -945,18 +957,30 @@ it, because the shift over all three descriptors otherwise becomes a
 
 In a run of ``make ci JOBS=4`` from a clean clone of commit f7fe5a0, on
 the shared and heavily loaded machine, every task of the ``formal``
-suite passed: array_seq_formal_order in 170 s, _bound in 395 s, _reach
-in 564 s, job_sched_order in 164 s, job_sched_reach in 289 s and the
-four rd_engine tasks in 31 to 136 s. The sequencer's ordering task stops
-at 20 cycles, short of the end of any job under free timing, because
+suite then present passed: array_seq_formal_order in 170 s, _bound in
+395 s, _reach in 564 s and the four rd_engine tasks in 31 to 136 s. The
+sequencer's ordering task stops at 20 cycles, short of the end of any job under free timing, because
 each further step took about twice as long as the one before (step 21
 alone took about 5 minutes in a trial). The end of every job is checked
 by the bound task instead.
 
-The scheduler's unbounded proof did not finish within 30 minutes on the
-loaded machine (``job_sched_proof``, killed by the runner's old 1,800 s
-limit), so CI checks the same assertions to depth 90 in
-``job_sched_order`` and the unbounded proof runs in ``make long``.
+The scheduler harness (``dv/formal/job_sched``) drives the scheduler of
+contexts. The descriptor check is replaced by a free verdict with its
+five-cycle latency, and the descriptor store's RAM by free read data,
+because that data only reaches ``job_desc``, which the proof does not
+read. With one context, SLICE_PRBS and WEIGHT are tied to 0 and 1 as the
+register file gives them, so each job is one slice. Two contexts get
+SLICE_PRBS 1 (one-block slices), WEIGHT of 1 to 15 drawn at reset, and jobs
+of 1 or 2 PRBs. Context 0's completion ring then holds one record and its
+software reads it only when a free input says so, while context 1 reads its
+records at once. The read engine, sequencer, write engine and completion
+port are free within a patience of three cycles, so errors, aborts and
+failed record writes come at any time. The bound tasks have every unit
+answer in the cycle it is asked. The release harness's k-induction
+invariants name the release scheduler's slot ring, dispatch pointer and
+abort states, which the scheduler of contexts no longer has, so none of
+them was carried over. ``job_sched_proof`` runs abc pdr on the order
+rules without invariants instead.
 
 ========================== ==================================================================
 Proof                      Concurrent assertions in Verilator

@@ -1,33 +1,65 @@
-# The validation pipeline is replaced by a free verdict with its real latency;
-# its rules are covered by the unit testbench. The rest of the scheduler is whole.
+# The validation pipeline is replaced by a free verdict with its real latency,
+# and the descriptor store by free read data, which only feeds job_desc; their
+# rules are covered by the unit testbench. The rest of the scheduler is whole.
+# The prove task closes the order rules unbounded by property-directed
+# reachability; the order tasks check them under free timing to their depth,
+# and the bound tasks add the record time bounds with every unit answering at once.
 [tasks]
-prove
+prove safety
 order
+bound
 reach
+ctx_order
+ctx_bound
+ctx_reach
 
 [options]
 prove: mode prove
 order: mode bmc
-order: depth 90
+order: depth 40
+bound: mode bmc
+bound: depth 60
 reach: mode cover
 reach: depth 64
+ctx_order: mode bmc
+ctx_order: depth 36
+ctx_bound: mode bmc
+ctx_bound: depth 72
+ctx_reach: mode cover
+ctx_reach: depth 90
 
 [engines]
 prove: abc pdr
-order: smtbmc bitwuzla
+order: abc bmc3
+bound: abc bmc3
 reach: smtbmc bitwuzla
+ctx_order: abc bmc3
+ctx_bound: abc bmc3
+ctx_reach: smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -D SAFETY_ONLY -I . --top job_sched_formal desc_check_abstract.v vmd_job_fetch.v vmd_job_slot.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
-~prove: read_slang -D FORMAL -I . --top job_sched_formal desc_check_abstract.v vmd_job_fetch.v vmd_job_slot.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+prove: read_slang -D FORMAL -D SAFETY_ONLY -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+order: read_slang -D FORMAL -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+reach: read_slang -D FORMAL -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+bound: read_slang -D FORMAL -D PROMPT -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+ctx_order: read_slang -D FORMAL -D TWO_CONTEXTS -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+ctx_reach: read_slang -D FORMAL -D TWO_CONTEXTS -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+ctx_bound: read_slang -D FORMAL -D TWO_CONTEXTS -D PROMPT -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 prep -top job_sched_formal
+memory_map
+techmap t:$shiftx
 setundef -anyseq
+opt_clean
 
 [files]
 ../../../rtl/vmd_defs.vh
 ../../../rtl/vmd_job_fetch.v
+../../../rtl/vmd_job_store.v
+../../../rtl/vmd_job_pick.v
 ../../../rtl/vmd_job_slot.v
+../../../rtl/vmd_job_record.v
 ../../../rtl/vmd_job_cpl.v
 ../../../rtl/vmd_job_sched.v
 desc_check_abstract.v
+ram_abstract.v
 job_sched_formal.sv

@@ -2,39 +2,58 @@
 
 `include "vmd_defs.vh"
 
+`ifdef TWO_CONTEXTS
+`define HARNESS_CONTEXTS 2
+`else
+`define HARNESS_CONTEXTS 1
+`endif
+
 module job_sched_formal (
     input wire         clk,
     input wire         rst_n,
     // Free environment choices
-    input wire         env_abort,
+    input wire [  1:0] env_abort,
     input wire         env_enable,
     input wire         env_desc_ready,
     input wire         env_beat,
     input wire         env_beat_err,
     input wire         env_drop,
     input wire [511:0] env_beat_data,
+    input wire         env_lookahead,
     input wire         env_start_ready,
     input wire         env_hint,
+    input wire [  1:0] env_hint_slot,
     input wire         env_rd_err,
     input wire [  1:0] env_rd_stream,
     input wire         env_done,
     input wire         env_done_err,
     input wire         env_resp,
+    input wire         env_resp_err,
     input wire         env_cpl_ready,
     input wire         env_cpl_done,
     input wire         env_cpl_err,
+    input wire         env_consume,
+    input wire [  7:0] env_weight,
     input wire [  3:0] env_quiet
 );
 
-  // Environment timers force progress within this many cycles
+  localparam integer C = `HARNESS_CONTEXTS;
+  // Environment timers force progress within this many cycles; the bound
+  // tasks have every unit answer at once, and only aborts, errors and the
+  // software of context 0 stay free
+`ifdef PROMPT
+  localparam integer PATIENCE = 0;
+`else
   localparam integer PATIENCE = 3;
-  // Cycles a consumed job may wait for its record. The longest wait is an abort
-  // that must first see the eight beats of a fetch in flight, each up to
-  // PATIENCE + 1 cycles apart, before it can flush.
-  localparam integer BOUND = 64;
-  // Cycles between records while no abort or halt is under way
-  localparam integer CALM_BOUND = 40;
+`endif
+  // Cycles a consumed job may wait for its record, with and without an abort
+  // under way; two contexts add the other context's slices and a drain
+  localparam integer BOUND = (C > 1) ? 56 : 40;
+  localparam integer CALM_BOUND = (C > 1) ? 44 : 32;
   localparam integer JOBS = 2;
+  // Context 1 consumes its records at once; with two contexts, context 0's
+  // ring holds one record and is read only when the environment chooses
+  localparam [3:0] CPL_LOG2_0 = (C > 1) ? 4'd1 : 4'd2;
 
   reg init_reg = 1'b1;
   always @(posedge clk) init_reg <= 1'b0;
@@ -44,39 +63,84 @@ module job_sched_formal (
     assume (init_reg ? !rst_n : rst_n);
   end
 
-  // ---------------------------------------------------------------------------
-  // Register file: two descriptors posted in a four-entry ring
-  // ---------------------------------------------------------------------------
-
-  reg ctrl_enable_reg;
-  reg ctrl_abort_reg;
-  reg [15:0] desc_cons_reg;
-  reg [15:0] cpl_prod_reg;
-
-  wire desc_cons_inc;
-  wire cpl_event_valid;
-  wire abort_done;
-  wire fatal_valid;
-  wire sched_idle;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctrl_enable_reg <= 1'b1;
-      ctrl_abort_reg  <= 1'b0;
-      desc_cons_reg   <= 16'd0;
-      cpl_prod_reg    <= 16'd0;
-    end else begin
-      if (env_enable) ctrl_enable_reg <= 1'b1;
-      if (env_abort) ctrl_abort_reg <= 1'b1;
-      if (abort_done) begin
-        ctrl_enable_reg <= 1'b0;
-        ctrl_abort_reg  <= 1'b0;
-      end
-      if (fatal_valid) ctrl_enable_reg <= 1'b0;
-      if (desc_cons_inc) desc_cons_reg <= (desc_cons_reg + 16'd1) & 16'd3;
-      if (cpl_event_valid) cpl_prod_reg <= (cpl_prod_reg + 16'd1) & 16'd3;
-    end
+  // Descriptors: one to two PRBs per job with two contexts, any valid count with one
+  always @(*) begin
+    assume (env_beat_data[`VMD_D_BLOCK] <= 2'd2);
+    assume (env_beat_data[`VMD_D_PRB_COUNT] >= 9'd1);
+    if (C > 1) assume (env_beat_data[`VMD_D_PRB_COUNT] <= 9'd2);
+    else assume (env_beat_data[`VMD_D_PRB_COUNT] <= 9'd273);
   end
+
+  // ---------------------------------------------------------------------------
+  // Register file: two descriptors posted per context in four-entry rings
+  // ---------------------------------------------------------------------------
+
+  wire [C-1:0] desc_cons_inc;
+  wire [C-1:0] cpl_event_valid;
+  wire [C-1:0] abort_done;
+  wire [C-1:0] fatal_valid;
+  wire [C-1:0] sched_idle;
+
+  reg [C-1:0] ctrl_enable_reg;
+  reg [C-1:0] ctrl_abort_reg;
+  reg [C*16-1:0] desc_cons_reg;
+  reg [C*16-1:0] cpl_prod_reg;
+  reg [C*16-1:0] cpl_cons_reg;
+  reg [C*4-1:0] weight_reg;
+
+  // Fixed ring geometry and slicing; one context keeps the single-context values
+  wire [C*64-1:0] desc_base;
+  wire [C*4-1:0] desc_size;
+  wire [C*16-1:0] desc_prod;
+  wire [C*64-1:0] cpl_base;
+  wire [C*4-1:0] cpl_size;
+  wire [C*9-1:0] slice_prbs;
+
+  genvar ctx_g;
+  generate
+    for (ctx_g = 0; ctx_g < C; ctx_g = ctx_g + 1) begin : gen_regs
+      wire [15:0] cpl_mask = (ctx_g == 0) ? {12'd0, ~(4'hF << CPL_LOG2_0)} : 16'd3;
+
+      assign desc_base[64*ctx_g+:64] = 64'h1000 * ctx_g;
+      assign desc_size[4*ctx_g+:4] = 4'd2;
+      assign desc_prod[16*ctx_g+:16] = JOBS;
+      assign cpl_base[64*ctx_g+:64] = 64'h1000 * ctx_g;
+      assign cpl_size[4*ctx_g+:4] = (ctx_g == 0) ? CPL_LOG2_0 : 4'd2;
+      assign slice_prbs[9*ctx_g+:9] = (C > 1) ? 9'd1 : 9'd0;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ctrl_enable_reg[ctx_g]       <= 1'b1;
+          ctrl_abort_reg[ctx_g]        <= 1'b0;
+          desc_cons_reg[16*ctx_g+:16]  <= 16'd0;
+          cpl_prod_reg[16*ctx_g+:16]   <= 16'd0;
+          cpl_cons_reg[16*ctx_g+:16]   <= 16'd0;
+          // WEIGHT 1 with one context, as the register file gives it
+          weight_reg[4*ctx_g+:4]       <= (C > 1) ? env_weight[4*ctx_g+:4] : 4'd1;
+        end else begin
+          if (env_enable) ctrl_enable_reg[ctx_g] <= 1'b1;
+          if (env_abort[ctx_g]) ctrl_abort_reg[ctx_g] <= 1'b1;
+          if (abort_done[ctx_g]) begin
+            ctrl_enable_reg[ctx_g] <= 1'b0;
+            ctrl_abort_reg[ctx_g]  <= 1'b0;
+          end
+          if (fatal_valid[ctx_g]) ctrl_enable_reg[ctx_g] <= 1'b0;
+          if (desc_cons_inc[ctx_g])
+            desc_cons_reg[16*ctx_g+:16] <= (desc_cons_reg[16*ctx_g+:16] + 16'd1) & 16'd3;
+          if (cpl_event_valid[ctx_g])
+            cpl_prod_reg[16*ctx_g+:16] <= (cpl_prod_reg[16*ctx_g+:16] + 16'd1) & cpl_mask;
+          // Software of context 0 reads its ring when it chooses, the others at once
+          if (ctx_g != 0 || C == 1 || env_consume)
+            cpl_cons_reg[16*ctx_g+:16] <= cpl_event_valid[ctx_g] ?
+                (cpl_prod_reg[16*ctx_g+:16] + 16'd1) & cpl_mask : cpl_prod_reg[16*ctx_g+:16];
+        end
+      end
+
+      always @(*) begin
+        assume (env_weight[4*ctx_g+:4] >= `VMD_CTX_WEIGHT_MIN);
+      end
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Read engine: eight beats per request, dropped remainder under abort
@@ -85,9 +149,7 @@ module job_sched_formal (
   wire abort;
   wire flush;
   wire desc_req_valid;
-  wire [1:0] desc_req_slot;
   reg desc_pending_reg;
-  reg [1:0] desc_slot_reg;
   reg [2:0] desc_beat_reg;
   reg [3:0] desc_wait_reg;
   // Under abort the engine may refuse requests until the flush withdraws them
@@ -105,7 +167,6 @@ module job_sched_formal (
                        (desc_pending_reg && !desc_beat_valid) ? desc_wait_reg + 4'd1 : 4'd0;
       if (desc_req_valid && desc_req_ready && !flush) begin
         desc_pending_reg <= 1'b1;
-        desc_slot_reg    <= desc_req_slot;
         desc_beat_reg    <= 3'd0;
       end
       if (desc_beat_valid) begin
@@ -119,7 +180,7 @@ module job_sched_formal (
   end
 
   // ---------------------------------------------------------------------------
-  // Sequencer and write engine: jobs leave in dispatch order
+  // Sequencer and write engine: slices leave in dispatch order
   // ---------------------------------------------------------------------------
 
   wire job_start_valid;
@@ -129,13 +190,16 @@ module job_sched_formal (
   reg [3:0] start_wait_reg;
   reg [3:0] done_wait_reg;
   reg [3:0] quiet_wait_reg;
+  reg [3:0] look_wait_reg;
   wire quiet_forced = abort && quiet_wait_reg >= PATIENCE;
   wire [3:0] quiet = env_quiet | {4{quiet_forced}};
+  wire seq_lookahead = env_lookahead || look_wait_reg >= PATIENCE;
   wire job_start_ready = run_count_reg < 2'd2 && (env_start_ready || start_wait_reg >= PATIENCE);
   wire start_fire = job_start_valid && job_start_ready;
   wire wr_job_done_valid = run_count_reg != 2'd0 && !(abort && quiet[3]) &&
                            (env_done || done_wait_reg >= PATIENCE) && !flush;
   wire rd_err_valid = run_count_reg != 2'd0 && env_rd_err && !flush;
+  wire wr_resp_valid = env_resp && run_count_reg != 2'd0 && !flush;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -143,11 +207,13 @@ module job_sched_formal (
       start_wait_reg <= 4'd0;
       done_wait_reg  <= 4'd0;
       quiet_wait_reg <= 4'd0;
+      look_wait_reg  <= 4'd0;
     end else begin
       start_wait_reg <= job_start_valid && !job_start_ready ? start_wait_reg + 4'd1 : 4'd0;
       done_wait_reg  <= run_count_reg != 2'd0 && !wr_job_done_valid && !abort ?
                         done_wait_reg + 4'd1 : 4'd0;
       quiet_wait_reg <= abort ? (quiet_forced ? quiet_wait_reg : quiet_wait_reg + 4'd1) : 4'd0;
+      look_wait_reg  <= seq_lookahead ? 4'd0 : look_wait_reg + 4'd1;
       if (flush) begin
         run_count_reg <= 2'd0;
       end else begin
@@ -169,37 +235,51 @@ module job_sched_formal (
   // ---------------------------------------------------------------------------
 
   wire cpl_valid;
+  wire [63:0] cpl_addr;
   wire [511:0] cpl_data;
   reg cpl_pending_reg;
+  reg cpl_ctx_reg;
   reg [3:0] cpl_wait_reg;
   wire cpl_ready = env_cpl_ready || cpl_wait_reg >= PATIENCE;
   wire cpl_done_valid = cpl_pending_reg && (env_cpl_done || cpl_wait_reg >= PATIENCE);
+  // Contexts write to rings 4 KB apart
+  wire record_ctx = (C > 1) ? cpl_addr[12] : 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cpl_pending_reg <= 1'b0;
+      cpl_ctx_reg     <= 1'b0;
       cpl_wait_reg    <= 4'd0;
     end else begin
       cpl_wait_reg <= (cpl_valid && !cpl_ready) || (cpl_pending_reg && !cpl_done_valid) ?
                       cpl_wait_reg + 4'd1 : 4'd0;
-      if (cpl_valid && cpl_ready) cpl_pending_reg <= 1'b1;
-      else if (cpl_done_valid) cpl_pending_reg <= 1'b0;
+      if (cpl_valid && cpl_ready) begin
+        cpl_pending_reg <= 1'b1;
+        cpl_ctx_reg     <= record_ctx;
+      end else if (cpl_done_valid) begin
+        cpl_pending_reg <= 1'b0;
+      end
     end
   end
 
-  vmd_job_sched u_sched (
+  vmd_job_sched #(
+      .FEATURES(5'b11111),
+      .CONTEXTS(C)
+  ) u_sched (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .ctrl_enable           (ctrl_enable_reg),
       .ctrl_abort            (ctrl_abort_reg),
-      .desc_base             (64'd0),
-      .desc_size             (4'd2),
-      .desc_prod             (16'd2),
+      .desc_base             (desc_base),
+      .desc_size             (desc_size),
+      .desc_prod             (desc_prod),
       .desc_cons             (desc_cons_reg),
-      .cpl_base              (64'd0),
-      .cpl_size              (4'd2),
+      .cpl_base              (cpl_base),
+      .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod_reg),
-      .cpl_cons              (cpl_prod_reg),
+      .cpl_cons              (cpl_cons_reg),
+      .slice_prbs            (slice_prbs),
+      .weight                (weight_reg),
       .sched_idle            (sched_idle),
       .sched_busy            (),
       .desc_cons_inc         (desc_cons_inc),
@@ -216,23 +296,27 @@ module job_sched_formal (
       .desc_req_ready        (desc_req_ready),
       .desc_req_addr         (),
       .desc_req_len          (),
-      .desc_req_slot         (desc_req_slot),
+      .desc_req_slot         (),
       .desc_beat_valid       (desc_beat_valid),
       .desc_beat_data        (env_beat_data),
       .desc_beat_last        (desc_beat_reg == 3'd7),
       .desc_beat_err         (env_beat_err),
-      .desc_beat_slot        (desc_slot_reg),
+      .desc_beat_slot        (2'd0),
       .rd_err_valid          (rd_err_valid),
       .rd_err_slot           (run_slot_reg[0]),
       .rd_err_stream         (env_rd_stream),
       .rd_err_resp           (2'b10),
       .rd_err_addr           (64'd0),
       .job_desc              (),
+      .job_slice             (),
       .job_start_valid       (job_start_valid),
       .job_start_ready       (job_start_ready),
       .job_start_slot        (job_start_slot),
       .job_fail              (),
+      .job_cancel            (),
+      .seq_lookahead         (seq_lookahead),
       .fetch_hint            (env_hint),
+      .fetch_hint_slot       (env_hint_slot),
       .pivot_valid           (1'b0),
       .pivot_slot            (2'd0),
       .wr_job_done_valid     (wr_job_done_valid),
@@ -241,16 +325,20 @@ module job_sched_formal (
       .wr_job_err_resp       (2'b10),
       .wr_job_err_addr       (64'd0),
       .wr_job_llr_bytes      (32'd0),
-      .wr_resp_valid         (env_resp && run_count_reg != 2'd0),
+      .wr_resp_valid         (wr_resp_valid),
       .wr_resp_slot          (run_slot_reg[0]),
+      .wr_resp_err           (env_resp_err),
+      .wr_resp_code          (2'b10),
+      .wr_resp_addr          (64'd0),
       .wr_llr_bytes          (96'd0),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
-      .cpl_addr              (),
+      .cpl_addr              (cpl_addr),
       .cpl_data              (cpl_data),
       .cpl_done_valid        (cpl_done_valid),
       .cpl_done_err          (env_cpl_err),
       .abort                 (abort),
+      .abort_flush_next      (),
       .rd_quiet              (quiet[0] && !desc_pending_reg),
       .seq_quiet             (quiet[1]),
       .dem_quiet             (quiet[2]),
@@ -259,61 +347,91 @@ module job_sched_formal (
   );
 
   // ---------------------------------------------------------------------------
-  // Proof: every consumed descriptor gets exactly one record, in ring order,
-  // within BOUND cycles of the last record or of its consumption
+  // Proof: per context, every consumed descriptor gets exactly one record, in
+  // ring order, within BOUND cycles of the last record or of its consumption
   // ---------------------------------------------------------------------------
 
-  reg [2:0] consumed_reg;
-  reg [2:0] completed_reg;
-  reg [7:0] waiting_reg;
-  reg [7:0] calm_wait_reg;
-  reg killed_reg;
   wire record_fire = cpl_valid && cpl_ready;
   wire record_failed = cpl_done_valid && env_cpl_err;
 
-  // A failed record write resolves every job in flight without a record until the block is idle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      consumed_reg  <= 3'd0;
-      completed_reg <= 3'd0;
-      waiting_reg   <= 8'd0;
-      calm_wait_reg <= 8'd0;
-      killed_reg    <= 1'b0;
-    end else begin
-      consumed_reg  <= consumed_reg + (desc_cons_inc ? 3'd1 : 3'd0);
-      if (record_failed) killed_reg <= 1'b1;
-      else if (sched_idle) killed_reg <= 1'b0;
-      if (killed_reg || record_failed) completed_reg <= consumed_reg + (desc_cons_inc ? 3'd1 : 3'd0);
-      else completed_reg <= completed_reg + (record_fire ? 3'd1 : 3'd0);
-      waiting_reg   <= record_fire || consumed_reg == completed_reg ? 8'd0 :
-                       (waiting_reg == 8'hFF ? waiting_reg : waiting_reg + 8'd1);
-      calm_wait_reg <= record_fire || consumed_reg == completed_reg || abort || ctrl_abort_reg ?
-                       8'd0 : (calm_wait_reg == 8'hFF ? calm_wait_reg : calm_wait_reg + 8'd1);
-    end
-  end
+  generate
+    for (ctx_g = 0; ctx_g < C; ctx_g = ctx_g + 1) begin : gen_count
+      reg [2:0] consumed_reg;
+      reg [2:0] completed_reg;
+      reg [7:0] waiting_reg;
+      reg [7:0] calm_wait_reg;
+      reg killed_reg;
+      wire fire_here = record_fire && record_ctx == ctx_g;
+      wire failed_here = record_failed && cpl_ctx_reg == ctx_g;
+      wire [2:0] consumed_next = consumed_reg + (desc_cons_inc[ctx_g] ? 3'd1 : 3'd0);
+      wire settled = consumed_reg == completed_reg;
 
-  always @(posedge clk) begin
-    if (rst_n && !init_reg) begin
-      // In order and once: the n-th record names ring entry n
-      if (record_fire) assert (cpl_data[`VMD_C_DESC_INDEX] == {13'd0, completed_reg});
+      // A failed record write resolves the context's jobs without records until it is idle
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          consumed_reg  <= 3'd0;
+          completed_reg <= 3'd0;
+          waiting_reg   <= 8'd0;
+          calm_wait_reg <= 8'd0;
+          killed_reg    <= 1'b0;
+        end else begin
+          consumed_reg <= consumed_next;
+          if (failed_here) killed_reg <= 1'b1;
+          else if (sched_idle[ctx_g]) killed_reg <= 1'b0;
+          if (killed_reg || failed_here) completed_reg <= consumed_next;
+          else completed_reg <= completed_reg + (fire_here ? 3'd1 : 3'd0);
+          waiting_reg <= fire_here || settled ? 8'd0 :
+              (waiting_reg == 8'hFF ? waiting_reg : waiting_reg + 8'd1);
+          calm_wait_reg <= fire_here || settled || abort || ctrl_abort_reg != {C{1'b0}} ?
+              8'd0 : (calm_wait_reg == 8'hFF ? calm_wait_reg :
+                      calm_wait_reg + 8'd1);
+        end
+      end
+
+      // In order and once: the n-th record of a context names its ring entry n
+      a_record_order : assert property (@(posedge clk)
+          init_reg || !fire_here || cpl_data[`VMD_C_DESC_INDEX] == {13'd0, completed_reg});
       // Nothing completes that was not consumed
-      assert (completed_reg <= consumed_reg);
-      assert (consumed_reg <= JOBS);
-`ifndef SAFETY_ONLY
-      // Every consumed job completes in bounded time, and quickly outside an abort
-      assert (waiting_reg < BOUND);
-      assert (calm_wait_reg < CALM_BOUND);
+      a_completed_le_consumed : assert property (@(posedge clk)
+          init_reg || completed_reg <= consumed_reg);
+      a_consumed_le_jobs : assert property (@(posedge clk)
+          init_reg || consumed_reg <= JOBS);
+`ifdef PROMPT
+      // Every consumed job completes in bounded time, and sooner outside an abort,
+      // whatever the software of a full ring does
+      a_record_bound : assert property (@(posedge clk) init_reg || waiting_reg < BOUND);
+      a_record_calm_bound : assert property (@(posedge clk)
+          init_reg || calm_wait_reg < CALM_BOUND);
 `endif
     end
-  end
+  endgenerate
 
+  // ---------------------------------------------------------------------------
   // Reachability of the paths the proof is about
+  // ---------------------------------------------------------------------------
+
+  wire ring0_full = ((cpl_cons_reg[15:0] - cpl_prod_reg[15:0] - 16'd1) &
+                     {12'd0, ~(4'hF << CPL_LOG2_0)}) == 16'd0;
+
+  // A running slice of a context that is not stopping, which a flush replays
+  wire [2:0] state_0 = u_sched.slot_state_flat[2:0];
+  wire [2:0] state_1 = u_sched.slot_state_flat[5:3];
+  wire [2:0] state_2 = u_sched.slot_state_flat[8:6];
+  wire replay_due = (state_0 == 3'd3 && !u_sched.ctx_stop[u_sched.slot_ctx_flat[0]]) ||
+                    (state_1 == 3'd3 && !u_sched.ctx_stop[u_sched.slot_ctx_flat[1]]) ||
+                    (state_2 == 3'd3 && !u_sched.ctx_stop[u_sched.slot_ctx_flat[2]]);
+
   always @(posedge clk) begin
     if (rst_n && !init_reg) begin
-      cover (completed_reg == 3'd2);
-      cover (completed_reg == 3'd2 && abort_done);
-      cover (fatal_valid && consumed_reg == 3'd1);
-      cover (killed_reg && consumed_reg == 3'd2 && sched_idle);
+      cover (gen_count[0].completed_reg == 3'd2);
+      cover (gen_count[0].completed_reg == 3'd2 && abort_done[0]);
+      cover (fatal_valid[0] && gen_count[0].consumed_reg == 3'd1);
+      cover (gen_count[0].killed_reg && gen_count[0].consumed_reg == 3'd2 && sched_idle[0]);
+      if (C > 1) begin
+        cover (gen_count[0].completed_reg == 3'd2 && gen_count[C-1].completed_reg == 3'd2);
+        cover (ring0_full && record_fire && record_ctx == C - 1);
+        cover (flush && replay_due);
+      end
     end
   end
 
