@@ -86,7 +86,8 @@ Findings on the plan
      - Fetching stops, the jobs already in the table complete in order,
        then the block halts FATAL with the failing ring index.
      - top_desc_read_error, job_sched_desc_read_error and the scheduler
-       proof job_sched_proof (formal suite)
+       proofs job_sched_order and job_sched_ctx_order (formal suite,
+       bounded)
    * - 7
      - At 16 x 16, rho = 2 sqrt(UB)/(B + U) = 1 and gamma = 2, so every
        error mode keeps magnitude 1 and the iteration never converges.
@@ -602,9 +603,9 @@ yet.
        contexts resume as soon as the abort's drain ends.
      - top_ctx_cpl_full (context 0's ring held full while it takes a
        read error, an invalid descriptor and an abort, context 1 at full
-       rate) and the two-context property of job_sched_ctx_order that a
-       full ring of one context does not stop the records of the other,
-       both planned
+       rate), planned, and the two-context bound of job_sched_ctx_bound
+       that a full ring of one context does not stop the records of the
+       other
    * - 40
      - An error stopped only the failing slice, not the job's next slice
        already in the table. SLVERR in slice k of a 273-PRB job while
