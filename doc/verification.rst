@@ -982,6 +982,18 @@ abort states, which the scheduler of contexts no longer has, so none of
 them was carried over. ``job_sched_proof`` runs abc pdr on the order
 rules without invariants instead.
 
+In trials on the loaded machine, job_sched_order passed to depth 40 in
+90 s, job_sched_bound to depth 60 in 1,042 s and job_sched_ctx_order to
+depth 36 in 185 s. A first bound task with a calm bound of 24 cycles
+failed at step 41 on an ordinary job, whose record follows its last
+descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
+work, retire and record), which set the bounds above. job_sched_proof
+reached frame 39 of abc pdr in about 14 minutes without converging, and
+job_sched_ctx_bound reached step 52 of 72 in about 19 minutes, so both
+are listed as known failures. Under free timing each step of the order
+tasks takes about twice as long as the one before past step 40, which is
+why their depths stop there.
+
 ========================== ==================================================================
 Proof                      Concurrent assertions in Verilator
 ========================== ==================================================================

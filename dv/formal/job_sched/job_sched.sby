@@ -20,12 +20,14 @@ order: depth 40
 bound: mode bmc
 bound: depth 60
 reach: mode cover
+reach: vcd off
 reach: depth 64
 ctx_order: mode bmc
 ctx_order: depth 36
 ctx_bound: mode bmc
 ctx_bound: depth 72
 ctx_reach: mode cover
+ctx_reach: vcd off
 ctx_reach: depth 90
 
 [engines]
