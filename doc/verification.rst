@@ -987,10 +987,15 @@ In trials on the loaded machine, job_sched_order passed to depth 40 in
 depth 36 in 185 s. A first bound task with a calm bound of 24 cycles
 failed at step 41 on an ordinary job, whose record follows its last
 descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
-work, retire and record), which set the bounds above. job_sched_proof
-reached frame 39 of abc pdr in about 14 minutes without converging, and
-job_sched_ctx_bound reached step 52 of 72 in about 19 minutes, so both
-are listed as known failures. Under free timing each step of the order
+work, retire and record), which set the bounds above. job_sched_reach
+reached its four covers by step 41 in 125 s. job_sched_proof reached
+frame 39 of abc pdr in about 14 minutes without converging.
+job_sched_ctx_bound failed at step 61 after 1,776 s: a job of context 0
+waited more than 44 cycles for its record while context 1 took slice
+errors and halted, which is not analysed yet. job_sched_ctx_reach had
+reached five of its seven covers by step 58 when the trial was stopped
+(both contexts completing and the flush with a replay were still open).
+The three are listed as known failures. Under free timing each step of the order
 tasks takes about twice as long as the one before past step 40, which is
 why their depths stop there.
 
