@@ -174,7 +174,10 @@ def main():
     parser.add_argument("--item-stall", type=int, default=30)
     parser.add_argument("--budget", action="store_true", help="fail above the cycle budget")
     parser.add_argument("--disrupt", type=int, default=0,
-                        help="cut a first solve short: 1 with a flush, 2 with a reset")
+                        help="cut a first solve short: 1 with a flush, 2 with a reset, "
+                             "3 with a reset a set number of cycles after its last Gram beat")
+    parser.add_argument("--reset-after", default="8",
+                        help="comma list of those numbers of cycles, one run each")
     args = parser.parse_args()
 
     sources = ["rtl/vmd_common.f", "rtl/vmd_ldl_solver.f", "dv/checkers/vmd_ldl_solver.f",
@@ -184,18 +187,23 @@ def main():
     layer_list = [int(v) for v in args.layers.split(",")] if args.layers else []
     failures = 0
     over = []
-    for seed in [int(s) for s in args.seeds.split(",")]:
-        print(f"seed {seed}: {args.cases} cases", flush=True)
+    delays = [int(v) for v in args.reset_after.split(",")] if args.disrupt == 3 else [None]
+    runs = [(int(s), d) for s in args.seeds.split(",") for d in delays]
+    for seed, delay in runs:
+        where = "" if delay is None else f", reset {delay} cycles after the first solve's last Gram beat"
+        print(f"seed {seed}: {args.cases} cases{where}", flush=True)
         rng = np.random.default_rng(seed)
         cases = make_cases(rng, args.cases, layer_list)
         stim = os.path.join(workdir, f"stim_{seed}_{args.isolated}.txt")
-        out = os.path.join(workdir, f"out_{seed}_{args.isolated}.txt")
+        out = os.path.join(workdir, f"out_{seed}_{args.isolated}_{delay}.txt")
         write_stimulus(stim, cases)
         if os.path.exists(out):
             os.remove(out)
-        code = simlib.run(binary, [f"+stim={stim}", f"+out={out}", f"+isolated={args.isolated}",
-                                   f"+item_stall={args.item_stall}", f"+disrupt={args.disrupt}"],
-                          seed=seed)
+        plusargs = [f"+stim={stim}", f"+out={out}", f"+isolated={args.isolated}",
+                    f"+item_stall={args.item_stall}", f"+disrupt={args.disrupt}"]
+        if delay is not None:
+            plusargs.append(f"+reset_after={delay}")
+        code = simlib.run(binary, plusargs, seed=seed)
         if code != 0 or not os.path.exists(out):
             print(f"FAIL: seed {seed} simulation exited with {code}")
             failures += 1

@@ -98,6 +98,7 @@ module tb_ldl_solver;
   integer item_count = 0;
   integer sent_count = 0;
   integer disrupt = 0;
+  integer reset_after = 8;
   reg main_phase = 1'b0;
   integer read_count = 0;
 
@@ -165,14 +166,19 @@ module tb_ldl_solver;
     if (disrupt != 0) begin
       // start a solve that a flush or a reset then cuts short
       send_case(0);
-      repeat ($urandom_range(20, 400)) @(posedge clk);
+      if (disrupt == 3) begin
+        repeat (reset_after) @(posedge clk);
+      end else begin
+        repeat ($urandom_range(20, 400)) @(posedge clk);
+      end
       if (disrupt == 1) begin
         $display("tb_ldl_solver: flush at cycle %0d", cycle);
         flush <= 1'b1;
         @(posedge clk);
         flush <= 1'b0;
       end else begin
-        $display("tb_ldl_solver: reset at cycle %0d", cycle);
+        $display("tb_ldl_solver: reset at cycle %0d, %0d cycles after the last Gram beat", cycle,
+                 cycle - last_gram_cycle[0]);
         rst_n <= 1'b0;
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;
@@ -293,6 +299,7 @@ module tb_ldl_solver;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("debug=%d", debug));
     void'($value$plusargs("disrupt=%d", disrupt));
+    void'($value$plusargs("reset_after=%d", reset_after));
     void'($urandom(seed));
     load_cases(stim);
     out_file = $fopen(out, "w");
