@@ -30,5 +30,7 @@ bind vmd_ldl_solver vmd_ldl_solver_checker u_ldl_solver_checker (
     .ainv_wr_valid(ainv_wr_valid),
     .ainv_wr_buf(active_buf_reg),
     .solver_quiet(solver_quiet),
-    .core_busy(core_busy)
+    .core_busy(core_busy),
+    .column_load_start(u_core.u_prep.load_start),
+    .diag_write(|u_core.diag_wr_valid)
 );

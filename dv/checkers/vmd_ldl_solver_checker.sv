@@ -32,7 +32,9 @@ module vmd_ldl_solver_checker (
     input logic                     ainv_wr_valid,
     input logic                     ainv_wr_buf,
     input logic                     solver_quiet,
-    input logic                     core_busy
+    input logic                     core_busy,
+    input logic                     column_load_start,
+    input logic                     diag_write
 );
 
   localparam FREE = 2'd0;
@@ -144,6 +146,23 @@ module vmd_ldl_solver_checker (
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || flush) solver_quiet |-> !core_busy)
   else $error("solver quiet while a solve runs");
+
+  // The MSE multiplier reads sigma_n only with a diagonal write, and sigma_n settles two
+  // cycles after a column load starts. The equivalence proof of a rounding-path mutant
+  // (dv/mutants/prove.py) assumes this.
+  logic column_loaded;
+  logic [1:0] column_load_recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) column_loaded <= 1'b0;
+    else if (column_load_start) column_loaded <= 1'b1;
+    column_load_recent <= {column_load_recent[0], column_load_start};
+  end
+
+  a_sigma_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      diag_write |-> column_loaded && column_load_recent == 2'b00)
+  else $error("diagonal write before sigma_n settled");
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n || flush) gram_valid && core_busy);

@@ -87,6 +87,18 @@ INDUCTION = {
                     f"{{gold:x_rd_data}}[{32 * lane + 31}:{32 * lane}] == "
                     f"{{gate:x_rd_data}}[{32 * lane + 31}:{32 * lane}])" for lane in range(16))},
                 outputs={"x_rd_data": "1'b0"}, engine="smtbmc bitwuzla", depth=2),
+    # sigma_n may differ in the second cycle after a column load starts, when the
+    # rounding half still belongs to the previous shift, and before the first load
+    # since reset. The core reads sigma_n only with a diagonal write, which never falls
+    # there (a_sigma_settled in vmd_ldl_solver_checker).
+    "M61": dict(module="vmd_ldl_prep", filelists=["rtl/vmd_ldl_solver.f"], reset="rst_n",
+                trackers={"load_seen": (1, "!{gold:rst_n} ? 1'b0 : ({gold:load_start} || {gold:load_seen})"),
+                          "load_past1": (1, "{gold:load_start}"),
+                          "load_past2": (1, "{gold:load_past1}")},
+                holds={"sigma_n": "!{gold:load_seen} || {gold:load_past1} || {gold:load_past2} || "
+                                  "{gold:sigma_n} == {gate:sigma_n}"},
+                outputs={"sigma_n": "{gold:load_seen} && !{gold:load_past1} && !{gold:load_past2}"},
+                engine="smtbmc bitwuzla", depth=3),
     # The longer sign extension is cut back to the width of "anchor"
     "M42": dict(module="vmd_iter_lane",
                 filelists=["rtl/vmd_ldl_solver.f", "rtl/vmd_iter_ctrl.f"],
