@@ -365,8 +365,15 @@ module vmd_array_seq_checker #(
   cover property (@(posedge clk) disable iff (!rst_n || flush)
       pass_fire && pass_type == `VMD_PASS_FILTER && (w_last_iter & filter_need) != '0);
 
+  // An H register is loaded again in the cycle after its release, the closest that
+  // a_load_not_released allows
+  logic [1:0] free_hreg_last;
+  always @(posedge clk) free_hreg_last <= (rst_n && !flush) ? free_hreg : 2'b00;
+  c_hreg_reuse :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) load_start && free_hreg_last[next_hreg]);
+
   // Count the cover hits for the testbench, which can require some of them
-  localparam int COVERS = 8;
+  localparam int COVERS = 9;
   int cover_hits[COVERS];
   string cover_names[COVERS] = '{"final ITER pass held for another job's group",
                                  "FILTER held for an iterative item's W slot",
@@ -374,7 +381,8 @@ module vmd_array_seq_checker #(
                                  "abort with an ITER pass in flight",
                                  "W slot from a direct FILTER to an iterative item",
                                  "W slot from an iterative item to a direct FILTER",
-                                 "abort with FILTER and ITER passes in flight"};
+                                 "abort with FILTER and ITER passes in flight",
+                                 "H register loaded again in the cycle after its release"};
   logic abort_last;
   always @(posedge clk) begin
     abort_last <= abort;
@@ -385,6 +393,7 @@ module vmd_array_seq_checker #(
       end
       if (it_item_valid && it_item_ready && w_last_direct[it_item_wslot]) cover_hits[5]++;
       if (pass_fire && pass_type == `VMD_PASS_FILTER && (w_last_iter & filter_need) != '0) cover_hits[6]++;
+      if (load_start && free_hreg_last[next_hreg]) cover_hits[8]++;
     end
     if (rst_n && abort && !abort_last) begin
       if (flight_count[`VMD_PASS_FILTER] != 0) cover_hits[2]++;

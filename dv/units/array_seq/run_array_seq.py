@@ -34,6 +34,9 @@ def main():
                              "print the hand-over cost")
     parser.add_argument("--covers", type=int, default=0,
                         help="bit mask of the sequencer checker's covers that each run must reach")
+    parser.add_argument("--tight", action="store_true",
+                        help="pass_done in the cycle after each pass's last booked cycle; report "
+                             "how soon a released H register is loaded again")
     parser.add_argument("--abort-kind", type=int, default=-1,
                         help="abort mode: wait for a pass of this type in flight (5: FILTER and ITER)")
     args = parser.parse_args()
@@ -51,7 +54,8 @@ def main():
                                    f"+time={args.time}", f"+stale_x={int(args.stale_x)}",
                                    f"+handover={int(args.handover)}",
                                    f"+cost={int(args.cost)}", f"+covers={args.covers}",
-                                   f"+abort_kind={args.abort_kind}"], seed=seed)
+                                   f"+abort_kind={args.abort_kind}", f"+tight={int(args.tight)}"],
+                           seed=seed)
         failed += code != 0
     if failed:
         print(f"FAIL: {failed} runs of mode {args.mode} failed")

@@ -188,6 +188,7 @@ module tb_array_seq;
   int stale_x;
   int handover;
   int cost;
+  int tight;
   int abort_kind;
   int errors = 0;
   longint cycle = 0;
@@ -944,6 +945,12 @@ module tb_array_seq;
     end
   end
 
+  // H register reuse
+  longint release_at[2] = '{-1, -1};
+  longint reuse_gap_min = NEVER;
+  int     reuse_loads = 0;
+  logic   hload_seen = 1'b0;
+
   always @(posedge clk) begin
     pass_t p;
     int j;
@@ -967,7 +974,7 @@ module tb_array_seq;
         p.hreg = pass_hreg;
         p.abuf = pass_ainv_buf;
         book = pass_cycles(pass_type, pass_layers, pass_antennas) - 1;
-        p.done_at = cycle + book + 8;
+        p.done_at = cycle + book + (tight ? 1 : 8);
         p.last = 0;
         p.reads = 4'b0000;
         if ($test$plusargs("trace")) begin
@@ -1141,6 +1148,7 @@ module tb_array_seq;
         pass_done_valid <= 1'b1;
         if (p.kind == `VMD_PASS_FILTER) hreg_state[p.hreg] = 0;
         if (p.kind == `VMD_PASS_MF && p.last) hreg_state[p.hreg] = 0;
+        if (p.kind == `VMD_PASS_FILTER || (p.kind == `VMD_PASS_MF && p.last)) release_at[p.hreg] = cycle;
         if (p.kind == `VMD_PASS_RE) begin
           note_estimates(p.job);
           est_valid <= 16'h000F;
@@ -1148,6 +1156,20 @@ module tb_array_seq;
           drain_done.push_back(cycle + 1 + 24);
         end
       end
+    end
+  end
+
+  // Measure the cycles from each H register's release to its next load
+  always @(posedge clk) begin
+    longint gap;
+    hload_seen <= hload_valid;
+    if (!rst_n || flush) begin
+      release_at = '{-1, -1};
+    end else if (hload_valid && !hload_seen && release_at[hload_hreg] >= 0) begin
+      gap = cycle - release_at[hload_hreg];
+      if (gap < reuse_gap_min) reuse_gap_min = gap;
+      reuse_loads++;
+      release_at[hload_hreg] = -1;
     end
   end
 
@@ -1323,6 +1345,7 @@ module tb_array_seq;
     if (!$value$plusargs("handover=%d", handover)) handover = 0;
     if (!$value$plusargs("cost=%d", cost)) cost = 0;
     if (!$value$plusargs("abort_kind=%d", abort_kind)) abort_kind = -1;
+    if (!$value$plusargs("tight=%d", tight)) tight = 0;
     if (mode == MODE_RATE || cost) stall_pct = 0;
     for (j = 0; j < MAX_JOBS; j++) begin
       est_first_at[j] = -1;
@@ -1440,6 +1463,10 @@ module tb_array_seq;
       $display("array_seq: %0d iterative items cut short by a failure", early_iter_ends);
     end
     if (cost) report_cost();
+    if (tight) begin
+      $display("array_seq: %0d loads of a released H register, closest %0d cycles from its pass_done to hload_valid",
+               reuse_loads, reuse_gap_min);
+    end
     if (mode == MODE_RATE) begin
       longint period, array_bound;
       for (j = 0; j < jobs_total; j++) begin
