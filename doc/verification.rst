@@ -798,10 +798,10 @@ A fault that no test can observe is proved equivalent instead. Its row
 names a proof, ``equiv_Mxx``, which ``dv/mutants/prove.py`` runs between
 the original file and the mutated copy, so that ``make mutants`` proves
 it. The same proof runs on its own in the formal suite. M29 is proved by
-eqy with a harness. The others are proved by k-induction (depth 2) in
-sby on a miter of the flattened module, in which both copies share every
-register except the mutated ones, which must agree under the condition
-given below, wherever their consumers read them.
+eqy with a harness. The others are proved by k-induction (depth 2, and
+depth 3 for M61) in sby on a miter of the flattened module, in which both
+copies share every register except the mutated ones, which must agree
+under the condition given below, wherever their consumers read them.
 
 ===== ================== =====================================================================
 Row   Module             Condition under which the copies must agree
@@ -815,6 +815,8 @@ M34   vmd_rd_engine      Everything (the mutated bit feeds only a lint sink)
 M42   vmd_iter_lane      Everything (the longer sign extension is cut back)
 M50   vmd_seq_equalize   ``grp_drop``, for a valid group command but not an end marker
 M55   vmd_iter_update    Operand lanes below the layer count of the last read
+M61   vmd_ldl_prep       ``sigma_n``, once a column load has started since reset, except in
+                         the two cycles after each column load starts
 ===== ================== =====================================================================
 
 M50 and M55 rest on their consumers. The demapper and the SINR report
@@ -824,6 +826,17 @@ operand lanes past an item's layer count by Aq entries, which
 M55 compares 4,868 registers of the flattened ``vmd_iter_update`` and
 took 422 s in its mutant run on the shared machine, while the other
 proofs that were rerun (all but M34) took 4 to 85 s.
+
+M61 rests on the solver core. At a zero shift the mutated line takes the
+rounding path, whose half is zero except in the cycle after the shift
+changes, when it still belongs to the previous item, so ``sigma_n`` can
+differ in the second cycle after a column load starts. The window is not
+reachable through the solver's ports, because ``sigma_n`` is read only by
+the MSE multiplier together with a diagonal write of the inverse, which
+comes long after the load. Assertion ``a_sigma_settled`` in
+``vmd_ldl_solver_checker`` checks that condition in every simulation that
+includes the solver (no diagonal write before the first column load since
+reset, nor in the two cycles after one starts). The proof took 9 s.
 
 The directed testbenches in ``dv/mutants/tests`` catch faults that the
 unit tests miss. Each runs with seeds 1 and 2.
@@ -843,18 +856,57 @@ mutant_gram_grant    M48    An iterative item command waits for the W slots of t
                             cycles, while that item's RE passes still run
 ==================== ====== =========================================================
 
-Of the 58 rows, 45 are killed by their tests and 9 are proved
-equivalent. M16 (the sequencer's H register loaded flag set on release),
-M40 (the reset value of the iterative control's current-X flag), M60 (the
-solver's column loader not cleared by flush) and M61 (the rounding path
-of sigma^2 taken at a zero shift) survive and are listed with their
-reasons in ``dv/known_failures.txt``. That is two more than the two rows
-that may be waived. M60 survived ldl_solver_flush and M61
-ldl_solver_back_to_back as well as their drawn test, and both appear
-equivalent (a flush comes only while the solver is quiet, and sigma^2 is
-read after its rounding half has settled), but no proof was written. Every row of the write engine,
-sequencer, array, iterative control and solver was run after the
-changes of b3e2798 to 8383511. The rows of the register unit, the
+Two unit tests were added for rows that had survived. They run in the
+test suite.
+
+========================= ====== ===================================================
+Test                      Row    Checks
+========================= ====== ===================================================
+ldl_solver_reset_load     M60    A reset 2, 6, 10, 14, 18 or 22 cycles after the
+                                 last Gram beat of a 16-layer solve, then eight
+                                 solves back to back against the model
+array_seq_hreg_reuse      M16    pass_done one cycle after each pass's last booked
+                                 cycle and no stalls, so that an H register is
+                                 loaded again in the cycle after its release
+                                 (checker cover 8)
+array_seq_hreg_reuse_fail M16    The same with failing jobs and iterative items
+                                 that end early and free their register when idle
+========================= ====== ===================================================
+
+ldl_solver_reset_load kills M60. The fault also keeps reset from
+clearing the column loader, which then runs on after the reset and
+releases the next solve's input matrix while its Gram entries still
+arrive (``a_gram_reserved``). The unmutated solver passes. The reuse
+tests loaded a released register again 258 and 132 times (seeds 1 and 2)
+and 51 and 98 times (seeds 511 and 527), closest three cycles from
+``pass_done`` to ``hload_valid``. Cover 8 was hit 258, 132, 44 and 95
+times, and every check passed on the unmutated sequencer. M16 survives
+both. A release and a new load of one register cannot fall in one cycle
+(``a_load_not_released``), because a load starts only while its
+register is not busy and only the release clears busy, and the mutated
+flag is read only for an item whose register is busy. Both hold as long
+as no release reaches a register that is not busy, which
+``a_release_busy`` checks in every simulation.
+
+Of the 58 rows, 46 are killed by their tests and 10 are proved
+equivalent. M16 (the sequencer's H register loaded flag set on release)
+and M40 (the reset value of the iterative control's current-X flag)
+survive and are waived, the two that are allowed, with their reasons in
+``dv/known_failures.txt``. Neither is proved. For M16 an induction needs
+invariants that tie the 16-entry release record, the idle release and
+the item ring to ``hreg_busy``. For M40 the array names only busy
+contexts in the sums and operand reads of passes accepted since the last
+flush (``a_sum_busy`` and ``a_read_busy`` in ``vmd_iter_ctrl_checker``),
+and a context's flag is cleared when it is taken. Before that take the
+flag still steers the row select of the 16 update lanes for beats that
+are not valid, so a proof would have to hold every lane's pipeline
+registers equal only under their stage's valid bit. Flattening
+``vmd_iter_ctrl`` for the miter took 9 minutes and wrote a 264 MB netlist
+for one copy, in which the lanes' pipeline arrays become memories with
+generated names, so that proof was not attempted. Every row of the write
+engine, sequencer, array, iterative control and solver was run after the
+changes of b3e2798 to 8383511, and M16, M40, M60 and M61 again on this
+change. The rows of the register unit, the
 conditioner, the read engine, the demapper, the SINR report and the
 scheduler were last run before them.
 
