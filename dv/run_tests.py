@@ -3,14 +3,18 @@
 
 import argparse
 import concurrent.futures
+import ctypes
 import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
+import resource
 import sys
 import time
 
+PR_SET_CHILD_SUBREAPER = 36
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 
@@ -58,6 +62,9 @@ def verdict(code, text):
 
 
 def run_one(name, command, logdir, timeout):
+    """Run one test and return its name, verdict, wall and CPU seconds and log.
+
+    The CPU time is that of the test's whole process tree, builds included."""
     log = os.path.join(logdir, name + ".log")
     start = time.time()
     # Drop the coverage data of an earlier run, so that a failed run leaves none
@@ -65,17 +72,32 @@ def run_one(name, command, logdir, timeout):
     shutil.rmtree(os.path.join(build, "coverage", "data", name), ignore_errors=True)
     env = dict(os.environ, VMD_TEST=name)
     with open(log, "w") as handle:
+        process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=handle, env=env,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=handle, env=env,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
+            _, status, usage = wait_limited(process, timeout)
+            code = os.waitstatus_to_exitcode(status)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(process.pid, 0)
             handle.write(f"\nFAIL: wall-clock time-out after {timeout} s\n")
             code = -1
     with open(log) as handle:
         text = handle.read()
     passed = verdict(code, text)
-    return name, passed, time.time() - start, log
+    return name, passed, time.time() - start, usage.ru_utime + usage.ru_stime, log
+
+
+def wait_limited(process, timeout):
+    """os.wait4 on the process, raising TimeoutExpired after timeout seconds."""
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            return pid, status, usage
+        if time.time() > deadline:
+            raise subprocess.TimeoutExpired(process.args, timeout)
+        time.sleep(0.5)
 
 
 def build_key(command):
@@ -138,7 +160,33 @@ def schedule(tests, jobs, logdir, timeout):
                 yield future.result()
 
 
+def adopt_orphans():
+    """Make this process the reaper of its orphaned descendants (Linux)."""
+    ctypes.CDLL(None, use_errno=True).prctl(PR_SET_CHILD_SUBREAPER, 1, 0, 0, 0)
+
+
+def reap_orphans(limit=30):
+    """Reap the adopted descendants, waiting at most limit seconds for them to end."""
+    deadline = time.time() + limit
+    while True:
+        try:
+            pid, _ = os.waitpid(-1, os.WNOHANG)
+        except ChildProcessError:
+            return
+        if not pid:
+            if time.time() > deadline:
+                return
+            time.sleep(0.2)
+
+
 def main():
+    # Take over the orphans of tests that are stopped early, so that their CPU
+    # time is counted
+    adopt_orphans()
+    # Share one compiler cache with the mutants' copies of the tree
+    build = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
+    os.environ.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", ROOT)
     parser = argparse.ArgumentParser()
     parser.add_argument("suite")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
@@ -156,10 +204,11 @@ def main():
     print(f"running {len(tests)} tests of {args.suite} on {args.jobs} jobs", flush=True)
 
     results = []
-    for name, passed, seconds, log in schedule(tests, args.jobs, logdir, args.timeout):
+    started = time.time()
+    for name, passed, seconds, cpu, log in schedule(tests, args.jobs, logdir, args.timeout):
         results.append((name, passed))
         state = "pass" if passed else ("known failure" if name in known else "FAIL")
-        print(f"  {state:13s} {name} ({seconds:.0f} s)", flush=True)
+        print(f"  {state:13s} {name} ({seconds:.0f} s, {cpu:.0f} s CPU)", flush=True)
         if not passed and name not in known:
             with open(log) as handle:
                 tail = handle.readlines()[-15:]
@@ -176,6 +225,10 @@ def main():
     if not tests:
         print("no tests ran")
         failed += 1
+    reap_orphans()
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU time {(usage.ru_utime + usage.ru_stime) / 60:.1f} minutes, "
+          f"wall time {(time.time() - started) / 60:.1f} minutes")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -3,6 +3,7 @@
 import fcntl
 import os
 import random
+import shutil
 import subprocess
 import sys
 
@@ -95,7 +96,8 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
             cmd += expanded
             log = os.path.join(mdir, "build.log")
             with open(log, "w") as handle:
-                result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+                result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
+                                        env=compile_env())
             if result.returncode != 0:
                 with open(log) as handle:
                     sys.stdout.write("".join(handle.readlines()[-40:]))
@@ -103,6 +105,20 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
             with open(stamp, "w") as handle:
                 handle.write(key)
     return binary
+
+
+def compile_env():
+    """Environment of a Verilator build: its C++ compiles go through ccache when it is there.
+
+    The cache sits in the build folder of the tree that started the run, and
+    paths below that tree are hashed relative to it, so the mutants' copies of
+    the repository hit the objects of the original builds."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", os.path.join(BUILD, "ccache"))
+        env.setdefault("CCACHE_BASEDIR", ROOT)
+    return env
 
 
 def run(binary, plusargs=None, seed=1, timeout=1800, cwd=None):

@@ -93,10 +93,14 @@ def run_test(command, work, env, timeout):
     process.stdout.close()
     code = process.wait()
     timer.cancel()
+    run_tests.reap_orphans()
     return "".join(lines), code, expired.is_set()
 
 
 def main():
+    # Reap the test's processes that a stop at its first failure leaves, so that
+    # their CPU time is counted with this run
+    run_tests.adopt_orphans()
     row = load_row(sys.argv[1])
     work = os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
