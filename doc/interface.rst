@@ -85,8 +85,8 @@ irq                 out       1       High while IRQ_STATUS & IRQ_ENABLE is nonz
 =============== ======= ==================================================
 Parameter       Default Meaning
 =============== ======= ==================================================
-PE_COUNT        64      Antenna PEs of the array (16 for layout, 4 for proofs)
-BURST_BEATS     16      Longest AXI burst (4 for proofs)
+PE_COUNT        64      Antenna PEs of the array (16 in the layout build)
+BURST_BEATS     16      Longest AXI burst
 MAX_OUTSTANDING 32      Read beats in flight, counted in full bursts (at
                         most MAX_OUTSTANDING x BURST_BEATS beats in up to
                         2 x MAX_OUTSTANDING bursts)
@@ -314,13 +314,26 @@ Code Field        Rule
                   same modulation
 13   STRIDE       SYMBOL_STRIDE is at least
                   ``(PRB_START + PRB_COUNT) * 12 * ANTENNAS * 4``
-14   UNSUPPORTED  The descriptor asks for a feature this build does not implement
-                  (iterative mode, MODE 1, in the current build)
+14   UNSUPPORTED  The descriptor asks for a mode or an antenna count that this
+                  build does not run (see the table below)
 ==== ============ ================================================================
 
 Code 0 (NONE) never appears in a record. Note that the TIME_MODE rule comes
 before the EST_COUNT rule, so an interpolating descriptor with EST_COUNT 0
 fails with code 4.
+
+A job of A antennas occupies copies of ``2^ceil(log2 A)`` PEs, at least 8,
+so a build runs at most as many antennas as the largest power of two that
+is not above PE_COUNT. Iterative mode needs 64 PEs, because the ITER pass
+uses the array as 16 x 16. A descriptor that passes rules 1 to 13 and asks
+for more than its build runs fails with UNSUPPORTED:
+
+====================== ======== ===========================================
+Build                  PE_COUNT Runs
+====================== ======== ===========================================
+``rtl/vmd_top.f``      64       Every descriptor that passes rules 1 to 13
+``rtl/vmd_top_pe16.f`` 16       Direct mode at 8 and 16 antennas
+====================== ======== ===========================================
 
 Completion record
 -----------------

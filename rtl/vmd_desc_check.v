@@ -4,7 +4,9 @@
 
 module vmd_desc_check #(
     // Implemented features, one bit per FEATURE_* position below
-    parameter [4:0] FEATURES = 5'b00000
+    parameter [4:0] FEATURES     = 5'b00000,
+    // Most antennas that the array holds, 0 when it holds no job
+    parameter       MAX_ANTENNAS = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,6 +33,7 @@ module vmd_desc_check #(
   localparam UE_W = `VMD_D_LAYER_UE_W;
   localparam BEAT_W = `VMD_AXI_DATA_W;
   localparam STAGES = 5;
+  localparam [7:0] ANTENNA_LIMIT = MAX_ANTENNAS;
 
   // Capture the fields of beats 0 and 1 as they arrive
   reg [              1:0] mode_reg;
@@ -149,7 +152,8 @@ module vmd_desc_check #(
           (time_mode_reg == `VMD_TIME_INTERP && !FEATURES[FEATURE_INTERP]) ||
           (whiten_reg && !FEATURES[FEATURE_WHITEN]) ||
           (block_reg != `VMD_BLOCK_1PRB && !FEATURES[FEATURE_MULTI_PRB]) ||
-          (antennas_reg < `VMD_MAX_ANT && !FEATURES[FEATURE_FEW_ANTENNAS]);
+          (antennas_reg < `VMD_MAX_ANT && !FEATURES[FEATURE_FEW_ANTENNAS]) ||
+          antennas_reg > ANTENNA_LIMIT;
       prb_end_reg <= prb_start_reg + prb_count_reg;
     end
   end

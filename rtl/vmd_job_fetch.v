@@ -3,7 +3,8 @@
 `include "vmd_defs.vh"
 
 module vmd_job_fetch #(
-    parameter [4:0] FEATURES = 5'b00000
+    parameter [4:0] FEATURES     = 5'b00000,
+    parameter       MAX_ANTENNAS = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -220,7 +221,8 @@ module vmd_job_fetch #(
   end
 
   vmd_desc_check #(
-      .FEATURES(FEATURES)
+      .FEATURES    (FEATURES),
+      .MAX_ANTENNAS(MAX_ANTENNAS)
   ) u_desc_check (
       .clk        (clk),
       .rst_n      (rst_n),

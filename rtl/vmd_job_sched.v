@@ -4,7 +4,8 @@
 
 module vmd_job_sched #(
     // Implemented features, see vmd_desc_check
-    parameter [4:0] FEATURES = 5'b00000
+    parameter [4:0] FEATURES     = 5'b00000,
+    parameter       MAX_ANTENNAS = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -170,7 +171,8 @@ module vmd_job_sched #(
   wire cpl_failed;
 
   vmd_job_fetch #(
-      .FEATURES(FEATURES)
+      .FEATURES    (FEATURES),
+      .MAX_ANTENNAS(MAX_ANTENNAS)
   ) u_fetch (
       .clk             (clk),
       .rst_n           (rst_n),

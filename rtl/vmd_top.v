@@ -88,6 +88,11 @@ module vmd_top #(
   // the descriptor check rejects it as UNSUPPORTED in smaller builds
   localparam [4:0] FEATURES = (PE_COUNT >= 64) ? 5'b11111 : 5'b11110;
 
+  // A job of A antennas takes copies of 2^ceil(log2 A) PEs, at least 8, so
+  // the array holds at most the largest power of two within PE_COUNT
+  localparam MAX_ANTENNAS = (PE_COUNT >= 64) ? 64 : (PE_COUNT >= 32) ? 32 :
+                            (PE_COUNT >= 16) ? 16 : (PE_COUNT >= 8) ? 8 : 0;
+
   // Reset
   wire                                       rst_sync_n;
 
@@ -435,7 +440,8 @@ module vmd_top #(
   );
 
   vmd_job_sched #(
-      .FEATURES(FEATURES)
+      .FEATURES    (FEATURES),
+      .MAX_ANTENNAS(MAX_ANTENNAS)
   ) u_job_sched (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),

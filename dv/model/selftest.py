@@ -261,6 +261,10 @@ def test_records(c):
     desc["MODE"] = 1
     c.check(job.validate(unpack(pack(desc)), ["iterative"]) == DEFS["VMD_FIELD_UNSUPPORTED"],
             "unsupported feature")
+    desc["MODE"] = 0
+    c.check(job.validate(unpack(pack(desc)), ["antennas>16"]) == 0, "16 antennas within the limit")
+    c.check(job.validate(unpack(pack(desc)), ["antennas>8"]) == DEFS["VMD_FIELD_UNSUPPORTED"],
+            "16 antennas above the limit")
     print(f"validation: {len(casegen.INVALID_FIELDS)} rules give their codes", flush=True)
 
     # Check LLR chunk addresses and the byte count of one job

@@ -3,7 +3,8 @@
 `include "vmd_defs.vh"
 
 module vmd_desc_check #(
-    parameter [4:0] FEATURES = 5'b00000
+    parameter [4:0] FEATURES     = 5'b00000,
+    parameter       MAX_ANTENNAS = 64
 ) (
     input  wire                        clk,
     input  wire                        rst_n,

@@ -56,9 +56,15 @@ def validate(desc, unsupported=()):
             return field_code("LAYER_UE")
     if desc["SYMBOL_STRIDE"] < (start + count) * RE_PER_PRB * antennas * 4:
         return field_code("STRIDE")
-    if feature_set(desc) & set(unsupported):
+    if feature_set(desc) & set(unsupported) or antennas > antenna_limit(unsupported):
         return field_code("UNSUPPORTED")
     return 0
+
+
+def antenna_limit(unsupported):
+    """Most antennas that a build takes: the least N of its antennas>N entries, else 64."""
+    limits = [int(name.split(">", 1)[1]) for name in unsupported if name.startswith("antennas>")]
+    return min(limits, default=64)
 
 
 def feature_set(desc):
