@@ -25,7 +25,9 @@ The testbench (``dv/tb/vmd_tb_top.sv``) instantiates ``vmd_top`` with its
 shipped parameters, the AXI memory on the master port and an AXI4-Lite
 driver on the slave port. It is built by Verilator with ``--timing
 --assert`` and run from random initial state (``--x-initial unique``,
-``+verilator+rand+reset+2`` and a seed).
+``+verilator+rand+reset+2`` and a seed). ``run_tb.py --build pe16`` builds
+it instead on the 16-PE file list, whose defines set PE_COUNT and
+BURST_BEATS in the testbench too, in its own folder (``tb_top_pe16``).
 
 ================================ ===========================================================
 Piece                            Role
@@ -72,7 +74,9 @@ A case run goes as follows:
    copied from the ring), except the CYCLES field of each record, which must be nonzero and at most
    ``max_cycles``. Check that no byte outside the regions was written, that
    STATUS is idle and that the counters, LAST_TAG and LAST_STATUS match the
-   records.
+   records. When the model expects every job of the case to fail
+   validation, check that the master read 8 beats per descriptor and
+   nothing else.
 
 When every record has arrived, the testbench prints the span from the
 doorbell to the last write response, with the bursts and beats of the
@@ -395,6 +399,30 @@ reads outstanding), 41 to 42 percent at 3,500 and 86 to 87 percent at
 5,500, and the iterative one 8, 46 and 83 percent. A job that was fetched
 before the abort completes ABORTED as well, so each case has three jobs
 of its kind after the first.
+
+Reduced builds
+~~~~~~~~~~~~~~
+
+The 16-PE layout build runs on its own Verilator build with ``--build
+pe16``. ``VARIANTS`` in ``dv/tb/run_tb.py`` gives its file list and what
+it rejects (iterative mode and more than 16 antennas, from the interface
+chapter's table), and ``--as-built`` makes the model expect UNSUPPORTED
+for exactly those jobs.
+
+============== ============================ ==================================================
+Test           Case and options             Covers
+============== ============================ ==================================================
+top_pe16_limit ``pe16_limit``, as built     16 x 16, 16 x 4 with two UEs, and 8 x 3 packed
+                                            two REs to the 16 PEs, byte for byte against the
+                                            model
+top_pe16_over  ``pe16_over``, as built      24 and 64 antennas, and iterative mode at 16
+                                            antennas, each DESC_INVALID with UNSUPPORTED,
+                                            and no read but the three descriptors
+============== ============================ ==================================================
+
+Before the antenna rule, a 24 x 2 QPSK job of one PRB on the 16-PE build
+completed with status OK and 4 of its 140 region bytes (its SINR record)
+different from the model.
 
 Cover points
 ------------

@@ -82,6 +82,9 @@ def build_key(command):
     """Name of the shared Verilator build that a test command starts with, if any."""
     if re.search(r"dv/tb/run_tb\.py selftest", command):
         return "tb_selftest"
+    variant = re.search(r"dv/tb/run_tb\.py .*--build (\S+)", command)
+    if variant:
+        return "tb_top_" + variant.group(1)
     if re.search(r"dv/tb/(run_tb|accuracy_rtl|iterative_rtl)\.py", command):
         return "tb_top"
     script = re.search(r"dv/units/\S+\.py", command)

@@ -14,10 +14,10 @@ import simlib  # noqa: E402
 TB_SOURCES = ["dv/tb/vmd_axi_mem.f", "dv/tb/vmd_axil_master.sv"]
 
 
-def top_sources():
+def top_sources(filelist="rtl/vmd_top.f"):
     checkers = sorted(os.path.relpath(p, simlib.ROOT)
                       for p in glob.glob(os.path.join(simlib.ROOT, "dv", "checkers", "*.f")))
-    return (["rtl/vmd_top.f"] + checkers + TB_SOURCES
+    return ([filelist] + checkers + TB_SOURCES
             + ["dv/tb/vmd_regs_dpi.cpp", "dv/tb/vmd_tb_top.sv"])
 
 
@@ -25,6 +25,11 @@ def top_sources():
 # Cases run with --as-built expect the same field code for them,
 # and every other case expects the feature to work.
 BUILD_UNSUPPORTED = ""
+
+# Reduced builds: file list and the features and antenna counts they reject
+VARIANTS = {
+    "pe16": ("rtl/vmd_top_pe16.f", "iterative,antennas>16"),
+}
 
 
 def generate_case(name, out, unsupported):
@@ -47,6 +52,8 @@ def main():
                         "built:<seed>[:<jobs>] or sweep:<seed>[:<jobs>]")
     parser.add_argument("--as-built", action="store_true",
                         help="expect UNSUPPORTED for the features of BUILD_UNSUPPORTED")
+    parser.add_argument("--build", choices=sorted(VARIANTS), default="",
+                        help="run a reduced build in its own Verilator folder")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--backpressure", type=int, default=0)
     parser.add_argument("--reset-traffic", action="store_true",
@@ -101,7 +108,8 @@ def main():
         if not args.case:
             print("FAIL: no case named")
             return 1
-        unsupported = BUILD_UNSUPPORTED if args.as_built else ""
+        build_unsupported = VARIANTS[args.build][1] if args.build else BUILD_UNSUPPORTED
+        unsupported = build_unsupported if args.as_built else ""
         print(f"expecting UNSUPPORTED for: {unsupported or 'nothing'}", flush=True)
         plusargs.append(f"+case={generate_case(args.case, os.path.join(out, 'cases'), unsupported)}")
         if args.reset_traffic:
@@ -136,6 +144,11 @@ def main():
         plusargs.append("+test=reset")
 
     # Keep the coverage data of each run when the build is instrumented
+    if args.build:
+        print(f"reduced build {args.build}", flush=True)
+        binary = simlib.build(f"tb_top_{args.build}", "vmd_tb_top",
+                              top_sources(VARIANTS[args.build][0]))
+        return simlib.run(binary, plusargs, seed=args.seed)
     binary = simlib.build("tb_top", "vmd_tb_top", top_sources())
     if simlib.coverage_on("tb_top"):
         plusargs.append("+verilator+coverage+file+" + simlib.coverage_file(os.path.basename(out)))

@@ -6,8 +6,17 @@ module vmd_tb_top;
 
   import "DPI-C" function longint vmd_header_value(input string name);
 
+  // Take the array and burst sizes of a reduced build from its file list
+`ifdef VMD_TOP_PE_COUNT
+  localparam int PE_COUNT = `VMD_TOP_PE_COUNT;
+`else
   localparam int PE_COUNT = 64;
+`endif
+`ifdef VMD_TOP_BURST_BEATS
+  localparam int BURST_BEATS = `VMD_TOP_BURST_BEATS;
+`else
   localparam int BURST_BEATS = 16;
+`endif
   localparam int MAX_OUTSTANDING = 32;
   localparam int SB_DEPTH = 1024;
 
@@ -22,6 +31,7 @@ module vmd_tb_top;
   localparam int IRQ_ABORT_DONE = 32'h4;
   localparam int IRQ_FATAL = 32'h8;
   localparam int IRQ_ALL = 32'hF;
+  localparam int ST_DESC_INVALID = 1;
   localparam int ST_ABORTED = 4;
   localparam int CYCLES_BYTE = 28;
 
@@ -1053,6 +1063,18 @@ module vmd_tb_top;
                (last_response_cycle - doorbell_cycle) / (jobs > 0 ? jobs : 1));
       $display("case: %0d read bursts of %0d beats, %0d write bursts of %0d beats", read_bursts,
                read_beats, write_bursts, write_beats);
+    end
+
+    // Jobs that all fail validation read their descriptors and nothing else
+    if (inject_kind == "" && !aborting && !resumed_abort) begin
+      int invalid;
+      invalid = 0;
+      for (int job = 0; job < jobs; job++)
+        if (expected.get_byte(cpl_base + 64 * job + 4) == ST_DESC_INVALID) invalid++;
+      if (invalid == jobs) begin
+        $display("case: %0d read beats for %0d invalid descriptors", read_beats, jobs);
+        check(read_beats == 8 * jobs, "reads beyond the descriptors of invalid jobs");
+      end
     end
     compare_outputs();
     check_error_record();
