@@ -7,9 +7,9 @@ JOBS       ?= $(shell nproc)
 FILELIST   ?= rtl/vmd_top.f
 TOP        ?= vmd_top
 
-# Shipped builds: the full array and the reduced layout and proof builds
+# Shipped builds: the full array and the reduced layout build
 SHIPPED_TOPS := vmd_top
-BUILD_VARIANTS := rtl/vmd_top.f rtl/vmd_top_pe16.f rtl/vmd_top_pe4.f
+BUILD_VARIANTS := rtl/vmd_top.f rtl/vmd_top_pe16.f
 
 export VMD_BUILD := $(abspath $(BUILD))
 

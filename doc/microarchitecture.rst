@@ -1055,7 +1055,7 @@ readies also take
 ``abort`` one cycle late, which only delays its drain by a cycle. No
 top-level input reaches a top-level output through logic except
 ``rst_n``, which gates the handshake outputs at once through the reset
-synchronizer (``top_comb_paths``, run on the 4-PE build, and the
+synchronizer (``top_comb_paths``, run on the 16-PE build, and the
 ``*_comb_paths`` elab tests of the units).
 
 No input of the register file, the scheduler or the read and write

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesize the 4-PE build to ASAP7 cells and run it in Icarus from an unknown state."""
+"""Synthesize the 16-PE build to ASAP7 cells and run it in Icarus from an unknown state."""
 
 import argparse
 import gzip

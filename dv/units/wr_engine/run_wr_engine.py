@@ -25,7 +25,7 @@ def main():
     parser.add_argument("--seeds", default="1")
     parser.add_argument("--plusargs", default="", help="extra plusargs, comma-separated")
     parser.add_argument("--small", action="store_true",
-                        help="4-beat bursts and 4 outstanding, as in the proof build")
+                        help="4-beat bursts and 4 outstanding")
     args = parser.parse_args()
 
     if args.small:

@@ -57,8 +57,10 @@ range of the descriptor:
   shifts, or an iterative item that fails the pivot rule) has zero LLRs
   and SINR and counts in the completion record's PIVOT_BLOCKS.
 
-Iterative mode needs the whole 64-PE array, so the 16-PE and 4-PE layout
-and proof builds reject it with field code UNSUPPORTED.
+The 16-PE layout build (`rtl/vmd_top_pe16.f`) runs direct mode at 8 and
+16 antennas bit for bit against the model, and rejects iterative mode and
+more than 16 antennas with field code UNSUPPORTED before any data read
+(top_pe16_limit, top_pe16_over).
 
 ## Using it
 
@@ -82,7 +84,7 @@ targets:
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped, layout (16 PE) and proof (4 PE) builds |
+| `make lint` | Verilator `-Wall` and slang on the shipped and layout (16 PE) builds |
 | `make test` | Unit and top-level testbenches and the model's self-tests |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/table.tsv` against their tests, and the equivalence proofs |
@@ -227,15 +229,8 @@ six listed known failures).
   memory the flow would need).
 - `make gate` runs the register file, scheduler, engines and sample
   buffer as ASAP7 gates with the datapath units behavioral, and on the
-  16-PE build only, because a flat netlist of the whole block does not
-  fit the machine and the 4-PE proof build does not reproduce the model
-  at 16 antennas.
-- The 4-PE proof build accepts jobs of more antennas than it has PEs,
-  and at 16 antennas 1,211 of 1,628 bytes of a small job differ from the
-  model (found while preparing `make gate`). It should reject such jobs
-  as UNSUPPORTED, as it does iterative mode. Whether the 16-PE layout
-  build has the same fault above 16 antennas was not checked; the
-  top-level tests run on the shipped build.
+  16-PE build, because a flat netlist of the whole block does not fit
+  the machine.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
