@@ -18,12 +18,16 @@ CHANNELS = ["rayleigh", "corr0.3", "corr0.5"]
 SNRS = [10, 20, 30]
 
 
-def run_point(channel, snr, prbs, seed, level=0.0):
-    """Errors of one point: one job of one-PRB blocks in one data symbol."""
+def run_point(channel, snr, prbs, seed, level=0.0, antennas=64, fullscale=0, sinr_errors=None):
+    """Errors of one point: one job of one-PRB blocks in one data symbol.
+
+    sinr_errors, if given, receives the error in dB of every layer's SINR
+    against exact MMSE.
+    """
     rng = np.random.default_rng([seed, int(snr), CHANNELS.index(channel) if channel in CHANNELS else 9])
     params = dict(casegen.JOB_DEFAULTS)
-    params.update({"antennas": 64, "layers": 16, "mods": "4", "prb_count": prbs, "mask": "0x1",
-                   "block": 1, "snr": snr, "channel": channel, "level": level})
+    params.update({"antennas": antennas, "layers": 16, "mods": "4", "prb_count": prbs, "mask": "0x1",
+                   "block": 1, "snr": snr, "channel": channel, "level": level, "fullscale": fullscale})
     memory = Memory()
     truth = {}
     desc = casegen.build_job(rng, params, casegen.Allocator(rng), memory, 1, truth)
@@ -48,6 +52,9 @@ def run_point(channel, snr, prbs, seed, level=0.0):
         x_true = np.linalg.solve(a, h.conj().T @ y)
         mu = 1 - sigma2 * np.real(np.diag(np.linalg.inv(a)))
         z_true = x_true / mu[:, None]
+        if sinr_errors is not None and not item["flagged"]:
+            sinr = np.array(item["solve"].sinr[:16]) / 4096
+            sinr_errors += list(10 * np.log10(sinr * (1 - mu) / mu))
         x_re = np.array([[est[(prb, re, l)][0] for re in range(12)] for l in range(16)])
         x_im = np.array([[est[(prb, re, l)][1] for re in range(12)] for l in range(16)])
         z_model = np.zeros((16, 12), dtype=complex)

@@ -229,7 +229,9 @@ def test_solver(c):
         print(f"rank-deficient {antennas}x{layers}, zero noise: {flagged} of 30 flagged, "
               f"largest failing pivot {worst} LSB", flush=True)
         c.check(flagged == 30, f"rank-deficient {antennas}x{layers} not always flagged")
-        c.check(worst < 64, f"rank-deficient {antennas}x{layers}: pivot {worst} LSB")
+        threshold = nm.PIVOT_MIN >> (32 - nm.SOLVER_W)
+        c.check(worst < threshold // 4, f"rank-deficient {antennas}x{layers}: pivot {worst} LSB "
+                f"against a threshold of {threshold}")
     c.check(nm.block_exponent(np.zeros((8, 16), np.int64), np.zeros((8, 16), np.int64)) is None,
             "zero block")
 

@@ -67,22 +67,23 @@ RSQRT_SEED = [int(round(2 ** 15 / (0.25 + (i + 0.5) / 512) ** 0.5)) for i in ran
 RECIP_STEPS = 2
 
 
-def recip(value):
+def recip(value, width=32):
     """Newton-Raphson reciprocal of a positive integer.
 
-    Returns (y, n) with 1/value ~= y * 2^-(n + 30), y in [2^30, 2^31] and
-    n = bitlen(value). Two iterations from the seed table.
+    Returns (y, n) with 1/value ~= y * 2^-(n + width - 2), y in
+    [2^(width-2), 2^(width-1)] and n = bitlen(value). Two iterations from the
+    seed table on a width-bit mantissa.
     """
     value = int(value)
     if value <= 0:
         raise ValueError("recip of a nonpositive value")
     n = bitlen(value)
-    mant = value << (32 - n) if n <= 32 else value >> (n - 32)
-    index = (mant >> 23) & 0xFF
-    y = RECIP_SEED[index] << 15
+    mant = value << (width - n) if n <= width else value >> (n - width)
+    index = (mant >> (width - 9)) & 0xFF
+    y = RECIP_SEED[index] << (width - 17)
     for _ in range(RECIP_STEPS):
-        product = (mant * y) >> 31
-        y = (y * ((1 << 32) - product)) >> 31
+        product = (mant * y) >> (width - 1)
+        y = (y * ((1 << width) - product)) >> (width - 1)
     return y, n
 
 

@@ -11,7 +11,8 @@ IQ_W = 16
 WEIGHT_ONE = 1 << 16            # whitening weight 1.0, UQ1.16
 SIGMA2_MAX = (1 << 38) - 1      # normalized sigma^2 ceiling, Gram units
 EST_FRAC = 12                   # estimates are Q3.12
-PIVOT_MIN = 1 << 10             # smallest pivot accepted, normalized Q1.30
+SOLVER_W = 32                   # solver word, normalized matrix Q1.(SOLVER_W - 2)
+PIVOT_MIN = 1 << 10             # smallest pivot accepted, 2^-20 of the normalized scale, at Q1.30
 UNBIAS_W = 18                   # UQ6.12
 UNBIAS_FRAC = 12
 LLRSCALE_MANT_W = 13
@@ -188,7 +189,7 @@ def _round_pair(value, shift):
     return (shift_round(value[0], shift), shift_round(value[1], shift))
 
 
-def _sat_pair(value, width=32):
+def _sat_pair(value, width):
     return (saturate(value[0], width), saturate(value[1], width))
 
 
@@ -210,12 +211,16 @@ class SolveResult:
         self.inverse_shift = 0         # q
 
 
-def solve(g_re, g_im, sigma2, layers, mods):
+def solve(g_re, g_im, sigma2, layers, mods, width=None):
     """LDL^H solve of A = G + sigma^2 I for one item.
 
     g_re, g_im: exact Gram [layers][layers] (int64); sigma2: normalized
-    sigma^2 (Gram units); mods: modulation code of each layer.
+    sigma^2 (Gram units); mods: modulation code of each layer; width: solver
+    word, SOLVER_W unless given.
     """
+    width = SOLVER_W if width is None else width
+    frac = width - 2
+    pivot_min = PIVOT_MIN >> (32 - width)
     n = layers
     res = SolveResult(n)
     a = [[(int(g_re[i, j]), int(g_im[i, j])) for j in range(n)] for i in range(n)]
@@ -227,13 +232,13 @@ def solve(g_re, g_im, sigma2, layers, mods):
     if dmax <= 0:
         res.pivot = True
         return res
-    s = bitlen(dmax) - 30
+    s = bitlen(dmax) - frac
     res.norm_shift = s
     an = [[_round_pair(a[i][j], s) for j in range(n)] for i in range(n)]
-    sigma_n = shift_round(sigma2, s)
+    sigma_n = shift_round(sigma2, bitlen(dmax) - 30)      # Q1.30 at every width
 
     # Factor A = L D L^H column by column
-    c = [[(0, 0)] * n for _ in range(n)]          # Schur entries, Q1.30
+    c = [[(0, 0)] * n for _ in range(n)]          # Schur entries, Q1.frac
     lm = [[(0, 0)] * n for _ in range(n)]         # L mantissas, l = L 2^(1 - n_j)
     d = [0] * n
     recips = [None] * n
@@ -242,12 +247,12 @@ def solve(g_re, g_im, sigma2, layers, mods):
         for k in range(j):
             term = _cmul_conj(c[j][k], lm[j][k])
             acc -= shift_round(term[0], recips[k][1] - 1)
-        d[j] = saturate(acc, 32)
+        d[j] = saturate(acc, width)
         res.pivots.append(d[j])
-        if d[j] < PIVOT_MIN:
+        if d[j] < pivot_min:
             res.pivot = True
             return res
-        recips[j] = recip(d[j])
+        recips[j] = recip(d[j], width)
         y_j = recips[j][0]
         for i in range(j + 1, n):
             acc_re, acc_im = an[i][j]
@@ -255,8 +260,9 @@ def solve(g_re, g_im, sigma2, layers, mods):
                 term = _round_pair(_cmul_conj(c[i][k], lm[j][k]), recips[k][1] - 1)
                 acc_re -= term[0]
                 acc_im -= term[1]
-            c[i][j] = _sat_pair((acc_re, acc_im))
-            lm[i][j] = (shift_round(c[i][j][0] * y_j, 31), shift_round(c[i][j][1] * y_j, 31))
+            c[i][j] = _sat_pair((acc_re, acc_im), width)
+            lm[i][j] = (shift_round(c[i][j][0] * y_j, width - 1),
+                        shift_round(c[i][j][1] * y_j, width - 1))
 
     # Invert, X = L^-H D^-1 L^-1, from the last column back
     q = bitlen(min(d)) - 7
@@ -276,12 +282,12 @@ def solve(g_re, g_im, sigma2, layers, mods):
                 term = _round_pair(_cmul(x_at(i, k), lm[k][j]), n_j - 1)
                 acc_re -= term[0]
                 acc_im -= term[1]
-            x[i][j] = _sat_pair((acc_re, acc_im))
+            x[i][j] = _sat_pair((acc_re, acc_im), width)
         acc = shift_round(y_j, n_j - q)
         for k in range(j + 1, n):
             term = _cmul_conj(x[k][j], lm[k][j])
             acc -= shift_round(term[0], n_j - 1)
-        x[j][j] = (saturate(acc, 32), 0)
+        x[j][j] = (saturate(acc, width), 0)
 
     # Round to 16-bit mantissas with exponent t
     peak = max(1, max(x[i][i][0] for i in range(n)))
@@ -290,7 +296,7 @@ def solve(g_re, g_im, sigma2, layers, mods):
         for k in range(n):
             value = _sat_pair(_round_pair(x_at(i, k), u), AINV_W)
             res.ainv_re[i, k], res.ainv_im[i, k] = value
-    res.exponent = q + s + 30 - u
+    res.exponent = q + s + frac - u
 
     # Derive MSE, SINR, unbiasing gain and LLR weight per layer
     for l in range(n):
