@@ -1,31 +1,39 @@
 // Complex product with rounding shift
 
-module vmd_cmac (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               in_valid,
-    input  wire signed [32:0] a_re,
-    input  wire signed [32:0] a_im,
-    input  wire signed [32:0] b_re,
-    input  wire signed [32:0] b_im,
-    input  wire               conj,
-    input  wire        [ 5:0] shift,
-    output wire               out_valid,
-    output reg signed  [65:0] out_re,
-    output reg signed  [65:0] out_im
+module vmd_cmac #(
+    parameter OPERAND_W = 33
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          in_valid,
+    input  wire signed [  OPERAND_W-1:0] a_re,
+    input  wire signed [  OPERAND_W-1:0] a_im,
+    input  wire signed [  OPERAND_W-1:0] b_re,
+    input  wire signed [  OPERAND_W-1:0] b_im,
+    input  wire                          conj,
+    input  wire        [            5:0] shift,
+    output wire                          out_valid,
+    output reg signed  [2*OPERAND_W-1:0] out_re,
+    output reg signed  [2*OPERAND_W-1:0] out_im
 );
 
   localparam LATENCY = 4;
+  localparam PRODUCT_W = 2 * OPERAND_W;
+
+  // Up to 30 bits the high part of an operand is at most 14 bits, and its
+  // product with the whole other operand fits one stage, so each real product
+  // takes three partial products instead of four.
+  localparam HIGH_FULL = OPERAND_W <= 30;
 
   reg [LATENCY-1:0] valid_reg;
-  reg signed [32:0] a_re_reg;
-  reg signed [32:0] a_im_reg;
-  reg signed [32:0] b_re_reg;
-  reg signed [32:0] b_im_reg;
+  reg signed [OPERAND_W-1:0] a_re_reg;
+  reg signed [OPERAND_W-1:0] a_im_reg;
+  reg signed [OPERAND_W-1:0] b_re_reg;
+  reg signed [OPERAND_W-1:0] b_im_reg;
   reg [1:0] conj_reg;
   reg [5:0] shift_reg[0:2];
-  reg signed [65:0] sum_re_reg;
-  reg signed [65:0] sum_im_reg;
+  reg signed [PRODUCT_W-1:0] sum_re_reg;
+  reg signed [PRODUCT_W-1:0] sum_im_reg;
 
   integer stage;
 
@@ -51,16 +59,20 @@ module vmd_cmac (
   end
 
   // partial products of the four real products
-  wire [65:0] part_rr;
-  wire [65:0] mid_rr;
-  wire [65:0] part_ii;
-  wire [65:0] mid_ii;
-  wire [65:0] part_ri;
-  wire [65:0] mid_ri;
-  wire [65:0] part_ir;
-  wire [65:0] mid_ir;
+  wire [PRODUCT_W-1:0] part_rr;
+  wire [PRODUCT_W-1:0] mid_rr;
+  wire [PRODUCT_W-1:0] part_ii;
+  wire [PRODUCT_W-1:0] mid_ii;
+  wire [PRODUCT_W-1:0] part_ri;
+  wire [PRODUCT_W-1:0] mid_ri;
+  wire [PRODUCT_W-1:0] part_ir;
+  wire [PRODUCT_W-1:0] mid_ir;
 
-  vmd_ldl_partial u_part_rr (
+  vmd_ldl_partial #(
+      .A_W      (OPERAND_W),
+      .B_W      (OPERAND_W),
+      .HIGH_FULL(HIGH_FULL)
+  ) u_part_rr (
       .clk   (clk),
       .a     (a_re_reg),
       .b     (b_re_reg),
@@ -68,7 +80,11 @@ module vmd_cmac (
       .middle(mid_rr)
   );
 
-  vmd_ldl_partial u_part_ii (
+  vmd_ldl_partial #(
+      .A_W      (OPERAND_W),
+      .B_W      (OPERAND_W),
+      .HIGH_FULL(HIGH_FULL)
+  ) u_part_ii (
       .clk   (clk),
       .a     (a_im_reg),
       .b     (b_im_reg),
@@ -76,7 +92,11 @@ module vmd_cmac (
       .middle(mid_ii)
   );
 
-  vmd_ldl_partial u_part_ri (
+  vmd_ldl_partial #(
+      .A_W      (OPERAND_W),
+      .B_W      (OPERAND_W),
+      .HIGH_FULL(HIGH_FULL)
+  ) u_part_ri (
       .clk   (clk),
       .a     (a_re_reg),
       .b     (b_im_reg),
@@ -84,7 +104,11 @@ module vmd_cmac (
       .middle(mid_ri)
   );
 
-  vmd_ldl_partial u_part_ir (
+  vmd_ldl_partial #(
+      .A_W      (OPERAND_W),
+      .B_W      (OPERAND_W),
+      .HIGH_FULL(HIGH_FULL)
+  ) u_part_ir (
       .clk   (clk),
       .a     (a_im_reg),
       .b     (b_re_reg),
@@ -93,7 +117,8 @@ module vmd_cmac (
   );
 
   // sum the partial products with the rounding half in one carry-save stage
-  wire [65:0] half = (shift_reg[1] == 6'd0) ? 66'd0 : (66'd1 << (shift_reg[1] - 6'd1));
+  wire [PRODUCT_W-1:0] half = (shift_reg[1] == 6'd0) ? {PRODUCT_W{1'b0}} :
+      ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (shift_reg[1] - 6'd1));
   always @(posedge clk) begin
     if (conj_reg[1]) begin
       sum_re_reg <= part_rr + mid_rr + part_ii + mid_ii + half;

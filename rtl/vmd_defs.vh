@@ -184,6 +184,7 @@
 `define VMD_CPLX_W              32
 `define VMD_CHAN_ROW_BYTES      64
 `define VMD_GRAM_W              40
+`define VMD_SOLVER_W            29
 `define VMD_AINV_W              16
 `define VMD_AINV_EXP_W          6
 `define VMD_W_W                 16

@@ -36,8 +36,20 @@ module vmd_ldl_core (
 
   localparam N = 16;
   localparam LANE_LATENCY = 4;
-  localparam [31:0] PIVOT_MIN = 32'd1024;
+  localparam WORD_W = `VMD_SOLVER_W;
+  localparam ENTRY_W = 2 * WORD_W;
+  localparam ROW_W = 16 * ENTRY_W;
+  localparam PRODUCT_W = 2 * WORD_W + 2;
   localparam [5:0] SHIFT_MAX = 6'd63;
+
+  // pivot threshold 2^-20 of the normalized scale
+  localparam [WORD_W-1:0] PIVOT_MIN = {{(WORD_W - 1) {1'b0}}, 1'b1} << (WORD_W - 22);
+
+  // The prep unit scales to Q1.30, which keeps sigma_n there for the MSE, and
+  // the lanes load the matrix at Q1.(WORD_W-2).
+  localparam signed [6:0] LOAD_SHIFT_EXTRA = 7'sd32 - WORD_W;
+  localparam [5:0] L_SHIFT = WORD_W - 1;
+  localparam signed [WORD_W-1:0] PEAK_ONE = {{(WORD_W - 1) {1'b0}}, 1'b1};
 
   // lane command codes
   localparam OP_ACC = 2'd0;
@@ -89,8 +101,8 @@ module vmd_ldl_core (
   reg [1:0] cmd_a_src_reg;
   reg cmd_b_local_reg;
   reg cmd_b_recip_reg;
-  reg signed [32:0] cmd_b_re_reg;
-  reg signed [32:0] cmd_b_im_reg;
+  reg signed [WORD_W:0] cmd_b_re_reg;
+  reg signed [WORD_W:0] cmd_b_im_reg;
   reg cmd_conj_reg;
   reg [5:0] cmd_shift_reg;
   reg cmd_first_reg;
@@ -104,11 +116,11 @@ module vmd_ldl_core (
   reg out_zero_reg;
 
   // per-pivot reciprocals and the scale state
-  reg [31:0] pivot_y_reg[0:N-1];
+  reg [WORD_W-1:0] pivot_y_reg[0:N-1];
   reg [5:0] pivot_n_reg[0:N-1];
-  reg [31:0] dmin_reg;
+  reg [WORD_W-1:0] dmin_reg;
   reg [5:0] q_reg;
-  wire signed [31:0] peak_reg;
+  wire signed [WORD_W-1:0] peak_reg;
   reg signed [5:0] u_reg;
   reg [16*`VMD_QM_W-1:0] mods_reg;
 
@@ -119,15 +131,15 @@ module vmd_ldl_core (
   assign busy = state_reg != ST_IDLE;
 
   // lane outputs
-  wire [1023:0] lane_row[0:N-1];
-  wire [1023:0] lane_lm[0:N-1];
+  wire [ROW_W-1:0] lane_row[0:N-1];
+  wire [ROW_W-1:0] lane_lm[0:N-1];
   wire [N-1:0] lane_wb_valid;
-  wire [63:0] lane_wb_value[0:N-1];
+  wire [ENTRY_W-1:0] lane_wb_value[0:N-1];
   wire [N-1:0] lane_lm_valid;
   wire [N-1:0] lane_lm_now;
-  wire [63:0] lane_lm_now_value[0:N-1];
+  wire [ENTRY_W-1:0] lane_lm_now_value[0:N-1];
   wire [N-1:0] lane_tree_valid;
-  wire signed [65:0] lane_tree_value[0:N-1];
+  wire signed [PRODUCT_W-1:0] lane_tree_value[0:N-1];
   wire [N-1:0] lane_out_en;
   wire [31:0] lane_out_lower[0:N-1];
   wire [31:0] lane_out_upper[0:N-1];
@@ -135,11 +147,12 @@ module vmd_ldl_core (
 
   // the diagonal term of column j goes out once its off-diagonal entries are back
   wire diag_now = state_reg == ST_I_WAIT && lane_wb_valid[j_reg[3:0]+4'd1];
-  wire [31:0] diag_wr_value;
+  wire [WORD_W-1:0] diag_wr_value;
 
   // input scaling and Gram column load
   wire dmax_zero;
   wire signed [6:0] norm_shift;
+  reg signed [6:0] load_shift_reg;
   wire [32:0] sigma_n;
   wire [16*41-1:0] load_re_flat;
   wire [16*41-1:0] load_im_flat;
@@ -167,34 +180,40 @@ module vmd_ldl_core (
       .load_im_flat  (load_im_flat)
   );
 
+  // lane load shift, settled before the first column arrives
+  always @(posedge clk) begin
+    load_shift_reg <= norm_shift + LOAD_SHIFT_EXTRA;
+  end
+
   // broadcast operands
-  wire [  63:0] lm_row_jk = lane_lm[j_reg[3:0]][64*k_reg[3:0]+:64];
-  wire [  63:0] lm_col_kj = lane_lm[k_reg[3:0]][64*j_reg[3:0]+:64];
-  wire [1023:0] bcast_row = lane_row[cmd_k_reg];
+  wire [ENTRY_W-1:0] lm_row_jk = lane_lm[j_reg[3:0]][ENTRY_W*k_reg[3:0]+:ENTRY_W];
+  wire [ENTRY_W-1:0] lm_col_kj = lane_lm[k_reg[3:0]][ENTRY_W*j_reg[3:0]+:ENTRY_W];
+  wire [  ROW_W-1:0] bcast_row = lane_row[cmd_k_reg];
 
   // scale of the inverse, final one cycle after the last pivot is seen
   always @(posedge clk) begin
-    q_reg <= bit_length({10'd0, dmin_reg}) - 6'd7;
+    q_reg <= bit_length({{(42 - WORD_W) {1'b0}}, dmin_reg}) - 6'd7;
   end
 
   // watch for each pivot D_j as it is written back, then take its reciprocal
   reg pend_valid_reg;
   reg [3:0] pend_j_reg;
-  wire [31:0] pend_value = lane_wb_value[pend_j_reg][31:0];
+  wire [WORD_W-1:0] pend_value = lane_wb_value[pend_j_reg][WORD_W-1:0];
   wire pend_seen = pend_valid_reg && lane_wb_valid[pend_j_reg];
   wire pivot_low = pend_seen && $signed(pend_value) < $signed(PIVOT_MIN);
   wire recip_in_valid = pend_seen && !pivot_low;
   wire recip_out_valid;
-  wire [31:0] recip_y;
+  wire [WORD_W-1:0] recip_y;
   wire [5:0] recip_n;
   wire [3:0] recip_j;
   wire recip_early_valid;
   wire [3:0] recip_early_j;
 
   vmd_recip #(
-      .IN_W (32),
+      .IN_W (WORD_W),
       .N_W  (6),
-      .TAG_W(4)
+      .TAG_W(4),
+      .Y_W  (WORD_W)
   ) u_recip (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -216,7 +235,7 @@ module vmd_ldl_core (
   reg [4:0] lm_cols_reg;
   wire lm_forward = lm_cols_reg + 5'd1 == j_reg && lane_lm_now[j_reg[3:0]];
   wire lm_ready = lm_cols_reg >= j_reg || lm_forward;
-  wire [63:0] lm_term = lm_forward ? lane_lm_now_value[j_reg[3:0]] : lm_row_jk;
+  wire [ENTRY_W-1:0] lm_term = lm_forward ? lane_lm_now_value[j_reg[3:0]] : lm_row_jk;
 
   // sequencer
   always @(posedge clk) begin
@@ -260,7 +279,7 @@ module vmd_ldl_core (
           k_reg <= k_reg + 5'd1;
           if (k_reg == 5'd1) begin
             j_reg     <= 5'd0;
-            dmin_reg  <= 32'hffff_ffff;
+            dmin_reg  <= {WORD_W{1'b1}};
             state_reg <= pivot_reg ? ST_OUT : ST_F_INIT;
             k_reg     <= 5'd0;
           end
@@ -277,8 +296,8 @@ module vmd_ldl_core (
             cmd_k_reg       <= j_reg[3:0];
             cmd_a_src_reg   <= A_ROW;
             cmd_b_local_reg <= 1'b0;
-            cmd_b_re_reg    <= -33'sd1;
-            cmd_b_im_reg    <= 33'sd0;
+            cmd_b_re_reg    <= {(WORD_W + 1) {1'b1}};
+            cmd_b_im_reg    <= {(WORD_W + 1) {1'b0}};
             cmd_conj_reg    <= 1'b1;
             cmd_shift_reg   <= 6'd0;
             cmd_first_reg   <= 1'b1;
@@ -304,8 +323,8 @@ module vmd_ldl_core (
             cmd_k_reg       <= k_reg[3:0];
             cmd_a_src_reg   <= A_ROW;
             cmd_b_local_reg <= 1'b0;
-            cmd_b_re_reg    <= {lm_term[31], lm_term[31:0]};
-            cmd_b_im_reg    <= {lm_term[63], lm_term[63:32]};
+            cmd_b_re_reg    <= {lm_term[WORD_W-1], lm_term[WORD_W-1:0]};
+            cmd_b_im_reg    <= {lm_term[ENTRY_W-1], lm_term[ENTRY_W-1:WORD_W]};
             cmd_conj_reg    <= 1'b1;
             cmd_shift_reg   <= pivot_n_reg[k_reg[3:0]] - 6'd1;
             cmd_first_reg   <= 1'b0;
@@ -347,8 +366,8 @@ module vmd_ldl_core (
             cmd_k_reg       <= k_reg[3:0];
             cmd_a_src_reg   <= A_XAT;
             cmd_b_local_reg <= 1'b0;
-            cmd_b_re_reg    <= {lm_col_kj[31], lm_col_kj[31:0]};
-            cmd_b_im_reg    <= {lm_col_kj[63], lm_col_kj[63:32]};
+            cmd_b_re_reg    <= {lm_col_kj[WORD_W-1], lm_col_kj[WORD_W-1:0]};
+            cmd_b_im_reg    <= {lm_col_kj[ENTRY_W-1], lm_col_kj[ENTRY_W-1:WORD_W]};
             cmd_conj_reg    <= 1'b0;
             cmd_shift_reg   <= pivot_n_reg[j_reg[3:0]] - 6'd1;
             cmd_first_reg   <= k_reg == n_reg - 5'd1;
@@ -388,8 +407,10 @@ module vmd_ldl_core (
 
         ST_I_DRAIN: begin
           if (diag_ready_reg) begin
-            u_reg     <= $signed(bit_length({10'd0, (peak_reg > 0) ? peak_reg : 32'sd1})) - 6'sd15;
-            k_reg     <= 5'd0;
+            u_reg <= $signed(
+                bit_length({{(42 - WORD_W) {1'b0}}, (peak_reg > 0) ? peak_reg : PEAK_ONE})
+            ) - 6'sd15;
+            k_reg <= 5'd0;
             state_reg <= ST_OUT;
           end
         end
@@ -446,7 +467,7 @@ module vmd_ldl_core (
         cmd_a_src_reg   <= A_ROW;
         cmd_b_local_reg <= 1'b0;
         cmd_conj_reg    <= 1'b1;
-        cmd_shift_reg   <= 6'd31;
+        cmd_shift_reg   <= L_SHIFT;
         cmd_first_reg   <= 1'b0;
         cmd_last_reg    <= 1'b0;
         cmd_dst_reg     <= recip_early_j;
@@ -490,7 +511,7 @@ module vmd_ldl_core (
           .load_k       (load_k),
           .load_re      (load_re_flat[41*g+:41]),
           .load_im      (load_im_flat[41*g+:41]),
-          .load_shift   (norm_shift),
+          .load_shift   (load_shift_reg),
           .diag_wr_valid(diag_wr_valid[g]),
           .diag_wr_value(diag_wr_value),
           .out_valid    (out_valid_reg),
@@ -514,7 +535,7 @@ module vmd_ldl_core (
   endgenerate
 
   // diagonal of the inverse and the MSE of each layer
-  wire [16*66-1:0] lane_tree_flat;
+  wire [16*PRODUCT_W-1:0] lane_tree_flat;
   wire mse_valid_reg;
   wire [3:0] mse_layer_reg;
   wire [30:0] mse_value_reg;
@@ -522,11 +543,12 @@ module vmd_ldl_core (
   reg report_start;
 
   for (g = 0; g < N; g = g + 1) begin : g_tree_flat
-    assign lane_tree_flat[66*g+:66] = lane_tree_value[g];
+    assign lane_tree_flat[PRODUCT_W*g+:PRODUCT_W] = lane_tree_value[g];
   end
 
   vmd_ldl_diag #(
-      .LANE_LATENCY(LANE_LATENCY)
+      .LANE_LATENCY(LANE_LATENCY),
+      .WORD_W      (WORD_W)
   ) u_diag (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -1,34 +1,37 @@
 // Solver inverse diagonal and layer MSE
 
+`include "vmd_defs.vh"
+
 module vmd_ldl_diag #(
-    parameter LANE_LATENCY = 4
+    parameter LANE_LATENCY = 4,
+    parameter WORD_W = `VMD_SOLVER_W
 ) (
     input wire clk,
     input wire rst_n,
     input wire flush,
 
     // diagonal request of column issue_j, aligned with its lane command
-    input wire        diag_issue,
-    input wire [ 3:0] issue_j,
-    input wire [31:0] issue_y,
-    input wire [ 5:0] issue_n,
-    input wire [ 5:0] q,
+    input wire              diag_issue,
+    input wire [       3:0] issue_j,
+    input wire [WORD_W-1:0] issue_y,
+    input wire [       5:0] issue_n,
+    input wire [       5:0] q,
 
     // last column, straight from its reciprocal
-    input wire        last_valid,
-    input wire [ 3:0] last_j,
-    input wire [31:0] last_y,
-    input wire [ 5:0] last_n,
+    input wire              last_valid,
+    input wire [       3:0] last_j,
+    input wire [WORD_W-1:0] last_y,
+    input wire [       5:0] last_n,
 
     // lane terms
-    input wire [   15:0] lane_tree_valid,
-    input wire [16*66-1:0] lane_tree_value,
+    input wire [               15:0] lane_tree_valid,
+    input wire [16*(2*WORD_W+2)-1:0] lane_tree_value,
 
     // diagonal entries written back
-    output reg        [15:0] diag_wr_valid,
-    output reg        [31:0] diag_wr_value,
-    input  wire              peak_clear,
-    output reg signed [31:0] peak_reg,
+    output reg        [      15:0] diag_wr_valid,
+    output reg        [WORD_W-1:0] diag_wr_value,
+    input  wire                    peak_clear,
+    output reg signed [WORD_W-1:0] peak_reg,
 
     // g and 1 - g of each layer
     input  wire [32:0] sigma_n,
@@ -40,13 +43,18 @@ module vmd_ldl_diag #(
 
   localparam N = 16;
   localparam TOKEN_DEPTH = LANE_LATENCY + 1;
+  localparam PRODUCT_W = 2 * WORD_W + 2;
+  localparam TREE_W = PRODUCT_W + 4;
+  localparam MSE_PRODUCT_W = WORD_W + 34;
+  localparam [TREE_W-1:0] POS_MAX = {{(TREE_W - WORD_W + 1) {1'b0}}, {(WORD_W - 1) {1'b1}}};
+  localparam [TREE_W-1:0] NEG_MAX = ~POS_MAX;
 
   wire [3:0] diag_wr_layer;
 
   // carry each diagonal request past the lane multipliers
   reg [TOKEN_DEPTH-1:0] token_pipe;
   reg [3:0] token_j_pipe[0:TOKEN_DEPTH-1];
-  reg [32:0] token_y_pipe[0:TOKEN_DEPTH-1];
+  reg [WORD_W:0] token_y_pipe[0:TOKEN_DEPTH-1];
   reg [5:0] token_shift_pipe[0:TOKEN_DEPTH-1];
   integer stage;
   integer tree_lane;
@@ -69,7 +77,7 @@ module vmd_ldl_diag #(
 
   always @(posedge clk) begin
     token_j_pipe[0]     <= issue_j;
-    token_y_pipe[0]     <= {1'b0, issue_y} + (33'd1 << (diag_shift - 6'd1));
+    token_y_pipe[0]     <= {1'b0, issue_y} + ({{WORD_W{1'b0}}, 1'b1} << (diag_shift - 6'd1));
     token_shift_pipe[0] <= diag_shift;
     for (stage = 1; stage < TOKEN_DEPTH; stage = stage + 1) begin
       token_j_pipe[stage]     <= token_j_pipe[stage-1];
@@ -77,24 +85,26 @@ module vmd_ldl_diag #(
       token_shift_pipe[stage] <= token_shift_pipe[stage-1];
     end
     if (last_valid) begin
-      token_j_pipe[TOKEN_DEPTH-1]     <= last_j;
-      token_y_pipe[TOKEN_DEPTH-1]     <= {1'b0, last_y} + (33'd1 << (last_shift - 6'd1));
+      token_j_pipe[TOKEN_DEPTH-1] <= last_j;
+      token_y_pipe[TOKEN_DEPTH-1]     <= {1'b0, last_y} + ({{WORD_W{1'b0}}, 1'b1} << (last_shift - 6'd1));
       token_shift_pipe[TOKEN_DEPTH-1] <= last_shift;
     end
   end
 
   // sum in two carry-save stages: groups of four, then the rest with saturation
-  reg signed [69:0] tree_group_reg[0:4];
+  reg signed [TREE_W-1:0] tree_group_reg[0:4];
   reg [1:0] tree_valid_pipe;
   reg [3:0] tree_j_reg;
   reg [3:0] tree_j_pipe_out;
-  wire signed [69:0] tree_leaf[0:N-1];
-  reg signed [69:0] tree_group[0:3];
-  reg signed [69:0] diag_value;
+  wire signed [TREE_W-1:0] tree_leaf[0:N-1];
+  reg signed [TREE_W-1:0] tree_group[0:3];
+  reg signed [TREE_W-1:0] diag_value;
 
   genvar g;
   for (g = 0; g < N; g = g + 1) begin : g_leaf
-    assign tree_leaf[g] = lane_tree_valid[g] ? {{4{lane_tree_value[66*g+65]}}, lane_tree_value[66*g+:66]} : 70'sd0;
+    assign tree_leaf[g] = lane_tree_valid[g] ?
+        {{4{lane_tree_value[PRODUCT_W*g+PRODUCT_W-1]}}, lane_tree_value[PRODUCT_W*g+:PRODUCT_W]} :
+        {TREE_W{1'b0}};
   end
 
   always @(*) begin
@@ -119,7 +129,10 @@ module vmd_ldl_diag #(
       tree_group_reg[group_index] <= tree_group[group_index];
     end
     tree_group_reg[4] <= $signed(
-        {37'd0, token_y_pipe[TOKEN_DEPTH-1] >> token_shift_pipe[TOKEN_DEPTH-1]}
+        {
+          {(TREE_W - WORD_W - 1) {1'b0}},
+          token_y_pipe[TOKEN_DEPTH-1] >> token_shift_pipe[TOKEN_DEPTH-1]
+        }
     );
     tree_j_reg <= token_j_pipe[TOKEN_DEPTH-1];
   end
@@ -131,26 +144,31 @@ module vmd_ldl_diag #(
 
   always @(posedge clk) begin
     tree_j_pipe_out <= tree_j_reg;
-    if (diag_value > 70'sh7fff_ffff) begin
-      diag_wr_value <= 32'h7fff_ffff;
-    end else if (diag_value < -70'sh8000_0000) begin
-      diag_wr_value <= 32'h8000_0000;
+    if (diag_value > $signed(POS_MAX)) begin
+      diag_wr_value <= POS_MAX[WORD_W-1:0];
+    end else if (diag_value < $signed(NEG_MAX)) begin
+      diag_wr_value <= NEG_MAX[WORD_W-1:0];
     end else begin
-      diag_wr_value <= diag_value[31:0];
+      diag_wr_value <= diag_value[WORD_W-1:0];
     end
   end
 
   // track the largest diagonal entry of the inverse
   always @(posedge clk) begin
     if (peak_clear) begin
-      peak_reg <= 32'sd0;
+      peak_reg <= {WORD_W{1'b0}};
     end else if (|diag_wr_valid && $signed(diag_wr_value) > peak_reg) begin
       peak_reg <= diag_wr_value;
     end
   end
 
-  // mean square error g = rnd(sn X_jj, q) of each layer as its diagonal entry is written
-  wire signed [65:0] g_product;
+  // Form the mean square error g = rnd(sn X_jj, q) of each layer as its diagonal
+  // entry is written. The rounding half assumes q >= 1, which holds for a word of
+  // 29 bits or more because a pivot below 2^(WORD_W-22) fails the item.
+  wire signed [MSE_PRODUCT_W-1:0] g_product;
+  wire signed [65:0] g_product_wide = {
+    {(66 - MSE_PRODUCT_W) {g_product[MSE_PRODUCT_W-1]}}, g_product
+  };
   reg [1:0] g_valid_pipe;
   reg [3:0] g_layer_pipe[0:1];
   reg g_sum_valid_reg;
@@ -162,9 +180,12 @@ module vmd_ldl_diag #(
   wire signed [66:0] rest_value = rest_sum_reg >>> q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  vmd_ldl_mul u_mul_mse (
+  vmd_ldl_mul #(
+      .A_W(WORD_W + 1),
+      .B_W(33)
+  ) u_mul_mse (
       .clk    (clk),
-      .a      ({diag_wr_value[31], diag_wr_value}),
+      .a      ({diag_wr_value[WORD_W-1], diag_wr_value}),
       .b      (sigma_n),
       .product(g_product)
   );
@@ -185,8 +206,8 @@ module vmd_ldl_diag #(
     g_layer_pipe[0] <= diag_wr_layer;
     g_layer_pipe[1] <= g_layer_pipe[0];
     g_sum_layer_reg <= g_layer_pipe[1];
-    g_sum_reg <= g_product + (66'sd1 <<< (q - 6'd1));
-    rest_sum_reg <= (67'sd1 <<< (q + 6'd30)) + (67'sd1 <<< (q - 6'd1)) - 67'sd1 - g_product;
+    g_sum_reg <= g_product_wide + (66'sd1 <<< (q - 6'd1));
+    rest_sum_reg <= (67'sd1 <<< (q + 6'd30)) + (67'sd1 <<< (q - 6'd1)) - 67'sd1 - g_product_wide;
     mse_layer_reg <= g_sum_layer_reg;
     if (g_value < 0) begin
       mse_value_reg  <= 31'd0;

@@ -1,30 +1,33 @@
 // Solver row lane
 
+`include "vmd_defs.vh"
+
 module vmd_ldl_lane #(
-    parameter LANE = 0
+    parameter LANE   = 0,
+    parameter WORD_W = `VMD_SOLVER_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // broadcast command
-    input wire                 cmd_valid,
-    input wire        [   1:0] cmd_op,
-    input wire        [   4:0] cmd_lo,
-    input wire        [   4:0] cmd_hi,
-    input wire        [   3:0] cmd_k,
-    input wire        [   1:0] cmd_a_src,
-    input wire                 cmd_b_local,
-    input wire                 cmd_b_recip,
-    input wire        [  31:0] recip_y,
-    input wire signed [  32:0] cmd_b_re,
-    input wire signed [  32:0] cmd_b_im,
-    input wire                 cmd_conj,
-    input wire        [   5:0] cmd_shift,
-    input wire                 cmd_first,
-    input wire                 cmd_last,
-    input wire        [   3:0] cmd_dst,
+    input wire                        cmd_valid,
+    input wire        [          1:0] cmd_op,
+    input wire        [          4:0] cmd_lo,
+    input wire        [          4:0] cmd_hi,
+    input wire        [          3:0] cmd_k,
+    input wire        [          1:0] cmd_a_src,
+    input wire                        cmd_b_local,
+    input wire                        cmd_b_recip,
+    input wire        [   WORD_W-1:0] recip_y,
+    input wire signed [     WORD_W:0] cmd_b_re,
+    input wire signed [     WORD_W:0] cmd_b_im,
+    input wire                        cmd_conj,
+    input wire        [          5:0] cmd_shift,
+    input wire                        cmd_first,
+    input wire                        cmd_last,
+    input wire        [          3:0] cmd_dst,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire        [1023:0] bcast_row,
+    input wire        [32*WORD_W-1:0] bcast_row,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // normalized load of column load_k
@@ -35,8 +38,8 @@ module vmd_ldl_lane #(
     input wire signed [ 6:0] load_shift,
 
     // diagonal entry of the inverse
-    input wire        diag_wr_valid,
-    input wire [31:0] diag_wr_value,
+    input wire              diag_wr_valid,
+    input wire [WORD_W-1:0] diag_wr_value,
 
     // A^-1 output of column out_k
     input  wire               out_valid,
@@ -48,15 +51,15 @@ module vmd_ldl_lane #(
     output reg         [31:0] out_upper,
 
     // row stores and results
-    output wire        [1023:0] row_out,
-    output wire        [1023:0] lm_out,
-    output reg                  wb_valid,
-    output reg         [  63:0] wb_value,
-    output reg                  lm_valid,
-    output wire                 lm_now,
-    output wire        [  63:0] lm_now_value,
-    output wire                 tree_valid,
-    output wire signed [  65:0] tree_value
+    output wire        [32*WORD_W-1:0] row_out,
+    output wire        [32*WORD_W-1:0] lm_out,
+    output reg                         wb_valid,
+    output reg         [ 2*WORD_W-1:0] wb_value,
+    output reg                         lm_valid,
+    output wire                        lm_now,
+    output wire        [ 2*WORD_W-1:0] lm_now_value,
+    output wire                        tree_valid,
+    output wire signed [ 2*WORD_W+1:0] tree_value
 );
 
   localparam OP_ACC = 2'd0;
@@ -64,18 +67,21 @@ module vmd_ldl_lane #(
   localparam OP_TREE = 2'd2;
   localparam A_XAT = 2'd1;
   localparam LATENCY = 4;
-  localparam [31:0] POS_MAX = 32'h7fff_ffff;
-  localparam [31:0] NEG_MAX = 32'h8000_0000;
+  localparam ENTRY_W = 2 * WORD_W;
+  localparam ROW_W = 16 * ENTRY_W;
+  localparam PRODUCT_W = 2 * WORD_W + 2;
+  localparam [PRODUCT_W-1:0] POS_MAX = {{(PRODUCT_W - WORD_W + 1) {1'b0}}, {(WORD_W - 1) {1'b1}}};
+  localparam [PRODUCT_W-1:0] NEG_MAX = ~POS_MAX;
 
-  function [31:0] sat32;
-    input signed [65:0] value;
+  function [WORD_W-1:0] sat_word;
+    input signed [PRODUCT_W-1:0] value;
     begin
-      if (value > $signed({34'd0, POS_MAX})) begin
-        sat32 = POS_MAX;
-      end else if (value < -$signed({34'd0, NEG_MAX})) begin
-        sat32 = NEG_MAX;
+      if (value > $signed(POS_MAX)) begin
+        sat_word = POS_MAX[WORD_W-1:0];
+      end else if (value < $signed(NEG_MAX)) begin
+        sat_word = NEG_MAX[WORD_W-1:0];
       end else begin
-        sat32 = value[31:0];
+        sat_word = value[WORD_W-1:0];
       end
     end
   endfunction
@@ -93,8 +99,8 @@ module vmd_ldl_lane #(
     end
   endfunction
 
-  wire [1023:0] row_store;
-  wire [1023:0] lm_store;
+  wire [ROW_W-1:0] row_store;
+  wire [ROW_W-1:0] lm_store;
   assign row_out = row_store;
   assign lm_out  = lm_store;
 
@@ -109,27 +115,27 @@ module vmd_ldl_lane #(
   /* verilator lint_on CMPCONST */
 
   // select operands
-  wire [63:0] row_k = row_store[64*cmd_k+:64];
-  wire [63:0] mirror = bcast_row[64*LANE+:64];
-  wire [63:0] lm_dst = lm_store[64*cmd_dst+:64];
-  reg signed [32:0] a_re;
-  reg signed [32:0] a_im;
-  reg signed [32:0] b_re;
-  reg signed [32:0] b_im;
+  wire [ENTRY_W-1:0] row_k = row_store[ENTRY_W*cmd_k+:ENTRY_W];
+  wire [ENTRY_W-1:0] mirror = bcast_row[ENTRY_W*LANE+:ENTRY_W];
+  wire [ENTRY_W-1:0] lm_dst = lm_store[ENTRY_W*cmd_dst+:ENTRY_W];
+  reg signed [WORD_W:0] a_re;
+  reg signed [WORD_W:0] a_im;
+  reg signed [WORD_W:0] b_re;
+  reg signed [WORD_W:0] b_im;
 
   always @(*) begin
-    a_re = {row_k[31], row_k[31:0]};
-    a_im = {row_k[63], row_k[63:32]};
+    a_re = {row_k[WORD_W-1], row_k[WORD_W-1:0]};
+    a_im = {row_k[ENTRY_W-1], row_k[ENTRY_W-1:WORD_W]};
     if (cmd_a_src == A_XAT && mirror_k) begin
-      a_re = {mirror[31], mirror[31:0]};
-      a_im = -{mirror[63], mirror[63:32]};
+      a_re = {mirror[WORD_W-1], mirror[WORD_W-1:0]};
+      a_im = -{mirror[ENTRY_W-1], mirror[ENTRY_W-1:WORD_W]};
     end
     if (cmd_b_recip) begin
       b_re = {1'b0, recip_y};
-      b_im = 33'sd0;
+      b_im = {(WORD_W + 1) {1'b0}};
     end else if (cmd_b_local) begin
-      b_re = {lm_dst[31], lm_dst[31:0]};
-      b_im = {lm_dst[63], lm_dst[63:32]};
+      b_re = {lm_dst[WORD_W-1], lm_dst[WORD_W-1:0]};
+      b_im = {lm_dst[ENTRY_W-1], lm_dst[ENTRY_W-1:WORD_W]};
     end else begin
       b_re = cmd_b_re;
       b_im = cmd_b_im;
@@ -138,10 +144,12 @@ module vmd_ldl_lane #(
 
   // complex product
   wire term_valid;
-  wire signed [65:0] term_re;
-  wire signed [65:0] term_im;
+  wire signed [PRODUCT_W-1:0] term_re;
+  wire signed [PRODUCT_W-1:0] term_im;
 
-  vmd_cmac u_cmac (
+  vmd_cmac #(
+      .OPERAND_W(WORD_W + 1)
+  ) u_cmac (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (active),
@@ -183,13 +191,13 @@ module vmd_ldl_lane #(
   assign tree_valid = term_valid && term_op == OP_TREE;
   assign tree_value = term_re;
   assign lm_now = term_valid && term_op == OP_LM;
-  assign lm_now_value = {term_im[31:0], term_re[31:0]};
+  assign lm_now_value = {term_im[WORD_W-1:0], term_re[WORD_W-1:0]};
 
   // accumulate, then saturate into the row store
   // A new sum may start one cycle after the last term of the previous one lands,
   // because the write-back samples the accumulator before the first term replaces it.
-  reg signed [65:0] acc_re_reg;
-  reg signed [65:0] acc_im_reg;
+  reg signed [PRODUCT_W-1:0] acc_re_reg;
+  reg signed [PRODUCT_W-1:0] acc_im_reg;
   reg wb_pending_reg;
   reg [3:0] wb_dst_reg;
   reg [3:0] wb_dst_out_reg;
@@ -221,7 +229,7 @@ module vmd_ldl_lane #(
 
   always @(posedge clk) begin
     if (wb_pending_reg) begin
-      wb_value <= {sat32(acc_im_reg), sat32(acc_re_reg)};
+      wb_value <= {sat_word(acc_im_reg), sat_word(acc_re_reg)};
     end
   end
 
@@ -264,27 +272,27 @@ module vmd_ldl_lane #(
   genvar entry;
   generate
     for (entry = 0; entry < 16; entry = entry + 1) begin : g_entry
-      reg [63:0] row_entry_reg;
-      reg [63:0] lm_entry_reg;
+      reg [ENTRY_W-1:0] row_entry_reg;
+      reg [ENTRY_W-1:0] lm_entry_reg;
 
       always @(posedge clk) begin
         if (diag_wr_valid && entry == LANE) begin
-          row_entry_reg <= {32'd0, diag_wr_value};
+          row_entry_reg <= {{WORD_W{1'b0}}, diag_wr_value};
         end else if (wb_valid && wb_dst_out_reg == entry) begin
           row_entry_reg <= wb_value;
         end else if (load_pending_reg && load_k_reg == entry) begin
-          row_entry_reg <= {load_im_shifted[31:0], load_re_shifted[31:0]};
+          row_entry_reg <= {load_im_shifted[WORD_W-1:0], load_re_shifted[WORD_W-1:0]};
         end
       end
 
       always @(posedge clk) begin
         if (term_valid && term_op == OP_LM && term_dst == entry) begin
-          lm_entry_reg <= {term_im[31:0], term_re[31:0]};
+          lm_entry_reg <= lm_now_value;
         end
       end
 
-      assign row_store[64*entry+:64] = row_entry_reg;
-      assign lm_store[64*entry+:64]  = lm_entry_reg;
+      assign row_store[ENTRY_W*entry+:ENTRY_W] = row_entry_reg;
+      assign lm_store[ENTRY_W*entry+:ENTRY_W]  = lm_entry_reg;
     end
   endgenerate
 
@@ -295,9 +303,11 @@ module vmd_ldl_lane #(
   reg signed [47:0] out_re_reg;
   reg signed [47:0] out_im_reg;
   reg signed [47:0] out_mirror_reg;
-  wire [63:0] out_entry = row_store[64*out_k+:64];
-  wire signed [47:0] out_x_re = {{16{out_entry[31]}}, out_entry[31:0]};
-  wire signed [47:0] out_x_im = {{16{out_entry[63]}}, out_entry[63:32]};
+  wire [ENTRY_W-1:0] out_entry = row_store[ENTRY_W*out_k+:ENTRY_W];
+  wire signed [47:0] out_x_re = {{(48 - WORD_W) {out_entry[WORD_W-1]}}, out_entry[WORD_W-1:0]};
+  wire signed [47:0] out_x_im = {
+    {(48 - WORD_W) {out_entry[ENTRY_W-1]}}, out_entry[ENTRY_W-1:WORD_W]
+  };
   wire signed [47:0] out_half = (out_u > 0) ? (48'sd1 <<< (out_u - 6'sd1)) : 48'sd0;
 
   always @(posedge clk) begin

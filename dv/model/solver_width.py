@@ -32,7 +32,8 @@ EXTRA_POINTS = [("16 x 16, Rayleigh", "rayleigh", 30, 16, 0.0, 0),
 
 
 def case_items(name):
-    """Flag of every item of every job of a case file, as the case generator draws them."""
+    """Solver flag and final flag (with the pass-shift rule) of every item of every
+    job of a case file, as the case generator draws them."""
     case = casegen.parse_case(os.path.join(HERE, "..", "tests", "cases", name + ".txt"))
     rng = np.random.default_rng([case["seed"], 0xCA5E])
     memory = Memory()
@@ -46,8 +47,8 @@ def case_items(name):
     flags = []
     for index, raw in enumerate(raws):
         result = job.run_job(memory, raw, 0, case["unsupported"], keep_items=True)
-        flags += [(f"{name} job {index} item {number}", item["flagged"], item["solve"])
-                  for number, item in enumerate(result.items)]
+        flags += [(f"{name} job {index} item {number}", (item["solve"].pivot, item["flagged"]),
+                   item["solve"]) for number, item in enumerate(result.items)]
     return flags
 
 
@@ -84,6 +85,11 @@ def rank_probe(width, draws=60):
     return drawn, missed, worst
 
 
+def decision(flag):
+    solver, final = flag
+    return "flagged by the solver" if solver else "flagged by the pass shifts" if final else "accepted"
+
+
 def pivot_margins(solved, width):
     """Smallest accepted and largest rejected pivot as multiples of the threshold."""
     if not solved.pivots:
@@ -96,7 +102,7 @@ def pivot_margins(solved, width):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--widths", default="24,26,28,30,32")
+    parser.add_argument("--widths", default="24,26,27,28,29,30,32")
     parser.add_argument("--prbs", type=int, default=167)
     parser.add_argument("--seed", type=int, default=2026)
     args = parser.parse_args()
@@ -147,14 +153,14 @@ def main():
         for label, case in unit_cases:
             solved = nm.solve(case["g_re"], case["g_im"], case["sigma2"], case["layers"],
                               case["mods"] + [1] * (16 - case["layers"]), width)
-            flags.append((label, solved.pivot))
+            flags.append((label, (solved.pivot, solved.pivot)))
             if case["kind"] == "rankdef" and case["layers"] > 1:
                 rank_residual = max(rank_residual, abs(solved.pivots[-1]))
             low, high = pivot_margins(solved, width)
             closest_accepted += [low] if low is not None else []
             largest_rejected += [high] if high is not None else []
         decisions[width] = flags
-        put("Items flagged", width, str(sum(flag for _, flag in flags)))
+        put("Items flagged", width, str(sum(flag[1] for _, flag in flags)))
         put("Smallest accepted pivot", width, f"{min(closest_accepted):.3g}")
         put("Largest rejected pivot", width, f"{max(largest_rejected):.3g}")
         put("Rank-deficient pivot, LSB", width, str(rank_residual))
@@ -162,7 +168,7 @@ def main():
         put("Rank probe, missed", width, str(missed))
         put("Rank probe, residual", width, f"{worst_residual:.3f}")
         print(f"  rank-deficient probe: {missed} of {drawn} missed", flush=True)
-        print(f"  {sum(flag for _, flag in flags)} of {len(flags)} items flagged", flush=True)
+        print(f"  {sum(flag[1] for _, flag in flags)} of {len(flags)} items flagged", flush=True)
     nm.SOLVER_W = reference
 
     # Compare every decision with the widest word
@@ -170,12 +176,11 @@ def main():
         if BASE_W not in decisions:
             put("Decisions changed", width, "-")
             continue
-        changed = [(label, flag) for (label, flag), (_, base) in
+        changed = [(label, flag, base) for (label, flag), (_, base) in
                    zip(decisions[width], decisions[BASE_W]) if flag != base]
         put("Decisions changed", width, str(len(changed)))
-        for label, flag in changed:
-            print(f"width {width}: {label} {'flagged' if flag else 'accepted'}, "
-                  f"{'accepted' if flag else 'flagged'} at {BASE_W}")
+        for label, flag, base in changed:
+            print(f"width {width}: {label} {decision(flag)}, {decision(base)} at {BASE_W}")
     print()
     print(f"{'':<26}" + "".join(f"{w:>12}" for w in widths))
     for label, values in rows.items():

@@ -1,9 +1,12 @@
 // Solver diagonal stage flush and reset
 
+`include "vmd_defs.vh"
+
 module tb_diag_flush;
 
   localparam LANE_LATENCY = 4;
   localparam WAIT_CYCLES = 24;
+  localparam WORD_W = `VMD_SOLVER_W;
 
   reg clk = 1'b0;
   always #1 clk = ~clk;
@@ -12,13 +15,13 @@ module tb_diag_flush;
   reg flush = 1'b0;
   reg diag_issue = 1'b0;
   reg [3:0] issue_j = 4'd0;
-  reg [31:0] issue_y = 32'd0;
+  reg [WORD_W-1:0] issue_y = {WORD_W{1'b0}};
   reg [5:0] issue_n = 6'd20;
   reg [5:0] q = 6'd8;
 
   wire [15:0] diag_wr_valid;
-  wire [31:0] diag_wr_value;
-  wire signed [31:0] peak;
+  wire [WORD_W-1:0] diag_wr_value;
+  wire signed [WORD_W-1:0] peak;
   wire mse_valid;
   wire [3:0] mse_layer;
   wire [30:0] mse_value;
@@ -37,10 +40,10 @@ module tb_diag_flush;
       .q              (q),
       .last_valid     (1'b0),
       .last_j         (4'd0),
-      .last_y         (32'd0),
+      .last_y         ({WORD_W{1'b0}}),
       .last_n         (6'd0),
       .lane_tree_valid(16'd0),
-      .lane_tree_value({16 * 66{1'b0}}),
+      .lane_tree_value({16 * (2 * WORD_W + 2) {1'b0}}),
       .diag_wr_valid  (diag_wr_valid),
       .diag_wr_value  (diag_wr_value),
       .peak_clear     (1'b0),
@@ -70,7 +73,7 @@ module tb_diag_flush;
   task automatic issue(input integer layer);
     diag_issue <= 1'b1;
     issue_j    <= layer[3:0];
-    issue_y    <= $urandom;
+    issue_y    <= WORD_W'($urandom);
     @(posedge clk);
     diag_issue <= 1'b0;
   endtask
@@ -90,7 +93,8 @@ module tb_diag_flush;
     watch(WAIT_CYCLES);
     $display("reference request: %0d diagonal writes, %0d MSE results", writes, mses);
     if (writes != 1 || mses != 1) begin
-      $display("FAIL: one request gave %0d writes and %0d MSE results, expected 1 and 1", writes, mses);
+      $display("FAIL: one request gave %0d writes and %0d MSE results, expected 1 and 1", writes,
+               mses);
       errors = errors + 1;
     end
 

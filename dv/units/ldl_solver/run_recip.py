@@ -28,16 +28,19 @@ def main():
             failures += 1
             continue
         checked = wrong = 0
+        widths = {}
         with open(out) as handle:
             for line in handle:
-                value, y, n = map(int, line.split())
+                value, y, n, width = map(int, line.split())
                 checked += 1
-                if recip(value) != (y, n):
+                widths[width] = widths.get(width, 0) + 1
+                if recip(value, width) != (y, n):
                     wrong += 1
                     if wrong <= 5:
-                        print(f"FAIL: recip({value}) = ({y}, {n}), expected {recip(value)}")
-        print(f"seed {seed}: {checked} reciprocals checked, {wrong} wrong")
-        if checked < 4096 or wrong:
+                        print(f"FAIL: recip({value}, {width}) = ({y}, {n}), expected {recip(value, width)}")
+        print(f"seed {seed}: {checked} reciprocals checked, {wrong} wrong, "
+              + ", ".join(f"{count} at {width} bits" for width, count in sorted(widths.items())))
+        if widths.get(32, 0) < 4096 or len(widths) < 2 or wrong:
             failures += 1
     if failures:
         print(f"FAIL: {failures} failing seeds")
