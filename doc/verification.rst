@@ -248,9 +248,9 @@ top_slverr_cpl           ``case tb_errors --inject cpl:1:0``               Fatal
 top_hold_intervals       ``case tb_hold --backpressure 10``                Hold over 1 to 4 DMRS intervals, indices
                                                                            that go back and forth
 top_shift_range          ``case tb_shift_range``                           14-layer blocks at block exponent 14 and
-                                                                           zero noise with ``t`` at ``e + 8`` (pass
+                                                                           zero noise with ``t`` at ``e + 9`` (pass
                                                                            shifts out of range, item flagged), at
-                                                                           ``e + 12`` and at ``e + 15``; PIVOT_BLOCKS
+                                                                           ``e + 12`` and at ``e + 14``; PIVOT_BLOCKS
                                                                            and FLAGS count the flagged items
 ======================== ================================================= ==========================================
 

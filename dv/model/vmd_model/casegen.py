@@ -253,8 +253,8 @@ def _symbol_cfg(rng, params, data_symbols, est):
 
 
 # Blocks of the shift_range channel in turn: pass shifts out of range
-# (t = e + 8), exactly at the limit (t = e + 12), through the third shift
-# step (t = e + 15), then a Rayleigh block
+# (t = e + 9), exactly at the limit (t = e + 12), through the third shift
+# step (t = e + 14), then a Rayleigh block
 SHIFT_RANGE_BLOCKS = ["searched", "band2", "band1", "rayleigh"]
 
 
