@@ -6,7 +6,7 @@ bytes, and the reference model in ``dv/model`` reproduces every bit of
 it. This chapter gives each format, rounding and saturation that you need
 to build a unit or predict its output. The channel block is first scaled
 to a common exponent, the array works on 16-bit operands with exact
-sums, the solver works on 32-bit words with one exponent per item, and
+sums, the solver works on 29-bit words with one exponent per item, and
 each array result is brought back to 16 bits by one rounding shift.
 
 Notation
@@ -46,7 +46,7 @@ Normalized channel ``Hn``         Q15.0 I/Q    Block peak in ``[2^14, 2^15)``
 Block exponent ``e``              0 to 15      ``Hn = 2^e * w * H``
 Gram entry ``G``                  Q39.0 I/Q    Exact
 Normalized noise ``sigma2``       UQ38.0       Gram units, at most ``2^38 - 1``
-Solver words                      32 bits      Normalized matrix Q1.30
+Solver words                      29 bits      Normalized matrix Q1.27
 ``A^-1`` mantissa ``M``           Q15.0 I/Q    ``A^-1 = M * 2^-t``
 ``A^-1`` exponent ``t``           0 to 63      One per item
 Filter ``W``                      Q15.0 I/Q    After the FILTER shift
@@ -87,18 +87,20 @@ Reciprocal and reciprocal square root
 Every reciprocal in the block uses two Newton-Raphson steps from a seed
 table, and every reciprocal square root one step. Nothing divides.
 
-``recip(v)`` for an integer ``v > 0`` returns ``(y, n)`` with
-``1/v ~= y * 2^-(n+30)``:
+``recip_w(v)`` for an integer ``v > 0`` and a mantissa of ``w`` bits
+returns ``(y, n)`` with ``1/v ~= y * 2^-(n+w-2)``:
 
-#. ``n = bitlen(v)``, ``m = v * 2^(32-n)`` (truncated if ``n > 32``), so
-   ``m`` is in ``[2^31, 2^32)``.
-#. ``i = (m >> 23) & 255``, the 8 bits below the leading one, and
-   ``y0 = RECIP[i] * 2^15`` with ``RECIP[i] = round(2^16 / (1 + (i + 0.5)/256))``.
-#. Twice, starting from ``y = y0``: ``p = (m * y) >> 31``, then
-   ``y = (y * (2^32 - p)) >> 31`` (truncating).
+#. ``n = bitlen(v)``, ``m = v * 2^(w-n)`` (truncated if ``n > w``), so
+   ``m`` is in ``[2^(w-1), 2^w)``.
+#. ``i = (m >> (w-9)) & 255``, the 8 bits below the leading one, and
+   ``y0 = RECIP[i] * 2^(w-17)`` with ``RECIP[i] = round(2^16 / (1 + (i + 0.5)/256))``.
+#. Twice, starting from ``y = y0``: ``p = (m * y) >> (w-1)``, then
+   ``y = (y * (2^w - p)) >> (w-1)`` (truncating).
 
-``y`` lies in ``[2^30, 2^31]`` and its relative error is below
-``2e-9``. The solver needs the second step. With one step the error
+``y`` lies in ``[2^(w-2), 2^(w-1)]``. ``recip(v)`` is ``recip_32(v)``,
+whose relative error is below ``1e-9``. The solver's pivots use
+``recip_29``, whose relative error is below ``7.3e-9``. The solver needs
+the second step. With one step the error
 (up to ``4e-6``, always low) acts like a perturbation of ``A`` of that
 relative size. In the model this cost ``5e-4`` of the peak of ``A^-1`` at
 a condition number of 2,500, and 10 percent of exactly singular 16 x 16
@@ -232,51 +234,59 @@ Direct solver
 
 The solver factors ``A = G + sigma2 * I`` as ``L D L^H``, inverts it and
 derives the per-layer values. ``U`` is LAYERS, and indices run from 0 to
-``U - 1``.
+``U - 1``. Its words are ``W = 29`` bits wide (``VMD_SOLVER_W``), and
+``sat_W`` saturates every stored word. The reasons for this width are
+given below under Word width.
 
 Normalization
 ~~~~~~~~~~~~~
 
 #. ``dmax = max_i A_ii``. If ``dmax`` is 0 the item is pivot-flagged.
-#. ``s = bitlen(dmax) - 30`` (it can be negative).
-#. ``An_ij = rnd(A_ij, s)`` and ``sn = rnd(sigma2, s)``. ``An`` is Q1.30,
-   its largest diagonal entry is in ``[2^29, 2^30)`` and every component
-   has a magnitude below ``2^30``.
+#. ``s = bitlen(dmax) - (W - 2)`` (it can be negative).
+#. ``An_ij = rnd(A_ij, s)``. ``An`` is Q1.27, its largest diagonal entry
+   is in ``[2^26, 2^27)`` and every component has a magnitude below
+   ``2^27``.
+#. ``sn = rnd(sigma2, bitlen(dmax) - 30)``, which is ``sigma2`` in Q1.30
+   of the same scale. It is used only for the MSE.
 
 Factorization
 ~~~~~~~~~~~~~
 
-For ``j = 0`` to ``U - 1``, with ``(y_k, n_k) = recip(D_k)`` of earlier
+For ``j = 0`` to ``U - 1``, with ``(y_k, n_k) = recip_W(D_k)`` of earlier
 pivots:
 
-#. ``D_j = sat_32(An_jj - sum_{k<j} rnd(Re(C_jk * conj(L_jk)), n_k - 1))``
-#. If ``D_j < 2^10`` the item is pivot-flagged.
-#. ``(y_j, n_j) = recip(D_j)``
-#. For ``i > j``: ``C_ij = sat_32(An_ij - sum_{k<j} rnd(C_ik * conj(L_jk), n_k - 1))``
-   and ``L_ij = rnd(C_ij * y_j, 31)``.
+#. ``D_j = sat_W(An_jj - sum_{k<j} rnd(Re(C_jk * conj(L_jk)), n_k - 1))``
+#. If ``D_j < 2^(W-22)`` (128) the item is pivot-flagged.
+#. ``(y_j, n_j) = recip_W(D_j)``
+#. For ``i > j``: ``C_ij = sat_W(An_ij - sum_{k<j} rnd(C_ik * conj(L_jk), n_k - 1))``
+   and ``L_ij = rnd(C_ij * y_j, W - 1)``.
 
-``C`` holds the Schur complement entries (Q1.30) and ``L_ij`` is the
+``C`` holds the Schur complement entries (Q1.27) and ``L_ij`` is the
 mantissa of the factor ``l_ij = L_ij * 2^(1 - n_j)``. Both stay below
-``2^30`` in magnitude, so every product is at most 32 by 32 bits and every
-stored word is 32 bits.
+``2^(W-2)`` in magnitude, so every product is at most ``W + 1`` by
+``W + 1`` bits signed and every stored word is ``W`` bits.
 
-The pivot threshold ``2^10`` is ``2^-20`` of the normalized scale, at
+The pivot threshold ``2^(W-22)`` is ``2^-20`` of the normalized scale, at
 least ``2^-20`` and less than ``2^-19`` of the largest diagonal entry. A
-rank-deficient ``A`` with zero noise has an exact zero pivot. The
-rounding error of the factorization leaves it below 64 LSB (the model's
-self-test measures at most 8 LSB), so such an item is always flagged.
+rank-deficient ``A`` with zero noise has an exact zero pivot, which the
+rounding of ``An`` and of the factorization moves by a few LSB (the
+model's self-test measures at most 8 LSB against the threshold of 128).
+The error grows with the squared norm of the combination that makes the
+layer dependent, so a layer that is a combination of others with large
+coefficients can pass the threshold (see Word width).
 
 Inverse
 ~~~~~~~
 
-``q = bitlen(min_j D_j) - 7``. The inverse ``X`` of ``An`` is held with
-``q`` fraction bits, so that ``1/D_min`` sits near ``2^24`` with 7 bits of
-headroom. For ``j = U - 1`` down to 0:
+``q = bitlen(min_j D_j) - 7``. The inverse ``X`` of ``An`` (read as
+Q1.27) is held with ``q`` fraction bits, so that ``1/D_min`` sits near
+``2^(W-8)`` with 7 bits of headroom. Because ``D_min >= 2^(W-22)``, ``q`` is at
+least 1. For ``j = U - 1`` down to 0:
 
 #. For ``i = U - 1`` down to ``j + 1``:
-   ``X_ij = sat_32(-sum_{k>j} rnd(X_ik * L_kj, n_j - 1))``, where
+   ``X_ij = sat_W(-sum_{k>j} rnd(X_ik * L_kj, n_j - 1))``, where
    ``X_ik = conj(X_ki)`` for ``k > i``.
-#. ``X_jj = sat_32(rnd(y_j, n_j - q) - sum_{k>j} rnd(Re(X_kj * conj(L_kj)), n_j - 1))``
+#. ``X_jj = sat_W(rnd(y_j, n_j - q) - sum_{k>j} rnd(Re(X_kj * conj(L_kj)), n_j - 1))``
 
 The columns depend on each other only from the last towards the first,
 and ``rnd(y_j, n_j - q)`` is ``1/D_j`` in the scale of ``X``.
@@ -287,7 +297,7 @@ Output
 #. ``p = max(1, max_l X_ll)`` and ``v = bitlen(p) - 15``.
 #. ``M_ij = sat_16(rnd(X_ij, v))`` for every ``i`` and ``j`` (both
    triangles), zero for layers at and above LAYERS.
-#. ``t = q + s + 30 - v``, so ``A^-1 = M * 2^-t`` in Gram units.
+#. ``t = q + s + W - 2 - v``, so ``A^-1 = M * 2^-t`` in Gram units.
 
 The largest diagonal mantissa is in ``[2^14, 2^15)``. Off-diagonal
 entries cannot exceed it, because ``|X_ij| <= sqrt(X_ii X_jj)``.
@@ -296,9 +306,13 @@ Per-layer values
 ~~~~~~~~~~~~~~~~
 
 The MSE of layer ``l`` is ``g = sigma2 * (A^-1)_ll``, which is also
-``1 - mu_l``. It is taken from the 32-bit inverse:
+``1 - mu_l``. It is taken from the inverse and ``sn``:
 
 ``g = min(2^30, max(0, rnd(sn * X_ll, q)))`` (Q1.30)
+
+Because ``sn`` is in Q1.30 and ``X`` has ``q`` fraction bits, this shift
+gives ``g`` in Q1.30 at any word width, and the values below keep 32-bit
+reciprocals.
 
 ===================== ==================================== =========================================
 Value                 Real meaning                         Integer rule
@@ -344,6 +358,72 @@ zero. An item whose pass shifts are out of range (``t < e + 12``) is
 pivot-flagged as well, although the solver returns its values. Either
 way its FILTER shift is 63, so its W and estimates are zero, the demapper
 writes zero LLRs for it and its SINR counts as zero in the report.
+
+Word width
+~~~~~~~~~~
+
+The solver's word width was chosen from a sweep of the model
+(``dv/model/solver_width.py``, test model-solver-width in ``make long``),
+which solves the same items at each width. The accuracy rows are the
+nine points of the accuracy target (2,004 REs each) and three more
+Rayleigh points at 30 dB: 16 x 16, and 64 x 16 with the channel at full
+scale and 40 dB below it. The SINR error is the largest error in dB of a
+layer's SINR against exact MMSE over those twelve points. The pivot rows
+cover 2,076 items: every item of the cases ``tb_pivot``,
+``tb_pivot_packed``, ``corners``, ``tb_exponent``, ``tb_exponent_packed``
+and ``tb_shift_range``, and the 2,000 Gram matrices that the solver unit
+tests draw from their seeds. A decision is the solver's flag together
+with the final flag after the pass-shift rule, compared with 32 bits.
+Pivots are given as multiples of the threshold. The rank probe draws 240
+channels outside the test set with zero noise, in which one layer is an
+integer combination (coefficients -3 to 3) of three others, and counts
+those not flagged at that layer. Its largest pivot is the largest
+magnitude of the flagged residual pivot.
+
+=========================== ======= ======= ======= ======= ======= ======= =======
+Figure                      24      26      27      28      29      30      32
+=========================== ======= ======= ======= ======= ======= ======= =======
+Margin dB, Rayleigh 10 dB   56.83   59.46   59.71   59.72   59.76   59.76   59.76
+Rayleigh 20 dB              47.02   49.74   49.95   50.01   49.98   50.01   49.98
+Rayleigh 30 dB              36.89   39.69   39.92   39.95   39.96   39.99   39.99
+Corr. 0.3, 10 dB            56.44   58.91   59.12   59.20   59.20   59.19   59.17
+Corr. 0.3, 20 dB            46.50   49.19   49.41   49.46   49.47   49.48   49.46
+Corr. 0.3, 30 dB            36.59   39.23   39.44   39.50   39.51   39.50   39.51
+Corr. 0.5, 10 dB            54.86   57.46   57.70   57.76   57.77   57.78   57.77
+Corr. 0.5, 20 dB            45.32   47.80   48.05   48.06   48.06   48.07   48.09
+Corr. 0.5, 30 dB            34.92   37.77   38.00   38.08   38.10   38.09   38.12
+16 x 16                     22.97   25.04   25.04   25.08   25.08   25.09   25.13
+Channel at full scale       59.59   62.46   62.64   62.70   62.71   62.70   62.71
+Channel 40 dB below         37.44   39.79   39.97   40.00   40.01   40.03   40.02
+SINR error dB               0.0066  0.0033  0.0013  0.0003  0.0003  0.0002  0.0001
+Items flagged               364     367     367     367     367     367     367
+Decisions changed           13      12      0       10      0       0       0
+Smallest accepted pivot     1.00    1.00    1.03    1.03    1.02    1.01    1.01
+Largest rejected pivot      0.75    0.938   0.938   0.953   0.930   0.945   0.944
+Rank probe, missed          83      15      2       0       0       0       0
+Rank probe, largest pivot   7.50    1.81    0.906   0.484   0.305   0.168   0.034
+=========================== ======= ======= ======= ======= ======= ======= =======
+
+The solver uses the narrowest width that keeps every margin at 25 dB or
+more (the 15 dB target plus 10 dB for channels outside the test set),
+leaves every decision as it was at 32 bits, and flags every channel of
+the rank probe:
+
+- At 24 bits the 16 x 16 margin falls to 22.97 dB, three near-singular
+  unit-test items change, and so do the ``tb_shift_range`` items.
+- At 26 bits two near-singular unit-test items change, and so do the
+  ``tb_shift_range`` items.
+- At 27 bits no decision changes, but the rank probe misses 2 channels.
+- At 28 bits the solver flags the ``tb_shift_range`` items that the
+  pass-shift rule flagged at 32 bits. Their last pivot, 1.41 times the
+  threshold at 32 bits, is computed at -0.23 times at 28 bits.
+
+Note that the 16 x 16 margin is set by the 16-bit formats of the array,
+not by the solver (25.13 dB at 32 bits). The near-singular unit-test
+items sit within a few percent of the threshold, and the shift-range
+channel was searched to sit near it, so any narrower word can move them.
+At 29 bits none of them crosses. The width changes no cycle count of the
+solve.
 
 Demapper
 --------
@@ -585,15 +665,15 @@ a model error at least 15 dB below the MMSE error.
 =========== ====== =============== ================= ===========
 Channel     SNR    MMSE error dB   Model error dB    Margin dB
 =========== ====== =============== ================= ===========
-Rayleigh    10     -14.87          -74.62            59.76
-Rayleigh    20     -24.71          -74.69            49.98
-Rayleigh    30     -34.74          -74.74            39.99
-Corr. 0.3   10     -14.65          -73.83            59.17
-Corr. 0.3   20     -24.54          -74.00            49.46
+Rayleigh    10     -14.87          -74.63            59.76
+Rayleigh    20     -24.71          -74.70            49.98
+Rayleigh    30     -34.74          -74.70            39.96
+Corr. 0.3   10     -14.65          -73.85            59.20
+Corr. 0.3   20     -24.54          -74.01            49.47
 Corr. 0.3   30     -34.62          -74.13            39.51
 Corr. 0.5   10     -14.20          -71.97            57.77
-Corr. 0.5   20     -24.14          -72.23            48.09
-Corr. 0.5   30     -34.12          -72.24            38.12
+Corr. 0.5   20     -24.14          -72.20            48.06
+Corr. 0.5   30     -34.12          -72.21            38.10
 =========== ====== =============== ================= ===========
 
 SNR is the per-receive-antenna SNR, total received signal power over
