@@ -425,6 +425,13 @@ channel was searched to sit near it, so any narrower word can move them.
 At 29 bits none of them crosses. The width changes no cycle count of the
 solve.
 
+The rank-deficient flag at 29 bits holds for dependencies with small
+coefficients, such as two layers on one channel. A wider probe, with
+coefficients up to 7 over four layers (``solver_width.py --coefficients 7
+--columns 4``), misses 5 of 240 channels at 29 bits and none at 30, 31
+and 32 bits, where the largest residual pivot is 0.64, 0.44 and 0.27
+times the threshold.
+
 Demapper
 --------
 

@@ -52,11 +52,11 @@ def case_items(name):
     return flags
 
 
-def rank_probe(width, draws=60):
+def rank_probe(width, largest=3, columns=3, draws=60):
     """Rank-deficient channels outside the test set, zero noise: one layer is an
-    integer combination (coefficients -3 to 3) of three others. Returns the
-    channels drawn, the count not flagged at the dependent layer and the
-    largest residual pivot as a multiple of the threshold."""
+    integer combination (coefficients -largest to largest) of the first columns
+    others. Returns the channels drawn, the count not flagged at the dependent
+    layer and the largest residual pivot as a multiple of the threshold."""
     rng = np.random.default_rng(5)
     drawn = missed = 0
     worst = 0.0
@@ -66,8 +66,8 @@ def rank_probe(width, draws=60):
             scale = int(rng.choice([30, 300, 1000]))
             re = np.round(h.real * scale).astype(np.int64)
             im = np.round(h.imag * scale).astype(np.int64)
-            dependent = int(rng.integers(3, layers))
-            coefficients = [int(c) for c in rng.integers(-3, 4, size=3)]
+            dependent = int(rng.integers(columns, layers))
+            coefficients = [int(c) for c in rng.integers(-largest, largest + 1, size=columns)]
             coefficients[0] = coefficients[0] or 1
             re[:, dependent] = sum(c * re[:, k] for k, c in enumerate(coefficients))
             im[:, dependent] = sum(c * im[:, k] for k, c in enumerate(coefficients))
@@ -105,6 +105,8 @@ def main():
     parser.add_argument("--widths", default="24,26,27,28,29,30,32")
     parser.add_argument("--prbs", type=int, default=167)
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--coefficients", type=int, default=3, help="largest coefficient of the rank probe")
+    parser.add_argument("--columns", type=int, default=3, help="layers combined in the rank probe")
     args = parser.parse_args()
     widths = [int(w) for w in args.widths.split(",")]
     reference = nm.SOLVER_W
@@ -164,7 +166,7 @@ def main():
         put("Smallest accepted pivot", width, f"{min(closest_accepted):.3g}")
         put("Largest rejected pivot", width, f"{max(largest_rejected):.3g}")
         put("Rank-deficient pivot, LSB", width, str(rank_residual))
-        drawn, missed, worst_residual = rank_probe(width)
+        drawn, missed, worst_residual = rank_probe(width, args.coefficients, args.columns)
         put("Rank probe, missed", width, str(missed))
         put("Rank probe, residual", width, f"{worst_residual:.3f}")
         print(f"  rank-deficient probe: {missed} of {drawn} missed", flush=True)
