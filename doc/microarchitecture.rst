@@ -401,7 +401,11 @@ gamma               kappa, rho, rsqrt, gamma                  68
 
 An item entry holds these values together with the item's job slot,
 layer count, ITERS, the Y shift ``sA - 12 - e`` and the pivot flag, and
-every group reads them through its context. The latencies are fixed, so
+every group reads them through its context. An entry is freed when the
+demapper has taken the item's report, no context holds a group of the
+item, and the first group of the next item has been taken, so the
+item's last group has found its entry. The demapper may take the report
+before the item's first group command (``iter_ctrl_group_hold``). The latencies are fixed, so
 ``vmd_iter_ctrl`` accepts the command of the item's first group from the
 cycle after the item's last Gram entry, 21 cycles before the first quad
 of its step sizes is complete. This is safe because the array delivers
@@ -760,7 +764,7 @@ it. The array reads every row at least two cycles after its write, and
 
 The Gram buffer is read one Aq column a cycle, 16 entries from across
 the triangle, so it stays in registers (10,880 bits). ``vmd_iter_ctrl``
-holds 97,803 flop bits (``make elab``, ``iter_ctrl_flops``), against
+holds 97,807 flop bits (``make elab``, ``iter_ctrl_flops``), against
 209,134 when Y and X were register banks.
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,

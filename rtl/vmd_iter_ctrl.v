@@ -95,6 +95,7 @@ module vmd_iter_ctrl (
   reg [ITEMS-1:0] item_aq_reg;
   reg [ITEMS-1:0] item_gamma_done_reg;
   reg [ITEMS-1:0] item_reported_reg;
+  reg [ITEMS-1:0] item_opened_reg;
   reg [2:0] item_sinr_count_reg[0:ITEMS-1];
   reg [2:0] item_step_count_reg[0:ITEMS-1];
   reg [2:0] item_unbias_count_reg[0:ITEMS-1];
@@ -283,11 +284,12 @@ module vmd_iter_ctrl (
     end
   end
 
-  // Item flags and pointers
+  // Item flags and pointers. An item is freed once its report is taken and the first group
+  // of a later item has been taken, which the opened flag and the group tag show together.
+  // The report may be taken before the item's own first group.
   wire report_take = iter_item_valid && iter_item_ready;
   wire free_item = item_live_reg[free_tag_reg] && item_reported_reg[free_tag_reg] &&
-      (free_tag_reg != group_tag_reg || next_group_tag_reg != group_tag_reg + 2'd1) &&
-      !ctx_uses(
+      item_opened_reg[free_tag_reg] && (free_tag_reg != group_tag_reg) && !ctx_uses(
       free_tag_reg
   );
   wire group_take = it_group_valid && it_group_ready;
@@ -300,6 +302,7 @@ module vmd_iter_ctrl (
       item_aq_reg         <= {ITEMS{1'b0}};
       item_gamma_done_reg <= {ITEMS{1'b0}};
       item_reported_reg   <= {ITEMS{1'b0}};
+      item_opened_reg     <= {ITEMS{1'b0}};
       alloc_tag_reg       <= 2'd0;
       gram_tag_reg        <= 2'd0;
       next_group_tag_reg  <= 2'd0;
@@ -319,6 +322,7 @@ module vmd_iter_ctrl (
         item_aq_reg[alloc_tag_reg]           <= 1'b0;
         item_gamma_done_reg[alloc_tag_reg]   <= 1'b0;
         item_reported_reg[alloc_tag_reg]     <= 1'b0;
+        item_opened_reg[alloc_tag_reg]       <= 1'b0;
         item_sinr_count_reg[alloc_tag_reg]   <= 3'd0;
         item_unbias_count_reg[alloc_tag_reg] <= 3'd0;
         item_step_count_reg[alloc_tag_reg]   <= 3'd0;
@@ -357,8 +361,9 @@ module vmd_iter_ctrl (
         report_tag_reg                    <= report_tag_reg + 2'd1;
       end
       if (group_take && it_group_item_first) begin
-        group_tag_reg      <= next_group_tag_reg;
-        next_group_tag_reg <= next_group_tag_reg + 2'd1;
+        item_opened_reg[next_group_tag_reg] <= 1'b1;
+        group_tag_reg                       <= next_group_tag_reg;
+        next_group_tag_reg                  <= next_group_tag_reg + 2'd1;
       end
       if (free_item) begin
         item_live_reg[free_tag_reg] <= 1'b0;

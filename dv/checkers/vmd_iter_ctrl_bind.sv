@@ -45,5 +45,6 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
       ctx_accepted_reg[0] > item_iters_reg[ctx_tag_reg[0]]
     }),
     .iter_quiet(iter_quiet),
-    .flight(flight_reg)
+    .flight(flight_reg),
+    .item_free(free_item)
 );

@@ -42,7 +42,8 @@ module vmd_iter_ctrl_checker (
     input logic                        flight_zero,
     input logic [                 3:0] ctx_final_taken,
     input logic                        iter_quiet,
-    input logic [                 5:0] flight
+    input logic [                 5:0] flight,
+    input logic                        item_free
 );
 
   // A MF sum of layer quad q needs the first q + 1 step quads of its item
@@ -170,6 +171,27 @@ module vmd_iter_ctrl_checker (
       iter_item_payload
   ))
   else $error("item parameters changed before they were taken");
+
+  // Count first groups and freed entries since reset or flush. The demapper may take a report
+  // at any time, so an entry must outlive every group of its item: item n is freed only after
+  // the first group of item n + 1.
+  int items_opened;
+  int items_freed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      items_opened <= 0;
+      items_freed  <= 0;
+    end else begin
+      items_opened <= items_opened + ((it_group_valid && it_group_ready && it_group_item_first) ? 1 : 0);
+      items_freed  <= items_freed + (item_free ? 1 : 0);
+    end
+  end
+
+  a_free_after_groups :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      item_free |-> items_opened >= items_freed + 2)
+  else $error("item entry freed before the next item's first group");
 
   // Operand reads and sums only for busy contexts
   a_read_busy :

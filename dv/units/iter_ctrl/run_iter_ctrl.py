@@ -222,6 +222,8 @@ def main():
     parser.add_argument("--groups", default="1,2,1,3")
     parser.add_argument("--antennas", default="8,16,24,32,40,48,56,64")
     parser.add_argument("--item-stall", type=int, default=20)
+    parser.add_argument("--group-hold", type=int, default=0,
+                        help="percent of first groups sent only after their item is reported")
     parser.add_argument("--packed", type=int, default=0)
     parser.add_argument("--disrupt", type=int, default=0,
                         help="cut a first workload short: 1 with a flush, 2 with a reset")
@@ -252,7 +254,8 @@ def main():
         if os.path.exists(out):
             os.remove(out)
         code = simlib.run(binary, [f"+stim={stim}", f"+out={out}", f"+item_stall={args.item_stall}",
-                                   f"+disrupt={args.disrupt}", f"+packed={args.packed}"], seed=seed)
+                                   f"+group_hold={args.group_hold}", f"+disrupt={args.disrupt}",
+                                   f"+packed={args.packed}"], seed=seed)
         if code != 0 or not os.path.exists(out):
             print(f"FAIL: seed {seed} simulation exited with {code}")
             failures += 1

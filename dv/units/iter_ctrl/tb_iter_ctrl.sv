@@ -191,6 +191,7 @@ module tb_iter_ctrl;
   integer cycle = 0;
   integer seed = 1;
   integer item_stall = 20;
+  integer group_hold = 0;
   integer disrupt = 0;
   integer packing = 0;
   reg main_phase = 1'b0;
@@ -211,6 +212,7 @@ module tb_iter_ctrl;
   integer array_free;
   integer group_ctx_of[0:MAX_GROUPS-1];
   integer group_passes[0:MAX_GROUPS-1];
+  reg group_after_report[0:MAX_GROUPS-1];
   integer oldest_group;
   reg running = 1'b0;
 
@@ -433,9 +435,11 @@ module tb_iter_ctrl;
         it_item_valid <= 1'b0;
       end
 
-      // Group command, once the previous group's MF pass is out
+      // Group command, once the previous group's MF pass is out. A drawn first group waits
+      // for its item's report as well, which the item port allows.
       if (next_group_cmd < last_group && next_mf == next_group_cmd &&
-          group_item[next_group_cmd] < items_accepted) begin
+          group_item[next_group_cmd] < items_accepted &&
+          (!group_after_report[next_group_cmd] || group_item[next_group_cmd] < items_seen)) begin
         it_group_valid      <= 1'b1;
         it_group_item_first <= (item_first_group[group_item[next_group_cmd]] == next_group_cmd);
       end else begin
@@ -571,18 +575,27 @@ module tb_iter_ctrl;
     string  stim;
     string  out;
     integer cut;
+    integer drawn;
     if (!$value$plusargs("stim=%s", stim)) stim = "stim.txt";
     if (!$value$plusargs("out=%s", out)) out = "out.txt";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("item_stall=%d", item_stall));
+    void'($value$plusargs("group_hold=%d", group_hold));
     void'($value$plusargs("disrupt=%d", disrupt));
     void'($value$plusargs("packed=%d", packing));
     void'($urandom(seed));
     clear_ring();
     load(stim);
+
+    // Draw the first groups that wait for their item's report
+    for (drawn = 0; drawn < group_count; drawn = drawn + 1) begin
+      group_after_report[drawn] = (group_hold > 0) && (item_first_group[group_item[drawn]] == drawn) &&
+          ($urandom_range(0, 99) < group_hold);
+    end
     out_file = $fopen(out, "w");
-    $display("tb_iter_ctrl: %0d items, %0d groups, item stall %0d%%, disrupt %0d, packed %0d",
-             item_count - prefix_items, group_count - prefix_groups, item_stall, disrupt, packing);
+    $display("tb_iter_ctrl: %0d items, %0d groups, item stall %0d%%, group hold %0d%%, disrupt %0d, packed %0d",
+             item_count - prefix_items, group_count - prefix_groups, item_stall, group_hold,
+             disrupt, packing);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
