@@ -76,6 +76,7 @@ module vmd_demapper #(
   localparam OUT_DEPTH = 16;
   localparam COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam CALC_LATENCY = 11;
+  localparam ITEM_W = `VMD_MAX_LAYERS * (`VMD_UNBIAS_W + `VMD_LLRSCALE_W + 32) + 1;
 
   // Drain states
   localparam D_IDLE = 1'b0;
@@ -223,6 +224,48 @@ module vmd_demapper #(
       .rd_data      (read_data)
   );
 
+  // Hold one item per source. Each ready is a register loaded from its stage's fill of the
+  // next cycle, so neither a source's valid nor the job's mode reaches a ready.
+  reg               direct_ready_reg;
+  reg               direct_full_reg;
+  reg  [ITEM_W-1:0] direct_item_reg;
+  reg               iter_ready_reg;
+  reg               iter_full_reg;
+  reg  [ITEM_W-1:0] iter_item_reg;
+
+  wire              direct_fill = item_valid && direct_ready_reg;
+  wire              direct_drain = take_item && !head_iterative;
+  wire              direct_full_next = direct_fill || (direct_full_reg && !direct_drain);
+  wire              iter_fill = iter_item_valid && iter_ready_reg;
+  wire              iter_drain = take_item && head_iterative;
+  wire              iter_full_next = iter_fill || (iter_full_reg && !iter_drain);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      direct_ready_reg <= 1'b0;
+      direct_full_reg  <= 1'b0;
+      iter_ready_reg   <= 1'b0;
+      iter_full_reg    <= 1'b0;
+    end else begin
+      direct_ready_reg <= !direct_full_next;
+      direct_full_reg  <= direct_full_next;
+      iter_ready_reg   <= !iter_full_next;
+      iter_full_reg    <= iter_full_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (direct_fill) begin
+      direct_item_reg <= {item_pivot, item_sinr, item_llr_scale, item_unbias};
+    end
+    if (iter_fill) begin
+      iter_item_reg <= {iter_item_pivot, iter_item_sinr, iter_item_llr_scale, iter_item_unbias};
+    end
+  end
+
+  assign item_ready = direct_ready_reg;
+  assign iter_item_ready = iter_ready_reg;
+
   // Head group and its job. The head command is taken when its group starts, so the next one
   // can follow the last read of a group without an idle cycle; its estimates are then in the
   // other buffer.
@@ -240,13 +283,9 @@ module vmd_demapper #(
   // Take the item from the solver or the iterative control by the job's mode, so that each
   // source is read in its own item order
   assign head_iterative = (head_desc[`VMD_D_MODE] == `VMD_MODE_ITERATIVE);
-  assign next_item_valid = head_iterative ? iter_item_valid : item_valid;
-  assign next_item_unbias = head_iterative ? iter_item_unbias : item_unbias;
-  assign next_item_llr_scale = head_iterative ? iter_item_llr_scale : item_llr_scale;
-  assign next_item_sinr = head_iterative ? iter_item_sinr : item_sinr;
-  assign next_item_pivot = head_iterative ? iter_item_pivot : item_pivot;
-  assign item_ready = take_item && !head_iterative;
-  assign iter_item_ready = take_item && head_iterative;
+  assign next_item_valid = head_iterative ? iter_full_reg : direct_full_reg;
+  assign {next_item_pivot, next_item_sinr, next_item_llr_scale, next_item_unbias} =
+      head_iterative ? iter_item_reg : direct_item_reg;
 
   // Keep the output FIFO able to take every word in the pipeline
   assign credit_ok = ({1'b0, out_count} + {1'b0, inflight_reg}) < OUT_DEPTH;

@@ -12,6 +12,13 @@ module vmd_demapper_checker (
     input logic [19:0] grp_payload,
     input logic        item_valid,
     input logic        item_ready,
+    input logic [1152:0] item_payload,
+    input logic        iter_item_valid,
+    input logic        iter_item_ready,
+    input logic [1152:0] iter_item_payload,
+    input logic        direct_full,
+    input logic        iter_full,
+    input logic        item_offered,
     input logic [15:0] est_valid,
     input logic [63:0] est_layer,
     input logic        est_last,
@@ -34,9 +41,21 @@ module vmd_demapper_checker (
   a_grp_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       grp_valid && !grp_ready |=> grp_valid && $stable(grp_payload));
+  a_item_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      item_valid && !item_ready |=> item_valid && $stable(item_payload));
+  a_iter_item_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      iter_item_valid && !iter_item_ready |=> iter_item_valid && $stable(iter_item_payload));
   a_llr_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       llr_valid && !llr_ready |=> llr_valid && $stable({llr_meta, llr_data}));
+
+  // Each item stage takes an item only while empty
+  a_direct_stage :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) direct_full |-> !item_ready);
+  a_iter_stage :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) iter_full |-> !iter_item_ready);
 
   // Estimates land only in a reserved group that is still filling
   int est_groups;
@@ -66,10 +85,10 @@ module vmd_demapper_checker (
   a_read_full :
   assert property (@(posedge clk) disable iff (!rst_n || flush) rd_en |-> group_full[drain_buf]);
 
-  // Item parameters are taken by a group that starts an item, and only when offered
+  // Item parameters are taken by a group that starts an item, and only from a full stage
   a_item_order :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      item_ready |-> item_valid && take_item && head_item_first);
+      take_item |-> item_offered && head_item_first);
 
   // The output FIFO always has room for the pipeline
   a_out_room :
