@@ -551,3 +551,49 @@ model of the schedule rule.
      - Low
      - The chapter says at most three jobs.
      - iter_ctrl unit tests
+
+Demapper item handshake
+-----------------------
+
+The demapper's item readies were combinational from ``item_valid`` and
+``iter_item_valid``. A version that took each source's items into a
+two-entry buffer hung top_sweep_3 and was taken out before the cause was
+known. That version was run again on the current RTL with the checkers
+bound and the item, group and pass handshakes traced. The fault below was
+in ``vmd_iter_ctrl`` and was reached only because the buffer took an item
+as soon as it was offered, which the valid/ready rule allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - top_sweep_3: a direct 64 x 12 job, then the first iterative job
+       since reset (48 x 13, ITERS 3). The iterative group command waits
+       for the direct job's last RE pass, so the buffer took the report
+       of iterative item 0 (cycle 1,648 of the run) before its first
+       group command. ``vmd_iter_ctrl`` freed an entry once its report
+       was taken and its tag differed from that of the latest group,
+       which after reset or flush is the initial 3, so entry 0 was freed
+       in the next cycle and item 1 was freed at its report in the same
+       way (cycle 1,983). After that no item, group or pass handshake
+       took place up to cycle 140,000, where the run was stopped: the
+       group command stayed valid with ``it_group_ready`` low because no
+       entry was live, and the demapper waited for the group's
+       reservation. With more items in flight, a freed entry would have
+       been reallocated and a group would have read another item's
+       parameters.
+     - High
+     - An entry is freed only after its own first group command and the
+       first group command of the next item. The demapper holds one item
+       per source in a stage whose ready is a register, so no input
+       reaches the readies through logic.
+     - iter_ctrl_group_hold and iter_ctrl_group_hold_flush (every first
+       group command after its item's report, failing on the old rule)
+       and ``a_free_after_groups`` in the iterative checker;
+       top_sweep_3, the demapper unit tests and demapper_comb_paths

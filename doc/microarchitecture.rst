@@ -1062,16 +1062,13 @@ top-level input reaches a top-level output through logic except
 synchronizer (``top_comb_paths``, run on the 4-PE build, and the
 ``*_comb_paths`` elab tests of the units).
 
-No input of the register file, the scheduler or the read and write
-engines reaches an output of the same unit through logic (the
-``*_comb_paths`` elab tests), so their port budgets add up at the top.
-``abort_flush_next`` is a register of the scheduler, which therefore
+No input of the register file, the scheduler, the read and write
+engines or the demapper reaches an output of the same unit through logic
+(the ``*_comb_paths`` elab tests), so their port budgets add up at the
+top. ``abort_flush_next`` is a register of the scheduler, which therefore
 raises ``abort`` two cycles after ``ctrl_abort`` or a failed record write
-instead of one. One unit-crossing path remains combinational:
-``item_valid`` and ``iter_item_valid`` reach ``item_ready`` and
-``iter_item_ready`` through the demapper's item take. It starts and ends
-at registers, and the demapper's synthesis row times it within the
-unit's port budgets.
+instead of one. The demapper's ``item_ready`` and ``iter_item_ready`` are
+the registers of its item stages (see Demapper and write engine).
 
 Flush and results in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1511,6 +1508,16 @@ equal to ``l`` mod 4, as the array's and ``vmd_iter_ctrl``'s ports do.
 The demapper reads eight layers of one RE a cycle and takes the next group
 in the cycle of the previous group's last read, so a 16-layer group takes
 24 cycles (``demapper_rate``).
+
+The demapper holds one item of the solver and one of ``vmd_iter_ctrl``
+in an item stage each. A stage's ready is a register that is high while
+the stage is empty, so an item offered to an empty stage is taken at
+once, and the next item is in the stage two cycles after the stage's
+item was used at the earliest. A group with ``grp_item_first`` starts only when the
+stage of its job's MODE is full, and uses that item. Because a stage
+takes an item whenever one is offered, a source must keep every state
+that later group commands of the item need after the item is taken,
+which can be before the item's first group command reaches the source.
 
 An item is pivot-flagged when the solver reports ``solve_done_pivot`` for
 it, or when its pass shifts fall out of range (the FILTER shift would have

@@ -251,14 +251,11 @@ six listed known failures).
   cycles, every unit answering at once, one PRB and up to two data
   symbols). The scheduler's unbounded proof runs in `make long`, and did
   not finish within 30 minutes on the shared machine.
-- The demapper's item handshake stays combinational from `item_valid`
-  and `iter_item_valid` to `item_ready` and `iter_item_ready` (14 levels
-  from the job table's mode bit, 304.8 ps of slack in the demapper's
-  synthesis row of aab1c5d). A version with a two-entry item buffer per
-  source removed the path but hung top_sweep_3 (a direct job at 12
-  layers followed by an iterative one) once merged with the overlapping
-  job hand-over, and was taken out before release; the cause was not
-  found.
+- The demapper's item readies are registers of a one-entry stage per
+  source, but the demapper has not been synthesized with the stages. Its
+  synthesis row in `syn/README.rst` is of the two-entry item buffers of
+  8e41445, which hung top_sweep_3 through the iterative control's item
+  free rule (design review row 38, fixed).
 - Abort with a FILTER pass in flight is reached in the sequencer's unit
   testbench (array_seq_abort_filter_iter) but not shown by a top-level
   test, whose aborts come at fixed cycles. The full-FIFO covers of the
