@@ -401,7 +401,11 @@ gamma               kappa, rho, rsqrt, gamma                  68
 
 An item entry holds these values together with the item's job slot,
 layer count, ITERS, the Y shift ``sA - 12 - e`` and the pivot flag, and
-every group reads them through its context. The latencies are fixed, so
+every group reads them through its context. An entry is freed when the
+demapper has taken the item's report, no context holds a group of the
+item, and the first group of the next item has been taken, so the
+item's last group has found its entry. The demapper may take the report
+before the item's first group command (``iter_ctrl_group_hold``). The latencies are fixed, so
 ``vmd_iter_ctrl`` accepts the command of the item's first group from the
 cycle after the item's last Gram entry, 21 cycles before the first quad
 of its step sizes is complete. This is safe because the array delivers
@@ -760,7 +764,7 @@ it. The array reads every row at least two cycles after its write, and
 
 The Gram buffer is read one Aq column a cycle, 16 entries from across
 the triangle, so it stays in registers (10,880 bits). ``vmd_iter_ctrl``
-holds 97,803 flop bits (``make elab``, ``iter_ctrl_flops``), against
+holds 97,807 flop bits (``make elab``, ``iter_ctrl_flops``), against
 209,134 when Y and X were register banks.
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,
@@ -1058,16 +1062,13 @@ top-level input reaches a top-level output through logic except
 synchronizer (``top_comb_paths``, run on the 16-PE build, and the
 ``*_comb_paths`` elab tests of the units).
 
-No input of the register file, the scheduler or the read and write
-engines reaches an output of the same unit through logic (the
-``*_comb_paths`` elab tests), so their port budgets add up at the top.
-``abort_flush_next`` is a register of the scheduler, which therefore
+No input of the register file, the scheduler, the read and write
+engines or the demapper reaches an output of the same unit through logic
+(the ``*_comb_paths`` elab tests), so their port budgets add up at the
+top. ``abort_flush_next`` is a register of the scheduler, which therefore
 raises ``abort`` two cycles after ``ctrl_abort`` or a failed record write
-instead of one. One unit-crossing path remains combinational:
-``item_valid`` and ``iter_item_valid`` reach ``item_ready`` and
-``iter_item_ready`` through the demapper's item take. It starts and ends
-at registers, and the demapper's synthesis row times it within the
-unit's port budgets.
+instead of one. The demapper's ``item_ready`` and ``iter_item_ready`` are
+the registers of its item stages (see Demapper and write engine).
 
 Flush and results in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1507,6 +1508,16 @@ equal to ``l`` mod 4, as the array's and ``vmd_iter_ctrl``'s ports do.
 The demapper reads eight layers of one RE a cycle and takes the next group
 in the cycle of the previous group's last read, so a 16-layer group takes
 24 cycles (``demapper_rate``).
+
+The demapper holds one item of the solver and one of ``vmd_iter_ctrl``
+in an item stage each. A stage's ready is a register that is high while
+the stage is empty, so an item offered to an empty stage is taken at
+once, and the next item is in the stage two cycles after the stage's
+item was used at the earliest. A group with ``grp_item_first`` starts only when the
+stage of its job's MODE is full, and uses that item. Because a stage
+takes an item whenever one is offered, a source must keep every state
+that later group commands of the item need after the item is taken,
+which can be before the item's first group command reaches the source.
 
 An item is pivot-flagged when the solver reports ``solve_done_pivot`` for
 it, or when its pass shifts fall out of range (the FILTER shift would have
