@@ -41,5 +41,15 @@ bind vmd_job_sched vmd_job_sched_checker u_job_sched_checker (
     .slot_index_flat  (slot_index_flat),
     .alloc_ptr        (alloc_ptr),
     .head_ptr         (head_ptr),
-    .fetch_state      (fetch_state)
+    .fetch_state      (fetch_state),
+    .fetch_slot       (fetch_slot),
+    .check_stages     (u_fetch.u_desc_check.stage_valid_reg),
+    .dispatch_ptr     (dispatch_ptr_reg),
+    .slot_passed      ({gen_slot[2].u_slot.passed_reg, gen_slot[1].u_slot.passed_reg,
+                        gen_slot[0].u_slot.passed_reg}),
+    .cpl_state        (cpl_state),
+    .record_index     (u_cpl.rec_index_reg),
+    .cpl_event_valid  (cpl_event_valid),
+    .abort_state      (abort_state_reg),
+    .kill             (kill_reg)
 );

@@ -43,7 +43,16 @@ module vmd_job_sched_checker (
     input logic [                 47:0] slot_index_flat,
     input logic [                  1:0] alloc_ptr,
     input logic [                  1:0] head_ptr,
-    input logic [                  2:0] fetch_state
+    input logic [                  2:0] fetch_state,
+    input logic [                  1:0] fetch_slot,
+    input logic [                  4:0] check_stages,
+    input logic [                  1:0] dispatch_ptr,
+    input logic [                  2:0] slot_passed,
+    input logic [                  2:0] cpl_state,
+    input logic [                 15:0] record_index,
+    input logic                         cpl_event_valid,
+    input logic [                  2:0] abort_state,
+    input logic                         kill
 );
 
   localparam logic [2:0] SLOT_FREE = 3'd0;
@@ -53,8 +62,18 @@ module vmd_job_sched_checker (
   localparam logic [2:0] SLOT_INVALID = 3'd4;
   localparam logic [2:0] SLOT_DONE = 3'd5;
   localparam logic [2:0] FETCH_IDLE = 3'd0;
+  localparam logic [2:0] FETCH_REQ = 3'd3;
   localparam logic [2:0] FETCH_BEATS = 3'd4;
   localparam logic [2:0] FETCH_CHECK = 3'd5;
+  localparam logic [2:0] CPL_IDLE = 3'd0;
+  localparam logic [2:0] CPL_BUILD = 3'd1;
+  localparam logic [2:0] CPL_REQ = 3'd4;
+  localparam logic [2:0] CPL_RESP = 3'd5;
+  localparam logic [2:0] ABORT_IDLE = 3'd0;
+  localparam logic [2:0] ABORT_WAIT = 3'd1;
+  localparam logic [2:0] ABORT_FLUSH = 3'd2;
+  localparam logic [2:0] ABORT_DRAIN = 3'd3;
+  localparam logic [2:0] ABORT_DONE = 3'd4;
 
   function automatic logic [2:0] state_of(input logic [1:0] slot);
     return slot_state_flat[3*slot+:3];
@@ -62,6 +81,10 @@ module vmd_job_sched_checker (
 
   function automatic logic [1:0] slot_after(input logic [1:0] slot, input int steps);
     return 2'((int'(slot) + steps) % 3);
+  endfunction
+
+  function automatic logic [15:0] index_of(input logic [1:0] slot);
+    return slot_index_flat[16*slot+:16];
   endfunction
 
   wire [15:0] cpl_mask = 16'((32'd1 << cpl_size) - 1);
@@ -117,6 +140,33 @@ module vmd_job_sched_checker (
   always_ff @(posedge clk) begin
     if (!rst_n) occupied <= 3'd0;
     else occupied <= occupied_now;
+  end
+
+  // Dispatched entries run from head to dispatch; a flush dispatches every entry
+  logic [2:0] dispatched;
+  logic [2:0] dispatched_now;
+  logic [1:0] dispatch_prev;
+  logic       flush_prev;
+  wire        fetching = fetch_state != FETCH_IDLE && fetch_state != FETCH_CHECK;
+
+  always_comb begin
+    if (purge_prev) dispatched_now = 3'd0;
+    else if (flush_prev) dispatched_now = occupied_now;
+    else
+      dispatched_now = dispatched + ((dispatch_ptr != dispatch_prev) ? 3'd1 : 3'd0) -
+                       ((head_ptr != head_prev) ? 3'd1 : 3'd0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatched    <= 3'd0;
+      dispatch_prev <= 2'd0;
+      flush_prev    <= 1'b0;
+    end else begin
+      dispatched    <= dispatched_now;
+      dispatch_prev <= dispatch_ptr;
+      flush_prev    <= flush;
+    end
   end
 
   // Handshakes hold their payload until accepted
@@ -184,6 +234,80 @@ module vmd_job_sched_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
       job_fail[k] |-> state_of(2'(k)) == SLOT_RUN || state_of(2'(k)) == SLOT_DONE);
   end
+
+  // Invariants of the unbounded proof (dv/formal/job_sched): encodings, the fetch
+  // slot, dispatched and waiting entries, consecutive indices, the record and abort
+  a_state_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_state <= FETCH_CHECK && cpl_state <= CPL_RESP && abort_state <= 3'd5 &&
+    alloc_ptr != 2'd3 && head_ptr != 2'd3 && dispatch_ptr != 2'd3 &&
+    (fetch_state == FETCH_IDLE || fetch_slot != 2'd3));
+  a_fetch_slot_at_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetching |-> fetch_slot == alloc_ptr && state_of(fetch_slot) == SLOT_FETCH &&
+      !slot_passed[fetch_slot]);
+  a_check_slot_behind_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_state == FETCH_CHECK |-> slot_after(fetch_slot, 1) == alloc_ptr &&
+      state_of(fetch_slot) == SLOT_FETCH && !slot_passed[fetch_slot]);
+  a_check_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fetch_state == FETCH_CHECK) == (check_stages != 5'd0) && $onehot0(check_stages) &&
+    desc_cons_inc == check_stages[0]);
+  a_request_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid == (fetch_state == FETCH_REQ));
+  a_dispatched_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatched_now <= occupied_now);
+  for (genvar k = 0; k < 3; k++) begin : gen_dispatch
+    a_dispatched :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (k < dispatched_now) |-> slot_passed[slot_after(head_ptr, k)] &&
+        state_of(slot_after(head_ptr, k)) inside {SLOT_RUN, SLOT_DONE, SLOT_INVALID});
+    a_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (k >= dispatched_now && k < occupied_now) |-> !slot_passed[slot_after(head_ptr, k)] &&
+        state_of(slot_after(head_ptr, k)) inside {SLOT_READY, SLOT_INVALID, SLOT_FETCH});
+  end
+  for (genvar k = 0; k < 2; k++) begin : gen_index
+    a_index_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (k + 1 < occupied_now) |-> index_of(slot_after(head_ptr, k + 1)) ==
+        ((index_of(slot_after(head_ptr, k)) + 16'd1) & desc_mask));
+  end
+  a_fetch_index_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetching && occupied_now != 3'd0 |-> index_of(fetch_slot) ==
+      ((index_of(slot_after(head_ptr, int'(occupied_now) - 1)) + 16'd1) & desc_mask));
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(occupied_now) == consumed - completed + int'(desc_cons_inc) + int'(record_pending));
+  a_record_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_state != CPL_IDLE |-> !kill && dispatched_now != 3'd0 &&
+      state_of(head_ptr) inside {SLOT_DONE, SLOT_INVALID});
+  a_record_index_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_state != CPL_IDLE && cpl_state != CPL_BUILD |-> record_index == index_of(head_ptr));
+  a_record_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid == (cpl_state == CPL_REQ) && record_pending == (cpl_state == CPL_RESP));
+  a_abort_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort == (abort_state == ABORT_WAIT) && flush == (abort_state == ABORT_FLUSH));
+  a_abort_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_state inside {ABORT_DRAIN, ABORT_DONE} |-> fetch_state == FETCH_IDLE &&
+      dispatch_ptr == alloc_ptr && !job_start_valid);
+  a_abort_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_state == ABORT_DONE |-> occupied_now == 3'd0 && cpl_state == CPL_IDLE);
+  a_flush_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_state == ABORT_FLUSH |-> fetch_state inside {FETCH_IDLE, FETCH_REQ, FETCH_BEATS});
+  a_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kill |-> abort_state != ABORT_IDLE && cpl_state == CPL_IDLE && !cpl_event_valid);
 
   // Dispatch and requests name slots in the right state
   a_dispatch_ready :

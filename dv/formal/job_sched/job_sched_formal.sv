@@ -307,6 +307,207 @@ module job_sched_formal (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Invariants for the unbounded proof. Each relates registered state of the
+  // scheduler, its slots and this harness, so that k-induction closes. The
+  // bounded tasks leave them out, because they only slow the solver there.
+  // ---------------------------------------------------------------------------
+
+`ifdef SAFETY_ONLY
+
+  // Scheduler state
+  wire [2:0] fetch_state = u_sched.u_fetch.fetch_state_reg;
+  wire [1:0] alloc_ptr = u_sched.u_fetch.alloc_ptr_reg;
+  wire [1:0] fetch_slot = u_sched.u_fetch.fetch_slot_reg;
+  wire       cons_pending = u_sched.u_fetch.cons_inc_reg;
+  wire [4:0] check_stages = u_sched.u_fetch.u_desc_check.stage_valid_reg;
+  wire [2:0] fetch_beat = u_sched.u_fetch.beat_count_reg;
+  wire [1:0] head_ptr = u_sched.u_cpl.head_ptr_reg;
+  wire [2:0] cpl_state = u_sched.u_cpl.cpl_state_reg;
+  wire [15:0] record_index = u_sched.u_cpl.rec_index_reg;
+  wire [1:0] dispatch_ptr = u_sched.dispatch_ptr_reg;
+  wire [2:0] abort_state = u_sched.abort_state_reg;
+  wire       kill = u_sched.kill_reg;
+  wire [2:0] slot_state[0:2];
+  wire       slot_passed[0:2];
+  wire [15:0] slot_index[0:2];
+  assign slot_state[0]  = u_sched.gen_slot[0].u_slot.state_reg;
+  assign slot_state[1]  = u_sched.gen_slot[1].u_slot.state_reg;
+  assign slot_state[2]  = u_sched.gen_slot[2].u_slot.state_reg;
+  assign slot_passed[0] = u_sched.gen_slot[0].u_slot.passed_reg;
+  assign slot_passed[1] = u_sched.gen_slot[1].u_slot.passed_reg;
+  assign slot_passed[2] = u_sched.gen_slot[2].u_slot.passed_reg;
+  assign slot_index[0]  = u_sched.gen_slot[0].u_slot.index_reg;
+  assign slot_index[1]  = u_sched.gen_slot[1].u_slot.index_reg;
+  assign slot_index[2]  = u_sched.gen_slot[2].u_slot.index_reg;
+
+  localparam [2:0] SLOT_FREE = 3'd0;
+  localparam [2:0] SLOT_FETCH = 3'd1;
+  localparam [2:0] SLOT_READY = 3'd2;
+  localparam [2:0] SLOT_RUN = 3'd3;
+  localparam [2:0] SLOT_INVALID = 3'd4;
+  localparam [2:0] SLOT_DONE = 3'd5;
+  localparam [2:0] FETCH_IDLE = 3'd0;
+  localparam [2:0] FETCH_REQ = 3'd3;
+  localparam [2:0] FETCH_BEATS = 3'd4;
+  localparam [2:0] FETCH_CHECK = 3'd5;
+  localparam [2:0] CPL_IDLE = 3'd0;
+  localparam [2:0] CPL_BUILD = 3'd1;
+  localparam [2:0] CPL_REQ = 3'd4;
+  localparam [2:0] CPL_RESP = 3'd5;
+  localparam [2:0] ABORT_IDLE = 3'd0;
+  localparam [2:0] ABORT_WAIT = 3'd1;
+  localparam [2:0] ABORT_FLUSH = 3'd2;
+  localparam [2:0] ABORT_DRAIN = 3'd3;
+  localparam [2:0] ABORT_DONE = 3'd4;
+
+  // Ring distance from the head: held entries run from head_ptr up to alloc_ptr,
+  // and dispatched ones up to dispatch_ptr
+  function automatic [1:0] distance(input [1:0] from, input [1:0] to);
+    distance = (to >= from) ? to - from : to + 2'd3 - from;
+  endfunction
+  wire [1:0] held = distance(head_ptr, alloc_ptr);
+  wire [1:0] dispatched = distance(head_ptr, dispatch_ptr);
+  wire fetching = fetch_state != FETCH_IDLE && fetch_state != FETCH_CHECK;
+  // Number of the job at the head: a record in its response phase has been counted
+  wire [2:0] head_job = completed_reg - {2'd0, cpl_pending_reg};
+
+  // Slot i lies held and dispatched, held and waiting, or outside the held entries
+  function automatic slot_ok(input [1:0] i);
+    reg [1:0] position;
+    begin
+      position = distance(head_ptr, i);
+      if (position < dispatched)
+        slot_ok = slot_passed[i] &&
+                  (slot_state[i] == SLOT_RUN || slot_state[i] == SLOT_DONE ||
+                   slot_state[i] == SLOT_INVALID);
+      else if (position < held)
+        slot_ok = !slot_passed[i] &&
+                  (slot_state[i] == SLOT_READY || slot_state[i] == SLOT_INVALID ||
+                   (slot_state[i] == SLOT_FETCH && fetch_state == FETCH_CHECK &&
+                    fetch_slot == i));
+      else
+        slot_ok = slot_state[i] == SLOT_FREE ||
+                  (slot_state[i] == SLOT_FETCH && !slot_passed[i] && fetching && fetch_slot == i);
+    end
+  endfunction
+
+  // Held jobs and the job being fetched carry consecutive ring indices up to the last consumed
+  wire [2:0] first_held_job = consumed_reg + {2'd0, cons_pending} - {1'b0, held};
+  function automatic index_ok(input [1:0] i);
+    reg [1:0] position;
+    begin
+      position = distance(head_ptr, i);
+      index_ok = position > held || (position == held && !fetching) ||
+                 slot_index[i] == {13'd0, first_held_job + {1'd0, position}};
+    end
+  endfunction
+
+  // Runs held by the environment are the running slots, oldest first
+  wire [1:0] run_first = run_slot_reg[0];
+  wire [1:0] run_second = run_slot_reg[1];
+  function automatic running_ok(input [1:0] i);
+    begin
+      if (run_count_reg == 2'd0) running_ok = slot_state[i] != SLOT_RUN;
+      else if (run_count_reg == 2'd1)
+        running_ok = (slot_state[i] == SLOT_RUN) == (run_first == i);
+      else running_ok = (slot_state[i] == SLOT_RUN) == (run_first == i || run_second == i);
+    end
+  endfunction
+
+  wire run_order_ok = (run_count_reg == 2'd0 || run_first != 2'd3) &&
+                      (run_count_reg <= 2'd1 ||
+                       (run_second != 2'd3 &&
+                        distance(head_ptr, run_first) < distance(head_ptr, run_second)));
+
+  // Encodings in range
+  a_fetch_state_range : assert property (@(posedge clk) init_reg || fetch_state <= FETCH_CHECK);
+  a_cpl_state_range : assert property (@(posedge clk) init_reg || cpl_state <= CPL_RESP);
+  a_abort_state_range : assert property (@(posedge clk) init_reg || abort_state <= 3'd5);
+  a_pointer_range : assert property (@(posedge clk)
+      init_reg || (alloc_ptr != 2'd3 && head_ptr != 2'd3 && dispatch_ptr != 2'd3 &&
+                   (fetch_state == FETCH_IDLE || fetch_slot != 2'd3)));
+  a_slot_range : assert property (@(posedge clk)
+      init_reg || (slot_state[0] <= SLOT_DONE && slot_state[1] <= SLOT_DONE && slot_state[2] <= SLOT_DONE));
+
+  // Fetch: the slot being fetched sits at alloc_ptr until its last beat, then just behind it
+  a_fetch_slot_at_alloc : assert property (@(posedge clk)
+      init_reg || !fetching || (fetch_slot == alloc_ptr && slot_state[fetch_slot] == SLOT_FETCH));
+  a_check_slot_behind_alloc : assert property (@(posedge clk)
+      init_reg || fetch_state != FETCH_CHECK ||
+      (alloc_ptr == (fetch_slot == 2'd2 ? 2'd0 : fetch_slot + 2'd1) &&
+       slot_state[fetch_slot] == SLOT_FETCH));
+  a_check_stages : assert property (@(posedge clk)
+      init_reg || ((fetch_state == FETCH_CHECK) == (check_stages != 5'd0) &&
+                   (check_stages & (check_stages - 5'd1)) == 5'd0 &&
+                   cons_pending == check_stages[0]));
+  a_request_state : assert property (@(posedge clk)
+      init_reg || u_sched.u_fetch.desc_req_valid_reg == (fetch_state == FETCH_REQ));
+
+  // Held, dispatched and free slots
+  a_held_at_most_two : assert property (@(posedge clk) init_reg || held != 2'd3);
+  a_dispatched_held : assert property (@(posedge clk) init_reg || dispatched <= held);
+  a_slot_0 : assert property (@(posedge clk) init_reg || slot_ok(2'd0));
+  a_slot_1 : assert property (@(posedge clk) init_reg || slot_ok(2'd1));
+  a_slot_2 : assert property (@(posedge clk) init_reg || slot_ok(2'd2));
+  a_dispatch_ready : assert property (@(posedge clk)
+      init_reg || !u_sched.job_start_valid_reg ||
+      (dispatched < held && slot_state[dispatch_ptr] == SLOT_READY));
+
+  // Ring indices: held jobs number consecutively from the head, which holds the next record
+  a_cons_count : assert property (@(posedge clk) init_reg || desc_cons_reg == {13'd0, consumed_reg});
+  a_cons_left : assert property (@(posedge clk)
+      init_reg || (consumed_reg + {2'd0, cons_pending} + {2'd0, fetching} <= JOBS));
+  a_held_consumed : assert property (@(posedge clk)
+      init_reg || {1'b0, held} <= consumed_reg + {2'd0, cons_pending});
+  a_held_count : assert property (@(posedge clk) init_reg || killed_reg || first_held_job == head_job);
+  a_index_0 : assert property (@(posedge clk) init_reg || index_ok(2'd0));
+  a_index_1 : assert property (@(posedge clk) init_reg || index_ok(2'd1));
+  a_index_2 : assert property (@(posedge clk) init_reg || index_ok(2'd2));
+
+  // Records: the head is finished and stays put while its record is built and written
+  a_record_head : assert property (@(posedge clk)
+      init_reg || cpl_state == CPL_IDLE ||
+      (!kill && dispatched != 2'd0 &&
+       (slot_state[head_ptr] == SLOT_DONE || slot_state[head_ptr] == SLOT_INVALID)));
+  a_record_index_held : assert property (@(posedge clk)
+      init_reg || cpl_state == CPL_IDLE || cpl_state == CPL_BUILD ||
+      record_index == slot_index[head_ptr]);
+  a_record_valid : assert property (@(posedge clk)
+      init_reg || (u_sched.u_cpl.cpl_valid_reg == (cpl_state == CPL_REQ) &&
+                   cpl_pending_reg == (cpl_state == CPL_RESP)));
+
+  // Abort: the level and pulse follow the state, and a failed record write stops every record
+  a_abort_level : assert property (@(posedge clk)
+      init_reg || (u_sched.abort_reg == (abort_state == ABORT_WAIT) &&
+                   u_sched.flush_reg == (abort_state == ABORT_FLUSH)));
+  a_abort_fetch : assert property (@(posedge clk)
+      init_reg || !(abort_state == ABORT_DRAIN || abort_state == ABORT_DONE) ||
+      (fetch_state == FETCH_IDLE && dispatch_ptr == alloc_ptr && !u_sched.job_start_valid_reg &&
+       run_count_reg == 2'd0));
+  a_abort_done : assert property (@(posedge clk)
+      init_reg || abort_state != ABORT_DONE || (held == 2'd0 && cpl_state == CPL_IDLE));
+  a_flush_fetch : assert property (@(posedge clk)
+      init_reg || abort_state != ABORT_FLUSH || fetch_state == FETCH_IDLE ||
+      fetch_state == FETCH_REQ || fetch_state == FETCH_BEATS);
+  a_kill : assert property (@(posedge clk)
+      init_reg || !kill || (killed_reg && abort_state != ABORT_IDLE && cpl_state == CPL_IDLE &&
+                            !u_sched.u_cpl.event_valid_reg));
+  a_killed : assert property (@(posedge clk)
+      init_reg || !killed_reg || (completed_reg == consumed_reg &&
+      (kill || (abort_state == ABORT_IDLE && held == 2'd0 && fetch_state == FETCH_IDLE &&
+                cpl_state == CPL_IDLE && !u_sched.u_cpl.event_valid_reg))));
+
+  // Environment: beats follow the fetch, and runs are the running slots in order
+  a_beats_follow : assert property (@(posedge clk)
+      init_reg || !desc_pending_reg || (fetch_state == FETCH_BEATS && desc_beat_reg == fetch_beat));
+  a_run_count : assert property (@(posedge clk) init_reg || run_count_reg <= 2'd2);
+  a_running_0 : assert property (@(posedge clk) init_reg || running_ok(2'd0));
+  a_running_1 : assert property (@(posedge clk) init_reg || running_ok(2'd1));
+  a_running_2 : assert property (@(posedge clk) init_reg || running_ok(2'd2));
+  a_run_order : assert property (@(posedge clk) init_reg || run_order_ok);
+`endif
+
   // Reachability of the paths the proof is about
   always @(posedge clk) begin
     if (rst_n && !init_reg) begin
