@@ -1,23 +1,38 @@
+# The order and proof tasks let every unit answer at any time; the others answer
+# at once. Job 33 is direct at 2 layers, 1 PRB and one data symbol. The unbounded
+# proof does not close (see the known failures).
 [tasks]
 order
+proof
 bound
+pair
+pair_reach
 reach
 
 [options]
 order: mode bmc
 order: depth 20
+proof: mode prove
 bound: mode bmc
 bound: depth 42
+pair: mode bmc
+pair: depth 34
+pair_reach: mode cover
+pair_reach: depth 27
 reach: mode cover
 reach: depth 40
 
 [engines]
-smtbmc yices
+proof: abc pdr
+~proof: smtbmc yices
 
 [script]
-order: read_slang -I . -G BOUND=0 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
-reach: read_slang -I . -G EAGER=1 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
-bound: read_slang -I . -G BOUND=40 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+order: read_slang -I . -G BOUND=0 -G JOBS=1 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+proof: read_slang -I . -G BOUND=0 -G JOBS=2 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+bound: read_slang -I . -G BOUND=40 -G JOBS=1 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+pair: read_slang -I . -G BOUND=32 -G JOBS=2 -G FIXED_JOB=33 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+pair_reach: read_slang -I . -G EAGER=1 -G JOBS=2 -G FIXED_JOB=33 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
+reach: read_slang -I . -G EAGER=1 -G JOBS=1 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
 hierarchy -top array_seq_formal
 flatten
 opt_clean -purge
@@ -26,6 +41,10 @@ opt -full
 techmap -map desc_select.v
 opt -full
 opt_clean -purge
+proof: memory_map -formal
+proof: techmap
+proof: opt -fast
+proof: setundef -anyseq
 stat
 
 [files]

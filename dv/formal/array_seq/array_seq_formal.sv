@@ -5,7 +5,12 @@
 module array_seq_formal #(
     parameter SB_DEPTH = 64,
     parameter BOUND = 0,
-    parameter EAGER = 0
+    parameter EAGER = 0,
+    parameter JOBS = 2,
+    // Fields of every job as in next_job_in, or free when negative
+    parameter integer FIXED_JOB = -1,
+    // Read errors allowed
+    parameter FAILS = 1
 ) (
     input logic clk,
 
@@ -24,10 +29,12 @@ module array_seq_formal #(
     input logic        drain_in,
     input logic        item_ready_in,
     input logic        group_ready_in,
-    input logic        fail_in,
+    input logic        start_in,
+    input logic [ 1:0] fail_in,
     input logic [ 5:0] shift_in,
     input logic [ 3:0] exp_in,
     input logic [12:0] job_in,
+    input logic [12:0] next_job_in,
 
     // Quiet levels of the result producers, free because abort is never raised here
     input logic array_quiet_in,
@@ -40,32 +47,20 @@ module array_seq_formal #(
   always @(posedge clk) initial_step <= 1'b0;
   wire rst_n = !initial_step;
 
-  // Job fields taken from a free input in the reset cycle and held after it. Registers
+  // Job fields taken from free inputs in the reset cycle and held after it. Registers
   // that only keep their first value would stand in for anyconst, but the optimizer
-  // folds such registers to constants.
-  logic       prbs_two;
-  logic [2:0] mask_low;
-  logic       est_two;
-  logic [2:0] cfg_bits;
-  logic       layers_two;
-  logic       block_two;
-  logic       iterative;
-  logic       iters_two;
-  logic       interp;
-
-  // Keep the completion bound to one PRB and two data symbols, which keeps its run
-  // inside the CI time limit
+  // folds such registers to constants. The completion bound takes one PRB and at most
+  // two data symbols, which keeps its run inside the CI time limit.
+  logic [12:0] drawn[0:1];
+  logic [12:0] fields[0:1];
   always @(posedge clk) begin
     if (initial_step) begin
-      {interp, iters_two, iterative, block_two, prbs_two, mask_low, est_two, cfg_bits,
-       layers_two} <= job_in;
-      if (BOUND != 0) begin
-        block_two   <= 1'b0;
-        prbs_two    <= 1'b0;
-        mask_low[2] <= 1'b0;
-      end
+      drawn[0] <= BOUND != 0 ? (job_in & ~13'h380) : job_in;
+      drawn[1] <= BOUND != 0 ? (next_job_in & ~13'h380) : next_job_in;
     end
   end
+  assign fields[0] = FIXED_JOB < 0 ? drawn[0] : FIXED_JOB[12:0];
+  assign fields[1] = JOBS < 2 ? 13'd0 : FIXED_JOB < 0 ? drawn[1] : FIXED_JOB[12:0];
 
   // Environment timing: free, or immediate for the completion bound and the covers
   localparam NOW = (BOUND != 0) || (EAGER != 0);
@@ -83,41 +78,60 @@ module array_seq_formal #(
   wire drain_go = NOW || drain_in;
   wire item_go = NOW || item_ready_in;
   wire group_go = NOW || group_ready_in;
+  wire start_go = NOW || start_in;
 
-  // One job in slot 0: direct or iterative (ITERS 1 or 2), 8 antennas, 1 or 2 layers,
-  // 1 or 2 PRBs in blocks of 1 or 2 PRBs, up to three data symbols, held on one or two
-  // estimates or interpolated between two
-  wire [2:0] mask = (mask_low == 3'd0) ? 3'd1 : mask_low;
-  wire [1:0] est_count = (est_two || interp) ? 2'd2 : 2'd1;
-  wire [1:0] prb_count = prbs_two ? 2'd2 : 2'd1;
-  wire [1:0] data_symbols = {1'b0, mask[0]} + {1'b0, mask[1]} + {1'b0, mask[2]};
-  wire [3:0] group_count = prbs_two ? {1'b0, data_symbols, 1'b0} : {2'd0, data_symbols};
-  wire [2:0] iters = iters_two ? 3'd2 : 3'd1;
-  logic [15:0] symbol_cfg[0:2];
-  logic [`VMD_DESC_W-1:0] desc;
+  // Each job in its own slot: direct or iterative (ITERS 1 or 2), 8 antennas, 1 or 2
+  // layers, 1 or 2 PRBs in blocks of 1 or 2 PRBs, up to three data symbols, held on one
+  // or two estimates or interpolated between two
+  logic                   interp[0:1];
+  logic                   iters_two[0:1];
+  logic                   iterative[0:1];
+  logic                   block_two[0:1];
+  logic                   prbs_two[0:1];
+  logic [2:0]             mask_low[0:1];
+  logic                   est_two[0:1];
+  logic [2:0]             cfg_bits[0:1];
+  logic                   layers_two[0:1];
+  logic [2:0]             mask[0:1];
+  logic [1:0]             prb_count[0:1];
+  logic [1:0]             data_symbols[0:1];
+  logic [3:0]             group_count[0:1];
+  logic [2:0]             iters[0:1];
+  logic [`VMD_DESC_W-1:0] desc[0:1];
   always @(*) begin
-    for (int s = 0; s < 3; s++) begin
-      if (interp) symbol_cfg[s] = cfg_bits[s] ? `VMD_INTERP_ONE : (est_two ? 16'd16384 : 16'd0);
-      else symbol_cfg[s] = {15'd0, est_two & cfg_bits[s]};
+    for (int j = 0; j < 2; j++) begin
+      {interp[j], iters_two[j], iterative[j], block_two[j], prbs_two[j], mask_low[j], est_two[j],
+       cfg_bits[j], layers_two[j]} = fields[j];
+      mask[j] = (mask_low[j] == 3'd0) ? 3'd1 : mask_low[j];
+      prb_count[j] = prbs_two[j] ? 2'd2 : 2'd1;
+      data_symbols[j] = {1'b0, mask[j][0]} + {1'b0, mask[j][1]} + {1'b0, mask[j][2]};
+      group_count[j] = prbs_two[j] ? {1'b0, data_symbols[j], 1'b0} : {2'd0, data_symbols[j]};
+      iters[j] = iters_two[j] ? 3'd2 : 3'd1;
+      desc[j] = '0;
+      desc[j][`VMD_D_TAG] = 32'h5 + j;
+      desc[j][`VMD_D_MODE] = iterative[j] ? `VMD_MODE_ITERATIVE : `VMD_MODE_DIRECT;
+      desc[j][`VMD_D_ITERS] = iters[j];
+      desc[j][`VMD_D_BLOCK] = block_two[j] ? `VMD_BLOCK_2PRB : `VMD_BLOCK_1PRB;
+      desc[j][`VMD_D_TIME_MODE] = interp[j] ? `VMD_TIME_INTERP : `VMD_TIME_HOLD;
+      desc[j][`VMD_D_EST_COUNT] = (est_two[j] || interp[j]) ? 3'd2 : 3'd1;
+      desc[j][`VMD_D_ANTENNAS] = 8'd8;
+      desc[j][`VMD_D_LAYERS] = layers_two[j] ? 8'd2 : 8'd1;
+      desc[j][`VMD_D_PRB_COUNT] = {7'd0, prb_count[j]};
+      desc[j][`VMD_D_SYMBOL_MASK] = {11'd0, mask[j]};
+      desc[j][`VMD_D_SYMBOL_STRIDE] = 32'd4096;
+      for (int s = 0; s < 3; s++) begin
+        if (interp[j])
+          desc[j][`VMD_D_SYMBOL_CFG_LSB+16*s+:16] =
+              cfg_bits[j][s] ? `VMD_INTERP_ONE : (est_two[j] ? 16'd16384 : 16'd0);
+        else desc[j][`VMD_D_SYMBOL_CFG_LSB+16*s+:16] = {15'd0, est_two[j] & cfg_bits[j][s]};
+      end
     end
-    desc = '0;
-    desc[`VMD_D_TAG] = 32'h5;
-    desc[`VMD_D_MODE] = iterative ? `VMD_MODE_ITERATIVE : `VMD_MODE_DIRECT;
-    desc[`VMD_D_ITERS] = iters;
-    desc[`VMD_D_BLOCK] = block_two ? `VMD_BLOCK_2PRB : `VMD_BLOCK_1PRB;
-    desc[`VMD_D_TIME_MODE] = interp ? `VMD_TIME_INTERP : `VMD_TIME_HOLD;
-    desc[`VMD_D_EST_COUNT] = {1'b0, est_count};
-    desc[`VMD_D_ANTENNAS] = 8'd8;
-    desc[`VMD_D_LAYERS] = layers_two ? 8'd2 : 8'd1;
-    desc[`VMD_D_PRB_COUNT] = {7'd0, prb_count};
-    desc[`VMD_D_SYMBOL_MASK] = {11'd0, mask};
-    desc[`VMD_D_SYMBOL_STRIDE] = 32'd4096;
-    desc[`VMD_D_SYMBOL_CFG_LSB+:16] = symbol_cfg[0];
-    desc[`VMD_D_SYMBOL_CFG_LSB+16+:16] = symbol_cfg[1];
-    desc[`VMD_D_SYMBOL_CFG_LSB+32+:16] = symbol_cfg[2];
   end
 
   // DUT
+  logic [1:0] start_slot;
+  logic [1:0] job_taken;
+  logic [1:0] failed;
   logic job_start_valid, job_start_ready, fetch_hint, seq_quiet;
   logic [`VMD_SLOTS-1:0] job_fail;
   logic chan_req_valid, data_req_valid;
@@ -158,10 +172,10 @@ module array_seq_formal #(
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .job_desc           ({2 * `VMD_DESC_W'(0), desc}),
+      .job_desc           ({`VMD_DESC_W'(0), desc[1], desc[0]}),
       .job_start_valid    (job_start_valid),
       .job_start_ready    (job_start_ready),
-      .job_start_slot     (2'd0),
+      .job_start_slot     (start_slot),
       .job_fail           (job_fail),
       .fetch_hint         (fetch_hint),
       .abort              (1'b0),
@@ -244,41 +258,44 @@ module array_seq_formal #(
       .grp_pivot          (grp_pivot)
   );
 
-  // Scheduler: one job, failed at any time after its start by a read error
-  logic job_taken;
-  logic failed;
+  // Scheduler: the jobs in slot order, each failed at any time after its start by a
+  // read error
   always @(posedge clk) begin
     if (!rst_n) begin
-      job_taken <= 1'b0;
-      failed <= 1'b0;
+      start_slot <= 2'd0;
+      job_taken <= 2'b00;
+      failed <= 2'b00;
     end else begin
-      if (job_start_valid && job_start_ready) job_taken <= 1'b1;
-      if (job_taken && fail_in) failed <= 1'b1;
+      if (job_start_valid && job_start_ready) begin
+        job_taken[start_slot[0]] <= 1'b1;
+        start_slot <= start_slot + 2'd1;
+      end
+      if (FAILS != 0) failed <= failed | (job_taken & fail_in);
     end
   end
-  assign job_start_valid = rst_n && !job_taken;
-  assign job_fail = {2'b00, failed};
+  assign job_start_valid = rst_n && start_slot < JOBS && (start_slot == 2'd0 || start_go);
+  assign job_fail = {1'b0, failed};
 
   // Read engine and sample buffer: six beats per group, delivered in order
   wire        pass_fire = pass_valid && pass_ready;
   wire        sample_pass = pass_type == `VMD_PASS_RE || pass_type == `VMD_PASS_MF;
-  logic [5:0] beats_owed;
-  logic [5:0] beats_held;
-  logic [5:0] pops_owed;
+  logic [6:0] beats_owed;
+  logic [6:0] beats_held;
+  logic [6:0] pops_owed;
   logic [1:0] blocks_owed;
   wire deliver = deliver_go && beats_owed != 0;
   always @(posedge clk) begin
     if (!rst_n) begin
-      beats_owed <= 6'd0;
-      beats_held <= 6'd0;
-      pops_owed <= 6'd0;
+      beats_owed <= 7'd0;
+      beats_held <= 7'd0;
+      pops_owed <= 7'd0;
     end else begin
-      beats_owed <= beats_owed + ((data_req_valid && data_go) ? 6'd6 : 6'd0) - (deliver ? 6'd1 : 6'd0);
-      beats_held <= beats_held + (deliver ? 6'd1 : 6'd0) - (sb_rd_en ? 6'd1 : 6'd0);
-      pops_owed <= pops_owed + ((pass_fire && sample_pass) ? 6'd6 : 6'd0) - (sb_rd_en ? 6'd1 : 6'd0);
+      beats_owed <= beats_owed + ((data_req_valid && data_go) ? 7'd6 : 7'd0) - (deliver ? 7'd1 : 7'd0);
+      beats_held <= beats_held + (deliver ? 7'd1 : 7'd0) - (sb_rd_en ? 7'd1 : 7'd0);
+      pops_owed <= pops_owed + ((pass_fire && sample_pass) ? 7'd6 : 7'd0) - (sb_rd_en ? 7'd1 : 7'd0);
     end
   end
-  assign sb_count = {1'b0, beats_held};
+  assign sb_count = beats_held;
   assign sb_rd_en = rst_n && pops_owed != 0 && pop_go;
 
   // Conditioner: blocks arrive in request order into alternating slots
@@ -325,7 +342,9 @@ module array_seq_formal #(
   logic [2:0] ctx_iters[0:`VMD_ITER_CTX-1];
   wire        group_fire = it_group_valid && it_group_ready;
   wire        iter_fire = pass_fire && pass_type == `VMD_PASS_ITER;
-  wire        final_fire = iter_fire && ctx_iters[pass_ctx] == iters;
+  wire        pass_job = pass_slot[0];
+  wire [2:0]  pass_iters = iters[pass_job];
+  wire        final_fire = iter_fire && ctx_iters[pass_ctx] == pass_iters;
 
   // Array: passes finish in order, each with its type, context and final flag
   logic [2:0] flight_type[0:3];
@@ -424,102 +443,126 @@ module array_seq_formal #(
   end
   assign grp_ready = grp_go && held_groups != 2'd2;
 
-  // Expected walk: block-major, then data symbols in order, then the PRBs of the block
+  // Expected walk of the current job, the one whose groups are being reserved:
+  // block-major, then data symbols in order, then the PRBs of the block. Its end
+  // marker moves the walk on to the next job.
+  logic [1:0] job;
   logic [1:0] expect_prb;
   logic [1:0] expect_symbol;
-  logic [3:0] groups_seen;
-  logic [3:0] sample_passes;
-  logic [3:0] final_passes;
-  logic       job_ended;
+  logic [3:0] groups_seen[0:1];
+  logic [3:0] sample_passes[0:1];
+  logic [3:0] final_passes[0:1];
+  logic [1:0] job_ended;
   logic [9:0] cycle;
   wire        grp_fire = grp_valid && grp_ready;
+  wire        cur = job[0];
+  wire [3:0]  cur_groups = groups_seen[cur];
+  wire [3:0]  cur_samples = sample_passes[cur];
+  wire [3:0]  pass_groups = groups_seen[pass_job];
+  wire [3:0]  pass_samples = sample_passes[pass_job];
+  wire [3:0]  pass_finals = final_passes[pass_job];
   always @(posedge clk) begin
     if (!rst_n) begin
+      job <= 2'd0;
       expect_prb <= 2'd0;
       expect_symbol <= 2'd0;
-      groups_seen <= 4'd0;
-      sample_passes <= 4'd0;
-      final_passes <= 4'd0;
-      job_ended <= 1'b0;
+      for (int j = 0; j < 2; j++) begin
+        groups_seen[j] <= 4'd0;
+        sample_passes[j] <= 4'd0;
+        final_passes[j] <= 4'd0;
+      end
+      job_ended <= 2'b00;
       cycle <= 10'd0;
     end else begin
       if (cycle != 10'h3FF) cycle <= cycle + 10'd1;
       if (grp_fire && !grp_job_end) begin
-        groups_seen <= groups_seen + 4'd1;
-        if (block_two) begin
-          if (expect_prb + 2'd1 == prb_count) begin
+        groups_seen[cur] <= cur_groups + 4'd1;
+        if (block_two[cur]) begin
+          if (expect_prb + 2'd1 == prb_count[cur]) begin
             expect_prb <= 2'd0;
             expect_symbol <= expect_symbol + 2'd1;
           end else begin
             expect_prb <= expect_prb + 2'd1;
           end
-        end else if (expect_symbol + 2'd1 == data_symbols) begin
+        end else if (expect_symbol + 2'd1 == data_symbols[cur]) begin
           expect_symbol <= 2'd0;
           expect_prb <= expect_prb + 2'd1;
         end else begin
           expect_symbol <= expect_symbol + 2'd1;
         end
       end
-      if (pass_fire && sample_pass) sample_passes <= sample_passes + 4'd1;
-      if (final_fire) final_passes <= final_passes + 4'd1;
-      if (grp_fire && grp_job_end) job_ended <= 1'b1;
+      if (pass_fire && sample_pass) sample_passes[pass_job] <= pass_samples + 4'd1;
+      if (final_fire) final_passes[pass_job] <= pass_finals + 4'd1;
+      if (grp_fire && grp_job_end) begin
+        job_ended[cur] <= 1'b1;
+        job <= job + 2'd1;
+        expect_prb <= 2'd0;
+        expect_symbol <= 2'd0;
+      end
     end
   end
 
-  // No RE is lost or duplicated: every group is the next one of the walk, once, and
-  // takes one RE pass, or one MF pass and ITERS + 1 ITER passes
+  // No RE is lost or duplicated: every group is the next one of its job's walk, once,
+  // and takes one RE pass, or one MF pass and ITERS + 1 ITER passes
   always @(posedge clk) begin
     if (rst_n && grp_fire && !grp_job_end) begin
       a_group_order : assert (grp_prb_index == {7'd0, expect_prb} &&
                               grp_symbol_index == {2'd0, expect_symbol});
-      a_group_in_job : assert (groups_seen < group_count && !job_ended);
-      a_group_slot : assert (grp_slot == 2'd0);
-      a_group_kept : assert (failed || !grp_drop);
+      a_group_in_job : assert (job < JOBS && cur_groups < group_count[cur]);
+      a_group_slot : assert (grp_slot == job);
+      a_group_kept : assert (failed[cur] || !grp_drop);
     end
     if (rst_n && grp_fire && grp_job_end) begin
-      a_job_complete : assert (failed || (groups_seen == group_count && !job_ended));
-      a_job_once : assert (!job_ended);
+      a_job_complete : assert (failed[cur] || cur_groups == group_count[cur]);
+      a_job_once : assert (job < JOBS && !job_ended[cur]);
       // The marker enters the estimate FIFO behind every group command of its job, so it
       // need not wait for their estimates, only for the job's last RE pass
-      a_marker_after_passes : assert (failed || iterative || sample_passes == groups_seen);
+      a_marker_after_passes : assert (failed[cur] || iterative[cur] || cur_samples == cur_groups);
     end
     if (rst_n && pass_fire) begin
+      a_pass_job : assert (pass_slot < JOBS && job_taken[pass_job]);
       // A failed iterative job drains the samples of its dropped groups with RE passes
-      a_pass_kind : assert (iterative ? (failed || (pass_type != `VMD_PASS_RE && pass_type != `VMD_PASS_FILTER)) :
+      a_pass_kind : assert (iterative[pass_job] ?
+                            (failed[pass_job] || (pass_type != `VMD_PASS_RE && pass_type != `VMD_PASS_FILTER)) :
                             (pass_type != `VMD_PASS_MF && pass_type != `VMD_PASS_ITER && !pass_iter));
     end
     if (rst_n && pass_fire && pass_type == `VMD_PASS_RE) begin
-      a_pass_reserved : assert (sample_passes < groups_seen);
+      a_pass_reserved : assert (pass_samples < pass_groups);
     end
     if (rst_n && pass_fire && pass_type == `VMD_PASS_MF) begin
       a_mf_context : assert (ctx_busy[pass_ctx] && ctx_iters[pass_ctx] == 3'd0 &&
-                             sample_passes < group_count);
+                             pass_samples < group_count[pass_job]);
     end
     if (rst_n && iter_fire) begin
-      a_iter_ready : assert (ctx_busy[pass_ctx] && x_ready[pass_ctx] && ctx_iters[pass_ctx] <= iters);
+      a_iter_ready : assert (ctx_busy[pass_ctx] && x_ready[pass_ctx] && ctx_iters[pass_ctx] <= pass_iters);
     end
     if (rst_n && final_fire) begin
-      a_final_reserved : assert (final_passes < groups_seen);
+      a_final_reserved : assert (pass_finals < pass_groups);
     end
     if (rst_n && sb_rd_en) begin
-      a_pop_held : assert (beats_held != 6'd0);
+      a_pop_held : assert (beats_held != 7'd0);
     end
     if (rst_n && BOUND != 0 && cycle == BOUND[9:0]) begin
-      a_job_bound : assert (job_ended && flight_count == 3'd0 && !iter_busy);
-      a_passes_bound : assert (failed || (iterative ? final_passes : sample_passes) == group_count);
+      a_job_bound : assert (job == JOBS && flight_count == 3'd0 && !iter_busy);
+      a_passes_bound : assert ((failed[0] || (iterative[0] ? final_passes[0] : sample_passes[0]) == group_count[0]) &&
+                               (JOBS < 2 || failed[1] ||
+                                (iterative[1] ? final_passes[1] : sample_passes[1]) == group_count[1]));
     end
   end
 
-  // Reachability of each job kind's end
+  // Reachability of each job kind's end with one job, and of the second job's end with two
   always @(posedge clk) begin
-    if (rst_n && grp_fire && grp_job_end) begin
-      c_direct_end : cover (!iterative && !interp && !failed);
-      c_iterative_end : cover (iterative && !failed && groups_seen == 4'd2);
-      c_iters_two_end : cover (iterative && iters_two && !failed);
-      c_interp_end : cover (interp && !failed && groups_seen == 4'd2);
-      c_iterative_interp_end : cover (iterative && interp && !failed);
-      c_failed_end : cover (failed && groups_seen != group_count);
-      c_iterative_failed_end : cover (iterative && failed);
+    if (rst_n && grp_fire && grp_job_end && JOBS == 1) begin
+      c_direct_end : cover (!iterative[cur] && !interp[cur] && !failed[cur]);
+      c_iterative_end : cover (iterative[cur] && !failed[cur] && cur_groups == 4'd2);
+      c_iters_two_end : cover (iterative[cur] && iters_two[cur] && !failed[cur]);
+      c_interp_end : cover (interp[cur] && !failed[cur] && cur_groups == 4'd2);
+      c_iterative_interp_end : cover (iterative[cur] && interp[cur] && !failed[cur]);
+      c_failed_end : cover (failed[cur] && cur_groups != group_count[cur]);
+      c_iterative_failed_end : cover (iterative[cur] && failed[cur]);
+    end
+    if (rst_n && grp_fire && grp_job_end && JOBS == 2) begin
+      c_second_end : cover (job == 2'd1 && failed == 2'b00);
     end
   end
 

@@ -11,11 +11,15 @@ sys.path.insert(0, os.path.dirname(HERE))
 import sby_task  # noqa: E402
 
 # Wall-clock limit of each task in seconds; expiry fails the test
-LIMITS = {"order": 1500, "bound": 1700, "reach": 1500}
+LIMITS = {"order": 1500, "bound": 1700, "reach": 1500, "pair_reach": 1500, "pair": 1500,
+          "proof": 3000}
 CLAIMS = {
     "order": "no assertion fails within {depth} cycles",
     "bound": "no assertion fails within {depth} cycles, and the job ends within 40",
     "reach": "every cover reached within {depth} cycles",
+    "pair_reach": "the second job ends within {depth} cycles",
+    "pair": "no assertion fails within {depth} cycles, and both jobs end within 32",
+    "proof": "no assertion fails in any reachable state",
 }
 
 
