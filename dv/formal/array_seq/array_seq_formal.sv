@@ -342,7 +342,8 @@ module array_seq_formal #(
   logic [2:0] ctx_iters[0:`VMD_ITER_CTX-1];
   wire        group_fire = it_group_valid && it_group_ready;
   wire        iter_fire = pass_fire && pass_type == `VMD_PASS_ITER;
-  wire        pass_job = pass_slot[0];
+  // Job of a pass by its slot, constant with one job to keep the one-job tasks small
+  wire        pass_job = JOBS > 1 ? pass_slot[0] : 1'b0;
   wire [2:0]  pass_iters = iters[pass_job];
   wire        final_fire = iter_fire && ctx_iters[pass_ctx] == pass_iters;
 
@@ -455,7 +456,7 @@ module array_seq_formal #(
   logic [1:0] job_ended;
   logic [9:0] cycle;
   wire        grp_fire = grp_valid && grp_ready;
-  wire        cur = job[0];
+  wire        cur = JOBS > 1 ? job[0] : 1'b0;
   wire [3:0]  cur_groups = groups_seen[cur];
   wire [3:0]  cur_samples = sample_passes[cur];
   wire [3:0]  pass_groups = groups_seen[pass_job];
