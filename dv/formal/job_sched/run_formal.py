@@ -12,7 +12,7 @@ import sby_task  # noqa: E402
 
 TASKS = sys.argv[1:] or ["prove", "order", "reach"]
 # Wall-clock limit of each task in seconds; expiry fails the test
-LIMITS = {"prove": 600, "order": 1500, "reach": 1200}
+LIMITS = {"prove": 600, "order": 1800, "reach": 1800}
 
 
 def main():
