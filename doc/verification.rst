@@ -659,75 +659,115 @@ The proofs run with SymbiYosys from ``dv/formal``. Each runner starts one
 task under a wall-clock limit, kills the solvers when the limit expires
 and fails the test, so an undecided proof never passes. A bounded task
 shows that no assertion fails within its depth, counted in clock cycles
-from reset. Yosys through ``read_slang`` proves only immediate and
-single-expression clocked assertions, so the harnesses keep their history
-in registers. The concurrent forms of the same rules run in Verilator in
-the unit checkers named below, in every unit and top-level test.
+from reset. An unbounded task proves its assertions in every reachable
+state, by k-induction of the stated length or by abc pdr. Yosys through
+``read_slang`` proves only immediate and single-expression clocked
+assertions, so the harnesses keep their history in registers. The
+concurrent forms of the same rules run in Verilator in the unit checkers
+named below, in every unit and top-level test.
 
-========================== ===================== ====== ======== ===========================================
-Test                       Task                  Depth  Limit s  Shows
-========================== ===================== ====== ======== ===========================================
-array_seq_formal_order     BMC, yices            20     1500     One job, free timing: every group is the
-                                                                 next of the walk, once, and is dropped only
-                                                                 after ``job_fail``; each group takes one RE
-                                                                 pass, or one MF and ITERS + 1 ITER passes
-                                                                 with ``iter_x_ready`` high; the end marker
-                                                                 follows every group command of its job and,
-                                                                 in a direct job, its last RE pass
-array_seq_formal_bound     BMC, yices            42     1700     The same with every unit answering at once,
-                                                                 and the job ends, with no pass in flight and
-                                                                 no group context busy, within 40 cycles
-array_seq_formal_reach     cover, yices          40     1500     Direct, iterative (ITERS 1 and 2),
-                                                                 interpolated and failed jobs each reach
-                                                                 their end marker
-job_sched_order            BMC, bitwuzla         90     1500     Two jobs: every record names the next
-                                                                 consumed ring entry, once; a failed record
-                                                                 write resolves the jobs in flight; every
-                                                                 consumed job gets its record within 64
-                                                                 cycles of progress, 40 without an abort
-job_sched_reach            cover, bitwuzla       64     1200     Two completions, abort, fatal halt, drain
-                                                                 after a failed record write
-job_sched_proof (long)     unbounded, abc pdr           3000     The record order and exactly-once rules
-rd_engine_formal_bound     unbounded, abc pdr           900      Beats in flight at most MAX_OUTSTANDING x
-                                                                 BURST_BEATS, bursts at most twice
-                                                                 MAX_OUTSTANDING
-rd_engine_formal_control   BMC, abc bmc3         16     900      Beats delivered once, in order, with their
-                                                                 slot and last flags, every beat at quiet
-rd_engine_formal_data      BMC, abc bmc3         11     900      The tracked byte and its error flag in
-                                                                 place, bytes past the end zero
-rd_engine_formal_reach     cover, yices          16     900      The checked situations are reached
-========================== ===================== ====== ======== ===========================================
+CPU is the time that SymbiYosys reports for the task's solvers
+(``Elapsed process time``) in runs of ``python3 dv/run_tests.py formal``
+on this branch, two tasks at a time, on the shared machine at a load
+average of about 33 on 8 cores. Such load inflates CPU time as well as
+wall-clock time, which was 1.1 to 1.5 times the CPU time. The read
+engine's tasks were not rerun.
 
-The sequencer harness (``dv/formal/array_seq``) runs one job in slot 0 at
-8 antennas with 1 or 2 layers, 1 or 2 PRBs in blocks of 1 or 2 PRBs and
-up to three data symbols, held on one or two estimates or interpolated
-between two. The job is direct or iterative with ITERS 1 or 2, and a
+============================== ================== ======= ===== ======== ===========================================
+Test                           Engine             Depth   CPU s Limit s  Shows
+============================== ================== ======= ===== ======== ===========================================
+array_seq_formal_order         BMC, yices         20      448   1500     One job, free timing: every group is the
+                                                                         next of the walk, once, and is dropped only
+                                                                         after ``job_fail``; each group takes one
+                                                                         RE pass, or one MF and ITERS + 1 ITER
+                                                                         passes with ``iter_x_ready`` high; the end
+                                                                         marker follows every group command of its
+                                                                         job and, in a direct job, its last RE pass
+array_seq_formal_bound         BMC, yices         42      568   1700     The same with every unit answering at
+                                                                         once, and the job ends, with no pass in
+                                                                         flight and no group context busy, within
+                                                                         40 cycles
+array_seq_formal_reach         cover, yices       40      242   1500     Direct, iterative (ITERS 1 and 2),
+                                                                         interpolated and failed jobs each reach
+                                                                         their end marker
+array_seq_formal_pair          BMC, yices         34      166   1500     Two direct jobs of 2 layers, 1 PRB and one
+                                                                         data symbol, every unit answering at once,
+                                                                         each failed at any time: the rules of the
+                                                                         first row for both jobs, and both end
+                                                                         within 32 cycles
+array_seq_formal_pair_reach    cover, yices       27      48    1500     The same two jobs without failures: the
+                                                                         second job's end marker at cycle 26
+array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
+                               pdr                                       under free timing, unbounded; does not
+                                                                         close (known failure)
+job_sched_proof                k-induction,       length  2     600      Two jobs: every record names the next
+                               yices              2                      consumed ring entry, once, and a failed
+                                                                         record write resolves the jobs in flight
+                                                                         without records, in every reachable state
+job_sched_order                BMC, bitwuzla      90      350   1800     The same to depth 90, and every consumed
+                                                                         job gets its record within 64 cycles of
+                                                                         progress, 40 without an abort
+job_sched_reach                cover, bitwuzla    64      799   1800     Two completions, abort, fatal halt, drain
+                                                                         after a failed record write
+rd_engine_formal_bound         unbounded, abc     \-      \-    900      Beats in flight at most MAX_OUTSTANDING x
+                               pdr                                       BURST_BEATS, bursts at most twice
+                                                                         MAX_OUTSTANDING
+rd_engine_formal_control       BMC, abc bmc3      16      \-    900      Beats delivered once, in order, with their
+                                                                         slot and last flags, every beat at quiet
+rd_engine_formal_data          BMC, abc bmc3      11      \-    900      The tracked byte and its error flag in
+                                                                         place, bytes past the end zero
+rd_engine_formal_reach         cover, yices       16      \-    900      The checked situations are reached
+============================== ================== ======= ===== ======== ===========================================
+
+The sequencer harness (``dv/formal/array_seq``) runs one or two jobs, in
+slots 0 and 1, at 8 antennas with 1 or 2 layers, 1 or 2 PRBs in blocks
+of 1 or 2 PRBs and up to three data symbols, held on one or two
+estimates or interpolated between two. Each job is direct or iterative
+with ITERS 1 or 2, its fields are drawn apart from the other's, and a
 read error (``job_fail``) can come at any cycle after its start. The
-environment models the sample buffer, the conditioner, the array with
-passes finishing in order, the solver, the demapper's two groups and
-``vmd_iter_ctrl``'s four group contexts, ``iter_x_ready`` and ITER pass
-counts. Each reply is a free input, or comes at once in the bound and
-reach tasks. The bound task takes one PRB and at most two data symbols.
-A failed iterative job drains the samples of its dropped groups with RE
-passes, which the harness allows. ``desc_select.v`` maps the selection
-of a slot's descriptor onto a word multiplexer before the solver sees
-it, because the shift over all three descriptors otherwise becomes a
-12,288-bit barrel shifter at every step.
+scheduler offers the second job at any time after the first is taken,
+and the harness follows the walk of each job in turn, from its first
+group to its end marker. The environment models the sample buffer, the
+conditioner, the array with passes finishing in order, the solver, the
+demapper's two groups and ``vmd_iter_ctrl``'s four group contexts,
+``iter_x_ready`` and ITER pass counts. Each reply is a free input in the
+order and proof tasks and comes at once in the others. The bound task
+takes one PRB and at most two data symbols, and the pair tasks fix both
+jobs to the smallest kind (``FIXED_JOB=33``). A failed iterative job
+drains the samples of its dropped groups with RE passes, which the
+harness allows. ``desc_select.v`` maps the selection of a slot's
+descriptor onto a word multiplexer before the solver sees it, because
+the shift over all three descriptors otherwise becomes a 12,288-bit
+barrel shifter at every step.
 
-In a run of ``make ci JOBS=4`` from a clean clone of commit f7fe5a0, on
-the shared and heavily loaded machine, every task of the ``formal``
-suite passed: array_seq_formal_order in 170 s, _bound in 395 s, _reach
-in 564 s, job_sched_order in 164 s, job_sched_reach in 289 s and the
-four rd_engine tasks in 31 to 136 s. The sequencer's ordering task stops
-at 20 cycles, short of the end of any job under free timing, because
-each further step took about twice as long as the one before (step 21
-alone took about 5 minutes in a trial). The end of every job is checked
-by the bound task instead.
+The scheduler's unbounded proof closes by k-induction because its harness
+states how the scheduler's state relates to its own counters: the slots
+from the head to the alloc pointer are held and those up to the dispatch
+pointer dispatched, in the states and with the passed flags that each
+region allows, the held jobs carry consecutive ring indices that end at
+the last consumed entry, their number equals the consumed jobs less the
+completed ones (with the record in its response phase and the descriptor
+whose count is one cycle late), the record being built holds the head's
+index, and the abort, fetch and check pipeline states agree with each
+other. The time bounds are left out of the unbounded task, so
+``job_sched_order`` checks them, with the same rules, to depth 90.
 
-The scheduler's unbounded proof did not finish within 30 minutes on the
-loaded machine (``job_sched_proof``, killed by the runner's old 1,800 s
-limit), so CI checks the same assertions to depth 90 in
-``job_sched_order`` and the unbounded proof runs in ``make long``.
+The sequencer's unbounded proof does not close. On one job, abc pdr ran
+40 minutes (about 8 minutes of CPU on the loaded machine) without a
+result, a run on one fixed job kind ran 28 minutes without one, and
+smtbmc k-induction of length 12 passed its base case and had not
+decided its induction step after 7 minutes. No invariants yet relate the
+sequencer's four walks, item ring, W slots, flight records and iteration
+contexts to the harness. Under free timing each further BMC step takes
+about twice as long as the one before, with yices and with abc bmc3
+alike: two jobs reached step 16 in 7 minutes and two jobs of the
+smallest kind step 19 in 8 minutes, against the 26 cycles at which the
+second of them ends at the earliest (``array_seq_formal_pair_reach``).
+``array_seq_formal_order`` therefore still stops at 20 cycles with one
+job, short of the end of any job, and the end of every job and the
+hand-over between two whole jobs are checked only with every unit
+answering at once (``array_seq_formal_bound`` and
+``array_seq_formal_pair``). The gap is listed in ``dv/known_failures.txt``.
 
 ========================== ==================================================================
 Proof                      Concurrent assertions in Verilator
@@ -743,7 +783,14 @@ Sequencer                  ``vmd_array_seq_checker``: handshakes held, requests 
 Scheduler                  ``vmd_job_sched_checker``: one record per job (``a_one_record``),
                            its index and order (``a_record_index``, ``a_record_order``),
                            completed never above consumed (``a_completed_le_consumed``).
-                           The record time bound has no concurrent form
+                           The invariants of the unbounded proof that concern the
+                           scheduler alone: dispatched and waiting entries
+                           (``a_dispatched``, ``a_waiting``), consecutive indices
+                           (``a_index_next``, ``a_fetch_index_next``), held entries against
+                           the counts (``a_held_count``), the record's head and index
+                           (``a_record_head``, ``a_record_index_held``), the fetch slot and
+                           check pipeline, and the abort states (``a_abort_state`` to
+                           ``a_kill``). The record time bound has no concurrent form
 Read engine                ``vmd_rd_engine_checker``: beats owed and last flags
                            (``a_beat_owed``, ``a_beat_last``, ``a_beat_slot``), quiet only
                            when complete (``a_quiet_complete``), the beat bound
