@@ -14,6 +14,7 @@ module vmd_top #(
     parameter       PE_COUNT        = `VMD_TOP_PE_COUNT,
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
+    parameter       WR_OUTSTANDING  = 128,
     parameter       SB_DEPTH        = 1024
 ) (
     input wire clk,
@@ -989,7 +990,7 @@ module vmd_top #(
 
   vmd_wr_engine #(
       .BURST_BEATS    (BURST_BEATS),
-      .MAX_OUTSTANDING(MAX_OUTSTANDING)
+      .MAX_OUTSTANDING(WR_OUTSTANDING)
   ) u_wr_engine (
       .clk              (clk),
       .rst_n            (rst_sync_n),

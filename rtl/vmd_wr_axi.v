@@ -4,7 +4,7 @@
 
 module vmd_wr_axi #(
     parameter BURST_BEATS = 16,
-    parameter MAX_OUTSTANDING = 32,
+    parameter MAX_OUTSTANDING = 128,
     parameter UE_BYTES_W = 11,
     parameter STAGE_AW = 6,
     parameter CMD_W = 2 + `VMD_SLOT_W + 64 + 52 + UE_BYTES_W + STAGE_AW
@@ -80,10 +80,10 @@ module vmd_wr_axi #(
   localparam KIND_CPL = 2'd2;
   localparam KIND_END = 2'd3;
   localparam OUT_W = $clog2(MAX_OUTSTANDING + 1);
-  localparam W_DEPTH = MAX_OUTSTANDING + 2;
+  // W records of about two groups of 16 UEs, which drain without waiting for responses
+  localparam W_DEPTH = ((MAX_OUTSTANDING < 32) ? MAX_OUTSTANDING : 32) + 2;
   localparam W_COUNT_W = $clog2(W_DEPTH + 1);
   localparam W_REC_W = 1 + 2 + 4 + 5 + 5 + STAGE_AW + 6 + 6 + 1 + 1;
-  localparam B_REC_W = 2 + `VMD_SLOT_W + 64 + UE_BYTES_W;
   localparam BEAT_DEPTH = 4;
   localparam [OUT_W-1:0] OUT_LIMIT = MAX_OUTSTANDING;
   localparam [6:0] BURST_LIMIT = BURST_BEATS;
@@ -95,9 +95,6 @@ module vmd_wr_axi #(
 
   // Fields and flags that this unit does not need
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_b_in_ready;
-  wire unused_b_valid;
-  wire [OUT_W-1:0] unused_b_count;
   wire unused_end_in_ready;
   wire [2:0] unused_end_count;
   wire unused_beat_in_ready;
@@ -241,9 +238,7 @@ module vmd_wr_axi #(
     (cur_kind_reg == KIND_SINR) && (cur_beat_reg == 5'd0)
   };
   wire [5:0] burst_lane = (cur_beat_reg == 5'd0) ? lane : 6'd0;
-  wire [B_REC_W-1:0] burst_b_rec = {
-    cur_kind_reg, cur_slot_reg, burst_page, cur_page_beat_reg, burst_lane, burst_end - cur_done_reg
-  };
+  wire [UE_BYTES_W-1:0] burst_bytes = burst_end - cur_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -296,69 +291,70 @@ module vmd_wr_axi #(
       .count    (w_count)
   );
 
-  // B record queue
-  wire               b_handshake = m_axi_bvalid && m_axi_bready;
-  wire [B_REC_W-1:0] b_head;
-
-  vmd_fifo #(
-      .WIDTH(B_REC_W),
-      .DEPTH(MAX_OUTSTANDING)
-  ) u_b_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (burst_go),
-      .in_ready (unused_b_in_ready),
-      .in_data  (burst_b_rec),
-      .out_valid(unused_b_valid),
-      .out_ready(b_handshake),
-      .out_data (b_head),
-      .count    (unused_b_count)
-  );
-
-  wire [            1:0] b_kind = b_head[B_REC_W-1-:2];
-  wire [`VMD_SLOT_W-1:0] b_slot = b_head[B_REC_W-3-:`VMD_SLOT_W];
-  wire [           63:0] b_addr = b_head[UE_BYTES_W+:64];
-  wire [ UE_BYTES_W-1:0] b_bytes = b_head[UE_BYTES_W-1:0];
+  // Response records
+  wire                   b_handshake = m_axi_bvalid && m_axi_bready;
+  wire [            1:0] b_kind;
+  wire [`VMD_SLOT_W-1:0] b_slot;
+  wire [ UE_BYTES_W-1:0] b_bytes;
+  wire [           63:0] b_addr;
   wire                   b_data = b_handshake && (b_kind != KIND_CPL);
   wire                   b_fail = m_axi_bresp[1];
 
+  vmd_wr_resp #(
+      .DEPTH     (MAX_OUTSTANDING),
+      .UE_BYTES_W(UE_BYTES_W)
+  ) u_resp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .push      (burst_go),
+      .push_kind (cur_kind_reg),
+      .push_slot (cur_slot_reg),
+      .push_addr ({burst_page, cur_page_beat_reg, burst_lane}),
+      .push_bytes(burst_bytes),
+      .pop       (b_handshake),
+      .head_kind (b_kind),
+      .head_slot (b_slot),
+      .head_bytes(b_bytes),
+      .pop_addr  (b_addr)
+  );
+
   // Walk the W beats of each burst
-  wire                   w_marker = w_head[W_REC_W-1];
-  wire [            1:0] w_kind = w_head[W_REC_W-2-:2];
-  wire [            3:0] w_beats_m1 = w_head[W_REC_W-4-:4];
-  wire [            4:0] w_first_beat = w_head[W_REC_W-8-:5];
-  wire [            4:0] w_stage_beats = w_head[W_REC_W-13-:5];
-  wire [   STAGE_AW-1:0] w_stage_start = w_head[W_REC_W-18-:STAGE_AW];
-  wire [            5:0] w_lane = w_head[8+:6];
-  wire [            5:0] w_end_lane = w_head[2+:6];
-  wire                   w_chunk_last = w_head[1];
-  wire                   w_pop_payload = w_head[0];
+  wire                w_marker = w_head[W_REC_W-1];
+  wire [         1:0] w_kind = w_head[W_REC_W-2-:2];
+  wire [         3:0] w_beats_m1 = w_head[W_REC_W-4-:4];
+  wire [         4:0] w_first_beat = w_head[W_REC_W-8-:5];
+  wire [         4:0] w_stage_beats = w_head[W_REC_W-13-:5];
+  wire [STAGE_AW-1:0] w_stage_start = w_head[W_REC_W-18-:STAGE_AW];
+  wire [         5:0] w_lane = w_head[8+:6];
+  wire [         5:0] w_end_lane = w_head[2+:6];
+  wire                w_chunk_last = w_head[1];
+  wire                w_pop_payload = w_head[0];
 
-  reg  [            3:0] w_index_reg;
-  reg                    w1_valid_reg;
-  reg                    w1_push_reg;
-  reg  [            1:0] w1_kind_reg;
-  reg  [            5:0] w1_lane_reg;
-  reg                    w1_first_reg;
-  reg                    w1_end_reg;
-  reg  [            5:0] w1_end_lane_reg;
-  reg                    w1_last_reg;
-  reg                    w1_pop_payload_reg;
-  reg                    w2_valid_reg;
-  reg  [            5:0] w2_lane_reg;
-  reg                    w2_first_reg;
-  reg                    w2_end_reg;
-  reg  [            5:0] w2_end_lane_reg;
-  reg                    w2_last_reg;
-  reg  [     DATA_W-1:0] w2_data_reg;
-  reg  [     DATA_W-1:0] previous_reg;
+  reg  [         3:0] w_index_reg;
+  reg                 w1_valid_reg;
+  reg                 w1_push_reg;
+  reg  [         1:0] w1_kind_reg;
+  reg  [         5:0] w1_lane_reg;
+  reg                 w1_first_reg;
+  reg                 w1_end_reg;
+  reg  [         5:0] w1_end_lane_reg;
+  reg                 w1_last_reg;
+  reg                 w1_pop_payload_reg;
+  reg                 w2_valid_reg;
+  reg  [         5:0] w2_lane_reg;
+  reg                 w2_first_reg;
+  reg                 w2_end_reg;
+  reg  [         5:0] w2_end_lane_reg;
+  reg                 w2_last_reg;
+  reg  [  DATA_W-1:0] w2_data_reg;
+  reg  [  DATA_W-1:0] previous_reg;
 
-  wire [            2:0] beat_count;
-  wire [            4:0] w_beat = w_first_beat + {1'b0, w_index_reg};
-  wire                   w_credit = ({1'b0, beat_count} + w1_push_reg + w2_valid_reg) < BEAT_DEPTH;
-  wire                   w_issue = w_head_valid && w_credit;
-  wire                   w_burst_end = w_marker || (w_index_reg == w_beats_m1);
+  wire [         2:0] beat_count;
+  wire [         4:0] w_beat = w_first_beat + {1'b0, w_index_reg};
+  wire                w_credit = ({1'b0, beat_count} + w1_push_reg + w2_valid_reg) < BEAT_DEPTH;
+  wire                w_issue = w_head_valid && w_credit;
+  wire                w_burst_end = w_marker || (w_index_reg == w_beats_m1);
 
   assign w_head_pop    = w_issue && w_burst_end;
   assign stage_rd_en   = w_issue && !w_marker && (w_kind == KIND_LLR) && (w_beat < w_stage_beats);
@@ -486,10 +482,12 @@ module vmd_wr_axi #(
     end
   end
 
-  // Job ends wait in order for their responses
-  wire                   end_valid;
+  // Job ends wait in order for their responses and for the address of a first failure
+  reg addr_load_reg;
+  reg [`VMD_SLOT_W-1:0] addr_load_slot_reg;
+  wire end_valid;
   wire [`VMD_SLOT_W-1:0] end_slot;
-  wire                   done_go = end_valid && (outstanding_reg[end_slot] == {OUT_W{1'b0}});
+  wire done_go = end_valid && (outstanding_reg[end_slot] == {OUT_W{1'b0}}) && !addr_load_reg;
 
   vmd_fifo #(
       .WIDTH(`VMD_SLOT_W),
@@ -510,6 +508,19 @@ module vmd_wr_axi #(
   // Count bursts and bytes per slot
   wire aw_load_data = burst_go && data_kind;
   integer s;
+
+  // Take the failing burst's address from the address RAM in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      addr_load_reg <= 1'b0;
+    end else begin
+      addr_load_reg <= b_data && b_fail && !error_reg[b_slot];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_data) addr_load_slot_reg <= b_slot;
+  end
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -535,12 +546,12 @@ module vmd_wr_axi #(
           if (b_fail && !error_reg[s]) begin
             error_reg[s]      <= 1'b1;
             error_resp_reg[s] <= m_axi_bresp;
-            error_addr_reg[s] <= b_addr;
           end
           if (!b_fail && (b_kind == KIND_LLR)) begin
             llr_bytes_reg[s] <= llr_bytes_reg[s] + {{(32 - UE_BYTES_W) {1'b0}}, b_bytes};
           end
         end
+        if (addr_load_reg && (addr_load_slot_reg == s[1:0])) error_addr_reg[s] <= b_addr;
       end
     end
   end
@@ -579,6 +590,7 @@ module vmd_wr_axi #(
 
   assign idle = !cur_valid_reg && !m_axi_awvalid && !w_head_valid && !w1_valid_reg &&
       !w2_valid_reg && !m_axi_wvalid && (outstanding_total_reg == {OUT_W{1'b0}}) &&
+      !addr_load_reg &&
       !cpl_busy_reg && !cmd_valid;
 
 endmodule

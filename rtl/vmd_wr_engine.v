@@ -4,7 +4,7 @@
 
 module vmd_wr_engine #(
     parameter BURST_BEATS = 16,
-    parameter MAX_OUTSTANDING = 32
+    parameter MAX_OUTSTANDING = 128
 ) (
     input  wire                              clk,
     input  wire                              rst_n,

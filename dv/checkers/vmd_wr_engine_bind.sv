@@ -35,8 +35,8 @@ bind vmd_wr_engine vmd_axi_wr_checker #(
     .job_done_slot  (wr_job_done_slot),
     .w_rec_push     (u_axi.u_w_fifo.in_valid),
     .w_rec_full     (!u_axi.u_w_fifo.in_ready),
-    .b_rec_push     (u_axi.u_b_fifo.in_valid),
-    .b_rec_full     (!u_axi.u_b_fifo.in_ready),
+    .b_rec_push     (u_axi.u_resp.push),
+    .b_rec_full     (!u_axi.u_resp.u_tag_fifo.in_ready),
     .cmd_push       (u_addr.u_cmd_fifo.in_valid),
     .cmd_full       (!u_addr.u_cmd_fifo.in_ready),
     .group_push     (u_stage.alloc),
@@ -87,4 +87,21 @@ bind vmd_wr_stage vmd_wr_engine_checker #(
     .group_valid  (group_valid),
     .group_ready  (group_ready),
     .group_fields ({group_slot, group_base, group_symbol, group_prb, group_job_end})
+);
+
+bind vmd_wr_axi vmd_wr_resp_checker #(
+    .DEPTH(MAX_OUTSTANDING)
+) u_wr_resp_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .push      (u_resp.push),
+    .push_addr (u_resp.push_addr),
+    .pop       (u_resp.pop),
+    .pop_addr  (u_resp.pop_addr),
+    .wr_ptr    (u_resp.wr_ptr_reg),
+    .rd_ptr    (u_resp.rd_ptr_reg),
+    .total     (outstanding_total_reg),
+    .tag_count (u_resp.u_tag_fifo.count),
+    .slot_count({outstanding_reg[3], outstanding_reg[2], outstanding_reg[1], outstanding_reg[0]})
 );

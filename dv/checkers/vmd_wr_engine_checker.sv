@@ -74,3 +74,74 @@ module vmd_wr_engine_checker #(
   c_double_push: cover property (@(posedge clk) disable iff (!rst_n) double_push != 8'd0);
 
 endmodule
+
+// Write response record checker
+
+module vmd_wr_resp_checker #(
+    parameter int DEPTH = 128
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         flush,
+    input logic                         push,
+    input logic [63:0]                  push_addr,
+    input logic                         pop,
+    input logic [63:0]                  pop_addr,
+    input logic [$clog2(DEPTH)-1:0]     wr_ptr,
+    input logic [$clog2(DEPTH)-1:0]     rd_ptr,
+    input logic [$clog2(DEPTH+1)-1:0]   total,
+    input logic [$clog2(DEPTH+1)-1:0]   tag_count,
+    input logic [4*$clog2(DEPTH+1)-1:0] slot_count
+);
+
+  localparam int OUT_W = $clog2(DEPTH + 1);
+
+  // Addresses in flight, and the one the RAM should return after each pop
+  logic [63:0] shadow[$];
+  logic [63:0] expected;
+  logic        expected_known = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      shadow.delete();
+      expected_known <= 0;
+    end else begin
+      if (pop) begin
+        expected_known <= shadow.size() != 0;
+        if (shadow.size() != 0) expected <= shadow.pop_front();
+      end
+      if (push) shadow.push_back(push_addr);
+    end
+  end
+
+  int ring_fill;
+  int slot_sum;
+
+  always_comb begin
+    ring_fill = (int'(wr_ptr) + DEPTH - int'(rd_ptr)) % DEPTH;
+    slot_sum = 0;
+    for (int s = 0; s < 4; s++) slot_sum += int'(slot_count[OUT_W*s+:OUT_W]);
+  end
+
+  // A push needs a free entry and a response needs a record
+  a_resp_bound: assert property (@(posedge clk) disable iff (!rst_n) total <= DEPTH);
+  a_resp_room: assert property (@(posedge clk) disable iff (!rst_n) push |-> total < DEPTH);
+  a_resp_pop: assert property (@(posedge clk) disable iff (!rst_n) pop |-> total != 0);
+
+  // Tag queue, address pointers and burst count move together
+  a_resp_tags: assert property (@(posedge clk) disable iff (!rst_n) tag_count == total);
+  a_resp_ptrs: assert property (@(posedge clk) disable iff (!rst_n)
+      ring_fill == int'(total) % DEPTH);
+  a_resp_shadow: assert property (@(posedge clk) disable iff (!rst_n) int'(total) == shadow.size());
+
+  // The RAM returns the popped burst's address in the next cycle
+  a_resp_addr: assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pop |=> expected_known && pop_addr == expected);
+
+  // Data bursts counted per slot are a subset of the records
+  a_resp_slots: assert property (@(posedge clk) disable iff (!rst_n) slot_sum <= int'(total));
+
+  c_resp_full: cover property (@(posedge clk) disable iff (!rst_n) total == DEPTH);
+  c_resp_full_pop: cover property (@(posedge clk) disable iff (!rst_n) total == DEPTH && pop);
+
+endmodule

@@ -14,7 +14,7 @@ BENCHES = {
     "tb_diag_flush": ["rtl/vmd_ldl_mul.v", "rtl/vmd_ldl_partial.v", "rtl/vmd_ldl_diag.v"],
     "tb_realign_flush": ["rtl/vmd_rd_realign.v"],
     "tb_stage_reset": ["rtl/vmd_common.f", "rtl/vmd_wr_lane.v", "rtl/vmd_wr_stage.v"],
-    "tb_axi_idle": ["rtl/vmd_common.f", "rtl/vmd_wr_axi.v"],
+    "tb_axi_idle": ["rtl/vmd_common.f", "rtl/vmd_wr_resp.v", "rtl/vmd_wr_axi.v"],
     "tb_gram_flush": ["rtl/vmd_iter_gram.v"],
     "tb_gram_grant": ["rtl/vmd_seq_job_fields.v", "rtl/vmd_seq_gram.v"],
 }

@@ -10,7 +10,7 @@ module tb_wr_engine;
   localparam int MAX_OUTSTANDING = 4;
 `else
   localparam int BURST_BEATS = 16;
-  localparam int MAX_OUTSTANDING = 32;
+  localparam int MAX_OUTSTANDING = 128;
 `endif
   localparam int SLOTS = 3;
   localparam int RES = 12;
@@ -831,7 +831,8 @@ module tb_wr_engine;
   // Cycles per 16-layer group with LLR words back to back, 24 PRBs of 2 symbols, against the
   // array's 48. The full run covers 1 to 16 UEs of 256QAM and 16 UEs of mixed modulation at byte
   // lane 24; the array run covers 16 one-layer UEs at lanes 40 and 57, where groups of 48 W beats
-  // alternate with groups of 32.
+  // alternate with groups of 32. With a write latency given, the outstanding bursts rather than the
+  // write port bound the engine, so only the array's rate is checked.
   task automatic test_rate(bit array_only);
     localparam int GROUPS = 48;
     localparam int ARRAY_GROUP_CYCLES = 48;
@@ -843,10 +844,12 @@ module tb_wr_engine;
     longint span;
     string modulation;
     int latency;
+    bit slow;
     llr_gap = 0;
     full_words = 1;
     mem.set_backpressure(0);
-    if ($value$plusargs("wr_latency=%d", latency)) begin
+    slow = $value$plusargs("wr_latency=%d", latency);
+    if (slow) begin
       mem.set_write_latency(latency);
       $display("write responses %0d cycles after WLAST", latency);
     end
@@ -861,6 +864,7 @@ module tb_wr_engine;
     end
     foreach (ue_counts[i]) begin
       w_beats = 0;
+      max_outstanding = 0;
       jobs.delete();
       jobs.push_back(rate_job(i, i % SLOTS, ue_counts[i], 24, mixes[i], lanes[i]));
       run_jobs(jobs);
@@ -868,12 +872,12 @@ module tb_wr_engine;
       span = last_w - first_w + 1;
       per_group = real'(span) / real'(GROUPS);
       modulation = mixes[i] ? "mixed" : "256QAM";
-      $display("rate, 16 layers, %0d UEs, %s, LLR_BASE at byte lane %0d: %0d W beats in %0d cycles, %.1f cycles per group",
-               ue_counts[i], modulation, lanes[i], w_beats, span, per_group);
+      $display("rate, 16 layers, %0d UEs, %s, LLR_BASE at byte lane %0d: %0d W beats in %0d cycles, %.1f cycles per group, %0d bursts outstanding at most",
+               ue_counts[i], modulation, lanes[i], w_beats, span, per_group, max_outstanding);
       if (per_group > ARRAY_GROUP_CYCLES)
         fail($sformatf("%0d UEs take %.1f cycles per group, the array %0d", ue_counts[i], per_group,
                        ARRAY_GROUP_CYCLES));
-      if (real'(w_beats) / real'(span) < 0.9)
+      if (!slow && real'(w_beats) / real'(span) < 0.9)
         fail($sformatf("%0d UEs use the write port in %.3f of the cycles, below 0.9", ue_counts[i],
                        real'(w_beats) / real'(span)));
     end
@@ -949,7 +953,7 @@ module tb_wr_engine;
     llr_gap = 0;
     full_words = 1;
     mem.set_write_latency(1000);
-    jobs.push_back(rate_job(0, 0, 1, 24));
+    jobs.push_back(rate_job(0, 0, 16, 24));
     jobs.push_back(random_job(1, 1, 16, 6, 3));
     run_jobs(jobs);
     wait_completed(2, 100000);
