@@ -443,12 +443,12 @@ found it correct, and worked the queues and the AXI side by hand.
        within about 94 cycles of the burst's AW load. At a 300-cycle
        write response the 16-UE slot would take about 547,000 cycles.
      - High
-     - Not changed. MAX_OUTSTANDING stays 32, because the specification
-       fixes only the read latency, and the testbench memory answers a
-       write 50 cycles after WLAST. The chapter gives the bound, and the
-       README lists slower write responses as a known issue.
-     - wr_rate_slow_bresp (listed known failure, 49.7 cycles per group
-       at 90 cycles after WLAST); top_slot_16ues
+     - The specification gives writes the 300-cycle latency of reads,
+       from WLAST to BVALID. The write side has its own WR_OUTSTANDING of
+       128 bursts, with their addresses in a register file, and the
+       testbench memory answers writes after 300 cycles.
+     - wr_rate_slow_bresp (40.8 cycles per group at 300 cycles after
+       WLAST), wr_limit; top_slot_16ues
    * - 29
      - W and B records were to be pushed at the AW handshake, so WVALID
        waited for AWREADY. A subordinate that waits for WVALID before

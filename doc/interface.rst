@@ -90,6 +90,8 @@ BURST_BEATS     16      Longest AXI burst (4 for proofs)
 MAX_OUTSTANDING 32      Read beats in flight, counted in full bursts (at
                         most MAX_OUTSTANDING x BURST_BEATS beats in up to
                         2 x MAX_OUTSTANDING bursts)
+WR_OUTSTANDING  128     Write bursts issued and not yet answered by a B
+                        response
 SB_DEPTH        1024    Sample buffer depth in 64-byte beats
 =============== ======= ==================================================
 
@@ -99,6 +101,16 @@ boundary and it sends the W beats of its bursts in AW order. It issues a
 read burst only after reserving buffer space for it, so read data is never
 held back for lack of space. The block does not order its reads after its
 own writes, so the buffers of jobs in flight at one time must not overlap.
+
+The block is specified for a memory that returns the first R beat of a
+read up to 300 cycles after its AR handshake and raises BVALID for a write
+up to 300 cycles after its WLAST beat. Within these latencies the memory
+does not lower the block's rate: MAX_OUTSTANDING covers the reads, and
+WR_OUTSTANDING covers the write traffic of 16 one-layer 256QAM UEs (about
+16.4 bursts per 48-cycle group). With a slower memory the master stops
+issuing at these limits until responses return, so the rate falls, but no
+request, beat or response is lost or reordered, and errors, abort and
+completion order work as described below.
 
 The slave accepts a write address and write data in either order and
 answers each write with one B response after both have arrived. It holds

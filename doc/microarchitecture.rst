@@ -333,7 +333,7 @@ never longer than the 48 cycles of a 64-antenna one.
 The write engine takes one LLR word a cycle and needs at most 48 cycles
 for a 16-layer group in any grouping into UEs (see Write engine), so it
 never binds the rate. At 16 layers it measures 25.0 cycles per group with
-one UE and 40.5 with 16 one-layer UEs of 256QAM (``wr_rate``). A slot of 273 PRBs at 13 data
+one UE and 40.0 with 16 one-layer UEs of 256QAM (``wr_rate``). A slot of 273 PRBs at 13 data
 symbols with 16 single-layer UEs at 256QAM has 3,549 groups of 16 chunks
 of 96 bytes: 56,784 write bursts and 113,568 W beats (141,960 when LLR_BASE
 is not 32-byte aligned), under 60 percent of the slot.
@@ -806,6 +806,7 @@ vmd_wr_lane      One of eight gather lanes: compaction, rotation, merge with
 vmd_wr_addr      Chunk addresses, one UE a cycle
 vmd_wr_axi       Burst split, AW, W and B channels, error and job-end
                  accounting, completion records
+vmd_wr_resp      Record of every burst awaiting its write response
 ================ ===========================================================
 
 LLR words
@@ -944,8 +945,8 @@ AW and W pacing
 
 ``m_axi_awvalid`` is a register that takes the next burst in the cycle of
 the handshake, so AW carries one burst a cycle while chunks are ready. A
-burst is loaded only while fewer than MAX_OUTSTANDING (32) bursts await a
-response and the W record queue has room. Loading a burst into the AW
+burst is loaded only while fewer than WR_OUTSTANDING (128) bursts await a
+response and the W record queue (34 records) has room. Loading a burst into the AW
 register pushes its W and B records, so its W beats can go before, with or
 after its AW, and WVALID never waits for AWREADY, as the AXI write
 dependency rules require.
@@ -959,21 +960,37 @@ A completion record is a one-beat chunk taken from its own register, ahead
 of the next chunk.
 
 A burst counts as outstanding from its load into the AW register to its
-response. At 16 one-layer UEs a group has about 16.4 bursts, so 48 cycles
-per group need every response within about 94 cycles of its load
-(``32 x 48 / 16.4``), which includes the burst's wait for the W channel.
-The testbenches answer 50 cycles after WLAST. With responses 90 cycles
-after WLAST the rows of ``wr_rate`` measure 25.0, 26.0, 28.0, 32.1, 49.7
-and 48.9 cycles per group (``wr_rate_slow_bresp``, a known failure), so a
-memory that slow lowers the rate at 16 UEs below the array's.
+response. At 16 one-layer UEs a group has about 16.4 bursts, so at the
+array's 48 cycles per group 128 outstanding bursts allow each burst about
+374 cycles from its load to its response (``128 x 48 / 16.4``). That
+covers the burst's wait for the W channel and a response 300 cycles after
+WLAST, the latency of the specification. The W record queue does not
+depend on the responses, so it stays at 34 records, about two groups of 16
+UEs.
+
+With responses 300 cycles after WLAST (``wr_rate_slow_bresp``) the rows of
+``wr_rate`` measure 25.0, 26.0, 28.0, 32.0, 40.8 and 38.6 cycles per
+group. At 16 UEs the 128 outstanding bursts, not the W port, bound the
+engine there, at about 0.4 bursts a cycle, which is still above the
+array's rate. At 50 cycles after WLAST at most 69 bursts are outstanding.
 
 Responses, errors and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine uses one AWID, so responses return in issue order, and a B
-record per burst holds its kind, slot, the address of its first data byte
-and its LLR bytes. The first SLVERR or DECERR on a slot's LLR or SINR write
-sets the slot's error with that response and address. From then on the
+The engine uses one AWID, so responses return in issue order.
+``vmd_wr_resp`` keeps a record of every burst from its load to its
+response. The kind, slot and LLR bytes of a burst (15 bits) go into a
+128-entry flop queue, whose head the response uses in its own cycle. The
+address of the burst's first data byte goes into a 128 x 64 register file
+(one ``fakeregfile_128x64`` behind ``vmd_ram_1r1w``), with its own
+pointers in step with the queue. The register file is read at the head in
+every cycle that holds a record, so the response port never drives the
+RAM, and the address of an answered burst is on the RAM output one cycle
+after its response.
+
+The first SLVERR or DECERR on a slot's LLR or SINR write sets the slot's
+error with that response, and in the next cycle with the address from the
+RAM output, which a job end waits for. From then on the
 slot's bursts that have not been loaded are dropped before AW, even in the
 middle of a chunk, and a marker in the W record queue frees the chunk's
 staging beats that no loaded burst reads, in order with the W reads. An OKAY
@@ -1027,9 +1044,9 @@ at most 32 bursts in a group, one a cycle.
 
 ``wr_rate`` sends the rows of the table with LLR words back to back and
 measures, from the first to the last W beat of 48 groups, 25.0, 26.0,
-28.0, 32.0, 40.5 and 30.5 cycles per group, with the write port busy in
-at least 98 percent of the cycles. ``wr_rate_array`` measures 40.2 cycles
-for 16 UEs of 256QAM at byte lane 40 and 32.2 for 16 mixed UEs at lane 57.
+28.0, 32.0, 40.0 and 30.0 cycles per group, with the write port busy in
+at least 98 percent of the cycles. ``wr_rate_array`` measures 40.0 cycles
+for 16 UEs of 256QAM at byte lane 40 and 31.0 for 16 mixed UEs at lane 57.
 
 Contracts between units
 -----------------------

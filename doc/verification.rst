@@ -31,8 +31,11 @@ driver on the slave port. It is built by Verilator with ``--timing
 Piece                            Role
 ================================ ===========================================================
 ``dv/tb/vmd_axi_mem.sv``         AXI4 slave memory: sparse image of 64-byte beats, hex load
-                                 and dump, read latency with up to 64 bursts in flight and
-                                 one beat per cycle after it, write latency, random stalls
+                                 and dump, read latency (300 cycles from the AR handshake)
+                                 with up to 64 bursts in flight and one beat per cycle after
+                                 it, write latency (300 cycles from WLAST to BVALID, changed
+                                 by the parameter, the plusarg ``+wr_latency`` or the case
+                                 key ``wr_latency``), random stalls
                                  on every channel (one rate, or each channel's own), RRESP
                                  and BRESP injection by address, a record of every byte
                                  written and of the bytes of bursts answered with an
@@ -47,6 +50,12 @@ Piece                            Role
 ``dv/tb/iterative_rtl.py``       Runs an iterative case with the estimate dump and
                                  compares the model's error with exact MMSE
 ================================ ===========================================================
+
+The top-level testbench runs the memory at its default latencies, the
+ones of the specification. The write engine's unit testbench answers
+writes 50 cycles after WLAST, except in wr_rate_slow_bresp (300 cycles),
+wr_abort (400) and wr_limit (1,000, which fills the 128 outstanding
+bursts).
 
 The build rejects some descriptor features with field code UNSUPPORTED
 until they are implemented. ``BUILD_UNSUPPORTED`` in ``dv/tb/run_tb.py``

@@ -1,10 +1,11 @@
 // Behavioral AXI4 memory
 //
 // Parameters: READ_LATENCY (cycles from the AR handshake to the first R
-// beat, 300), WRITE_LATENCY (cycles from WLAST to BVALID, 50), MAX_READS
-// (bursts accepted and not yet answered, 64), MAX_WRITES (64), BACKPRESSURE
-// (percent of cycles each channel stalls, 0) and SEED. After the latency a
-// burst returns one beat per cycle, and bursts are fully pipelined.
+// beat, 300), WRITE_LATENCY (cycles from WLAST to BVALID, 300, or the
+// plusarg +wr_latency), MAX_READS (bursts accepted and not yet answered, 64),
+// MAX_WRITES (64), BACKPRESSURE (percent of cycles each channel stalls, 0)
+// and SEED. After the latency a burst returns one beat per cycle, and bursts
+// are fully pipelined.
 //
 // Tasks and functions: load(path) and dump(path) for the hex image format,
 // set_read_latency, set_write_latency, set_backpressure, reseed,
@@ -24,7 +25,7 @@
 
 module vmd_axi_mem #(
     parameter int READ_LATENCY  = 300,
-    parameter int WRITE_LATENCY = 50,
+    parameter int WRITE_LATENCY = 300,
     parameter int MAX_READS     = 64,
     parameter int MAX_WRITES    = 64,
     parameter int BACKPRESSURE  = 0,
@@ -139,6 +140,14 @@ module vmd_axi_mem #(
   logic            [ 79:0] aw_payload = '0;
   logic                    w_held = 0;
   logic            [576:0] w_payload = '0;
+
+  // Take the write latency from the command line
+  initial begin
+    int cycles;
+    if ($value$plusargs("wr_latency=%d", cycles)) write_latency = cycles;
+    $display("vmd_axi_mem: read latency %0d, write latency %0d cycles", read_latency,
+             write_latency);
+  end
 
   // Load and dump the image
   function automatic int load(string path);
