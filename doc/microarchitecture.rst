@@ -989,15 +989,17 @@ RAM, and the address of an answered burst is on the RAM output one cycle
 after its response.
 
 The first SLVERR or DECERR on a slot's LLR or SINR write sets the slot's
-error with that response, and in the next cycle with the address from the
-RAM output, which a job end waits for. From then on the
-slot's bursts that have not been loaded are dropped before AW, even in the
-middle of a chunk, and a marker in the W record queue frees the chunk's
-staging beats that no loaded burst reads, in order with the W reads. An OKAY
-response adds the burst's LLR bytes to the slot's count on
-``wr_llr_bytes``. A job end waits in order until its slot has no data burst
-outstanding, then leaves on ``wr_job_done_*`` with the slot's error and
-count, which are cleared.
+error with that response. From then on the slot's bursts that have not
+been loaded are dropped before AW, even in the middle of a chunk, and a
+marker in the W record queue frees the chunk's staging beats that no
+loaded burst reads, in order with the W reads. An OKAY response adds the
+burst's LLR bytes to the slot's count on ``wr_llr_bytes``. The add and
+the failing address, taken from the RAM output, both land one cycle
+after the response, so the 32-bit add has a stage of its own behind the
+queue's 128-way head multiplexer. A job end waits in order until its
+slot has no data burst outstanding and nothing in that stage, then
+leaves on ``wr_job_done_*`` with the slot's error and count, which are
+cleared.
 
 Under abort the input queue takes and drops every word, and stage A
 consumes the words of the decode stages without accepting them, a first

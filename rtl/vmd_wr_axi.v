@@ -482,12 +482,16 @@ module vmd_wr_axi #(
     end
   end
 
-  // Job ends wait in order for their responses and for the address of a first failure
-  reg addr_load_reg;
-  reg [`VMD_SLOT_W-1:0] addr_load_slot_reg;
+  // Job ends wait in order for their responses and for the slot's late response stage
+  reg late_valid_reg;
+  reg late_fail_reg;
+  reg late_count_reg;
+  reg [`VMD_SLOT_W-1:0] late_slot_reg;
+  reg [UE_BYTES_W-1:0] late_bytes_reg;
   wire end_valid;
   wire [`VMD_SLOT_W-1:0] end_slot;
-  wire done_go = end_valid && (outstanding_reg[end_slot] == {OUT_W{1'b0}}) && !addr_load_reg;
+  wire done_go = end_valid && (outstanding_reg[end_slot] == {OUT_W{1'b0}}) &&
+      !(late_valid_reg && (late_slot_reg == end_slot));
 
   vmd_fifo #(
       .WIDTH(`VMD_SLOT_W),
@@ -509,17 +513,23 @@ module vmd_wr_axi #(
   wire aw_load_data = burst_go && data_kind;
   integer s;
 
-  // Take the failing burst's address from the address RAM in the next cycle
+  // Count OKAY LLR bytes and take a first failure's address from the RAM one cycle after the
+  // response, so that the byte add has its own stage after the record queue's head mux
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      addr_load_reg <= 1'b0;
+      late_valid_reg <= 1'b0;
     end else begin
-      addr_load_reg <= b_data && b_fail && !error_reg[b_slot];
+      late_valid_reg <= b_data;
     end
   end
 
   always @(posedge clk) begin
-    if (b_data) addr_load_slot_reg <= b_slot;
+    if (b_data) begin
+      late_fail_reg  <= b_fail && !error_reg[b_slot];
+      late_count_reg <= !b_fail && (b_kind == KIND_LLR);
+      late_slot_reg  <= b_slot;
+      late_bytes_reg <= b_bytes;
+    end
   end
 
   always @(posedge clk) begin
@@ -547,11 +557,13 @@ module vmd_wr_axi #(
             error_reg[s]      <= 1'b1;
             error_resp_reg[s] <= m_axi_bresp;
           end
-          if (!b_fail && (b_kind == KIND_LLR)) begin
-            llr_bytes_reg[s] <= llr_bytes_reg[s] + {{(32 - UE_BYTES_W) {1'b0}}, b_bytes};
+        end
+        if (late_valid_reg && (late_slot_reg == s[1:0])) begin
+          if (late_fail_reg) error_addr_reg[s] <= b_addr;
+          if (late_count_reg) begin
+            llr_bytes_reg[s] <= llr_bytes_reg[s] + {{(32 - UE_BYTES_W) {1'b0}}, late_bytes_reg};
           end
         end
-        if (addr_load_reg && (addr_load_slot_reg == s[1:0])) error_addr_reg[s] <= b_addr;
       end
     end
   end
@@ -590,7 +602,7 @@ module vmd_wr_axi #(
 
   assign idle = !cur_valid_reg && !m_axi_awvalid && !w_head_valid && !w1_valid_reg &&
       !w2_valid_reg && !m_axi_wvalid && (outstanding_total_reg == {OUT_W{1'b0}}) &&
-      !addr_load_reg &&
+      !late_valid_reg &&
       !cpl_busy_reg && !cmd_valid;
 
 endmodule

@@ -280,6 +280,7 @@ module tb_wr_engine;
 
   bus_burst_t      bus_aw[$];
   bus_burst_t      bus_b[$];
+  logic [63:0]     bus_w[$];
   int              bus_beat = 0;
   int              okay_bytes[int];
   longint unsigned fail_cycle[int];
@@ -303,6 +304,7 @@ module tb_wr_engine;
     if (!rst_n) begin
       bus_aw.delete();
       bus_b.delete();
+      bus_w.delete();
       bus_beat = 0;
       aw_was_valid = 0;
     end else begin
@@ -315,10 +317,14 @@ module tb_wr_engine;
         bus_aw.push_back('{address: awaddr, beats: awlen + 1, job: job, llr_bytes: 0,
                            presented: aw_presented});
       end
-      if (wvalid && wready && bus_aw.size() != 0) begin
+      // Hold W beats that run ahead of their AW, then pair them in order
+      if (wvalid && wready) bus_w.push_back(wstrb);
+      while (bus_aw.size() != 0 && bus_w.size() != 0) begin
+        logic [63:0] strobe;
+        strobe = bus_w.pop_front();
         for (int b = 0; b < 64; b++) begin
           address = ((bus_aw[0].address >> 6) + bus_beat) * 64 + b;
-          if (wstrb[b] && llr_address(address)) bus_aw[0].llr_bytes++;
+          if (strobe[b] && llr_address(address)) bus_aw[0].llr_bytes++;
         end
         if (bus_beat == bus_aw[0].beats - 1) begin
           bus_b.push_back(bus_aw.pop_front());
