@@ -946,10 +946,10 @@ AW and W pacing
 ``m_axi_awvalid`` is a register that takes the next burst in the cycle of
 the handshake, so AW carries one burst a cycle while chunks are ready. A
 burst is loaded only while fewer than WR_OUTSTANDING (128) bursts await a
-response and the W record queue (34 records) has room. Loading a burst into the AW
-register pushes its W and B records, so its W beats can go before, with or
-after its AW, and WVALID never waits for AWREADY, as the AXI write
-dependency rules require.
+response and the W record queue (34 records) has room. Loading a burst
+into the AW register pushes its W and B records, so its W beats can go
+before, with or after its AW, and WVALID never waits for AWREADY, as the
+AXI write dependency rules require.
 
 The W side reads one staging beat a cycle, rotates it from chunk order to
 the address's byte lanes, fills the low lanes from the chunk's previous
