@@ -333,7 +333,7 @@ top_slot40                  ``tb_slot40 --inject data:3:0x40             40 swee
 top_slot_16ues (long)       ``tb_slot_16ues``                            Two back-to-back slots of 273 PRBs, 64 x 16,
                                                                          256QAM, 13 symbols, 16 one-layer UEs, each
                                                                          record's CYCLES at most 245,760 with
-                                                                         300-cycle read latency
+                                                                         300-cycle read and write latency
 top_fast_fading (long)      ``tb_fast_fading``                           150 PRBs, 64 x 16, 256QAM, ITERS 2,
                                                                          interpolated per symbol, 13 symbols, CYCLES
                                                                          at most 245,760 with 300-cycle read latency
@@ -531,10 +531,12 @@ and SINR bytes equalled the model, but both records carried FLAGS 0 and
 PIVOT_BLOCKS 0 where the model counts 8 and 2 flagged items.
 
 top_slot_16ues passes. It held one slot until it was made two
-back-to-back slots, as top_throughput is. The two jobs take 204,533 and
-204,845 cycles against 245,760 each, with every byte equal to the model.
-Before the write engine gathered each UE's bytes into whole staging beats
-the same slots took 257,832 and 258,745 cycles.
+back-to-back slots, as top_throughput is. With write responses 300 cycles
+after WLAST the two jobs take 204,784 and 205,096 cycles against 245,760
+each, with every byte equal to the model (115,891 write bursts). With
+responses after 50 cycles they took 204,533 and 204,845, and before the
+write engine gathered each UE's bytes into whole staging beats the same
+slots took 257,832 and 258,745 cycles.
 
 top_rate_hold_two misses by 144 cycles. Its bytes equal the model, and
 205 PRBs with two hold intervals take 245,904 cycles against the 245,760
@@ -580,6 +582,12 @@ fewer antennas do not lower the figure. The interpolated rows at 8 and 16
 layers miss their figures by about one percent, with every byte equal to
 the model, and are listed in ``dv/known_failures.txt``. The interpolated
 1-PRB column and the hold column of 4-PRB blocks were not measured.
+
+The table was measured while the memory answered writes 50 cycles after
+WLAST, and it was not rerun at the 300 cycles of the specification. The
+longer last response ends each job about 250 cycles later: top_throughput
+now takes 204,754 and 205,066 cycles (204,503 and 204,815 before), so
+top_rate_hold_two is expected to miss by about 400 cycles.
 
 Code coverage
 ~~~~~~~~~~~~~
