@@ -33,8 +33,11 @@ BURST_BEATS in the testbench too, in its own folder (``tb_top_pe16``).
 Piece                            Role
 ================================ ===========================================================
 ``dv/tb/vmd_axi_mem.sv``         AXI4 slave memory: sparse image of 64-byte beats, hex load
-                                 and dump, read latency with up to 64 bursts in flight and
-                                 one beat per cycle after it, write latency, random stalls
+                                 and dump, read latency (300 cycles from the AR handshake)
+                                 with up to 64 bursts in flight and one beat per cycle after
+                                 it, write latency (300 cycles from WLAST to BVALID, changed
+                                 by the parameter, the plusarg ``+wr_latency`` or the case
+                                 key ``wr_latency``), random stalls
                                  on every channel (one rate, or each channel's own), RRESP
                                  and BRESP injection by address, a record of every byte
                                  written and of the bytes of bursts answered with an
@@ -49,6 +52,12 @@ Piece                            Role
 ``dv/tb/iterative_rtl.py``       Runs an iterative case with the estimate dump and
                                  compares the model's error with exact MMSE
 ================================ ===========================================================
+
+The top-level testbench runs the memory at its default latencies, the
+ones of the specification. The write engine's unit testbench answers
+writes 50 cycles after WLAST, except in wr_rate_slow_bresp (300 cycles),
+wr_abort (400) and wr_limit (1,000, which fills the 128 outstanding
+bursts).
 
 The build rejects some descriptor features with field code UNSUPPORTED
 until they are implemented. ``BUILD_UNSUPPORTED`` in ``dv/tb/run_tb.py``
@@ -328,7 +337,7 @@ top_slot40                  ``tb_slot40 --inject data:3:0x40             40 swee
 top_slot_16ues (long)       ``tb_slot_16ues``                            Two back-to-back slots of 273 PRBs, 64 x 16,
                                                                          256QAM, 13 symbols, 16 one-layer UEs, each
                                                                          record's CYCLES at most 245,760 with
-                                                                         300-cycle read latency
+                                                                         300-cycle read and write latency
 top_fast_fading (long)      ``tb_fast_fading``                           150 PRBs, 64 x 16, 256QAM, ITERS 2,
                                                                          interpolated per symbol, 13 symbols, CYCLES
                                                                          at most 245,760 with 300-cycle read latency
@@ -550,10 +559,12 @@ and SINR bytes equalled the model, but both records carried FLAGS 0 and
 PIVOT_BLOCKS 0 where the model counts 8 and 2 flagged items.
 
 top_slot_16ues passes. It held one slot until it was made two
-back-to-back slots, as top_throughput is. The two jobs take 204,533 and
-204,845 cycles against 245,760 each, with every byte equal to the model.
-Before the write engine gathered each UE's bytes into whole staging beats
-the same slots took 257,832 and 258,745 cycles.
+back-to-back slots, as top_throughput is. With write responses 300 cycles
+after WLAST the two jobs take 204,784 and 205,096 cycles against 245,760
+each, with every byte equal to the model (115,891 write bursts). With
+responses after 50 cycles they took 204,533 and 204,845, and before the
+write engine gathered each UE's bytes into whole staging beats the same
+slots took 257,832 and 258,745 cycles.
 
 top_rate_hold_two misses by 144 cycles. Its bytes equal the model, and
 205 PRBs with two hold intervals take 245,904 cycles against the 245,760
@@ -599,6 +610,12 @@ fewer antennas do not lower the figure. The interpolated rows at 8 and 16
 layers miss their figures by about one percent, with every byte equal to
 the model, and are listed in ``dv/known_failures.txt``. The interpolated
 1-PRB column and the hold column of 4-PRB blocks were not measured.
+
+The table was measured while the memory answered writes 50 cycles after
+WLAST, and it was not rerun at the 300 cycles of the specification. The
+longer last response ends each job about 250 cycles later: top_throughput
+now takes 204,754 and 205,066 cycles (204,503 and 204,815 before), so
+top_rate_hold_two is expected to miss by about 400 cycles.
 
 Code coverage
 ~~~~~~~~~~~~~
