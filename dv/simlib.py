@@ -6,6 +6,7 @@ import random
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
@@ -94,6 +95,9 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
             cmd += options
             cmd += flags or []
             cmd += expanded
+            # Date the binary from the start of its build, so that a source edited
+            # during the build makes it stale
+            started = time.time()
             log = os.path.join(mdir, "build.log")
             with open(log, "w") as handle:
                 result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
@@ -104,6 +108,7 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
                 raise SystemExit(f"FAIL: build of {name}")
             with open(stamp, "w") as handle:
                 handle.write(key)
+            os.utime(binary, (started, started))
     return binary
 
 
