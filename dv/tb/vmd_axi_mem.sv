@@ -9,7 +9,9 @@
 // Tasks and functions: load(path) and dump(path) for the hex image format,
 // set_read_latency, set_write_latency, set_backpressure, reseed,
 // set_channel_stall(channel, percent) to stall one of AR, R, AW, W and B at
-// its own rate, inject_rresp(address, resp) and inject_bresp(address, resp)
+// its own rate, set_stall_run(channel, cycles) to hold each stall of a
+// channel for a run of cycles (1 by default),
+// inject_rresp(address, resp) and inject_bresp(address, resp)
 // for the beat holding that byte, clear_written and byte_written for the
 // record of every byte written. Bytes of bursts answered with an error are
 // also kept in failed_written, and first_failed_write holds the first data
@@ -107,6 +109,8 @@ module vmd_axi_mem #(
   int                      aw_stall = -1;
   int                      w_stall = -1;
   int                      b_stall = -1;
+  int                      stall_run                     [5] = '{1, 1, 1, 1, 1};
+  int                      stall_left                    [5] = '{0, 0, 0, 0, 0};
   beat_mask_t              failed_written                [longint unsigned];
   longint                  first_failed_write = -1;
   bit                      fail_on_error = 1;
@@ -176,6 +180,36 @@ module vmd_axi_mem #(
 
   function automatic int stall(int channel_percent);
     return channel_percent < 0 ? backpressure : channel_percent;
+  endfunction
+
+  // Channel index of the stall runs: AR, R, AW, W, B
+  function automatic int channel_index(string channel);
+    case (channel)
+      "ar": return 0;
+      "r": return 1;
+      "aw": return 2;
+      "w": return 3;
+      "b": return 4;
+      default: return -1;
+    endcase
+  endfunction
+
+  // A run of 1 draws every cycle afresh, which is the default behaviour
+  function automatic void set_stall_run(string channel, int cycles);
+    if (channel_index(channel) < 0 || cycles < 1)
+      protocol_error($sformatf("no stall run of %0d cycles on channel %s", cycles, channel));
+    else stall_run[channel_index(channel)] = cycles;
+  endfunction
+
+  // Draw a stall, or continue the run of one already drawn
+  function automatic bit stalled(int channel, int channel_percent);
+    if (stall_left[channel] > 0) begin
+      stall_left[channel]--;
+      return 1;
+    end
+    if (!rng.chance(stall(channel_percent))) return 0;
+    stall_left[channel] = stall_run[channel] - 1;
+    return 1;
   endfunction
 
   function automatic void reseed(longint unsigned seed);
@@ -295,6 +329,7 @@ module vmd_axi_mem #(
       burst_index.delete();
       burst_strobe.delete();
       reads_outstanding = 0;
+      foreach (stall_left[i]) stall_left[i] = 0;
       ar_held = 0;
       aw_held = 0;
       w_held = 0;
@@ -362,7 +397,7 @@ module vmd_axi_mem #(
       // Present the next R beat
       if (!s_axi_rvalid || s_axi_rready) begin
         if (read_queue.size() != 0 && cycle >= read_queue[0].due &&
-            !rng.chance(stall(r_stall))) begin
+            !stalled(1, r_stall)) begin
           longint unsigned index;
           index = (read_queue[0].address >> 6) + read_beat;
           s_axi_rvalid <= 1;
@@ -377,8 +412,8 @@ module vmd_axi_mem #(
 
       // Present the next B response
       if (!s_axi_bvalid || s_axi_bready) begin
-        if (response_queue.size() != 0 && cycle >= response_queue[0].due && !rng.chance(
-                stall(b_stall)
+        if (response_queue.size() != 0 && cycle >= response_queue[0].due && !stalled(
+                4, b_stall
             )) begin
           s_axi_bvalid <= 1;
           s_axi_bid <= response_queue[0].id;
@@ -389,9 +424,9 @@ module vmd_axi_mem #(
       end
 
       // Offer ready for the next cycle
-      s_axi_arready <= read_queue.size() < MAX_READS && !rng.chance(stall(ar_stall));
-      s_axi_awready <= write_queue.size() < MAX_WRITES && !rng.chance(stall(aw_stall));
-      s_axi_wready  <= data_queue.size() < W_QUEUE_DEPTH && !rng.chance(stall(w_stall));
+      s_axi_arready <= read_queue.size() < MAX_READS && !stalled(0, ar_stall);
+      s_axi_awready <= write_queue.size() < MAX_WRITES && !stalled(2, aw_stall);
+      s_axi_wready  <= data_queue.size() < W_QUEUE_DEPTH && !stalled(3, w_stall);
     end
   end
 

@@ -619,6 +619,37 @@ module vmd_tb_selftest;
     check(!axil.lost && data == 32'h0, "register model reset");
   endtask
 
+  // Stall runs: every stretch of AWREADY low is a whole number of runs
+  task automatic test_stall_runs();
+    int stretch;
+    int stretches;
+    bit counting;
+    $display("stall runs: AW stalls 5 percent of draws, 40 cycles each");
+    mem.set_channel_stall("aw", 5);
+    mem.set_stall_run("aw", 40);
+    clocks(50);
+    stretch = 0;
+    stretches = 0;
+    counting = awready;
+    for (int n = 0; n < 6000; n++) begin
+      @(posedge clk);
+      if (!awready) begin
+        stretch++;
+      end else begin
+        if (counting && stretch != 0) begin
+          check(stretch % 40 == 0, $sformatf("AWREADY low for %0d cycles", stretch));
+          stretches++;
+        end
+        counting = 1;
+        stretch = 0;
+      end
+    end
+    $display("stall runs: %0d stretches of AWREADY low", stretches);
+    check(stretches > 0, "no stall run seen");
+    mem.set_channel_stall("aw", -1);
+    mem.set_stall_run("aw", 1);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("backpressure=%d", backpressure));
@@ -638,6 +669,7 @@ module vmd_tb_selftest;
     test_errors();
     test_reset();
     test_axil();
+    test_stall_runs();
 
     check(mem.protocol_errors == 0, $sformatf("%0d protocol errors", mem.protocol_errors));
     if (failures == 0)
