@@ -60,12 +60,19 @@ def main():
                         help="abort once this many records have arrived, then enable again")
     parser.add_argument("--abort-at-cycle", type=int, default=-1,
                         help="abort this many cycles after the doorbell, then enable again")
+    parser.add_argument("--abort-at-filter", type=int, default=-1,
+                        help="abort when the Nth FILTER pass is accepted, then enable again")
+    parser.add_argument("--filter-iter-window", type=int, default=-1,
+                        help="count only FILTER passes accepted within this many cycles "
+                        "of an ITER pass")
     parser.add_argument("--check-partial", action="store_true",
                         help="compare the written bytes and LLR_BYTES of aborted and failed jobs")
     for channel in ("ar", "r", "aw", "w", "b"):
         parser.add_argument(f"--{channel}-stall", type=int, default=-1,
                             help=f"percent of cycles the {channel.upper()} channel stalls, "
                             "replacing --backpressure for it")
+        parser.add_argument(f"--{channel}-stall-run", type=int, default=0,
+                            help=f"cycles each {channel.upper()} stall lasts (default 1)")
     parser.add_argument("--ring-start", type=int, default=0,
                         help="start both rings at this entry, so that they wrap")
     parser.add_argument("--cpl-log2", type=int, default=0,
@@ -116,12 +123,19 @@ def main():
             plusargs.append(f"+abort_at_record={args.abort_at_record}")
         if args.abort_at_cycle >= 0:
             plusargs.append(f"+abort_at_cycle={args.abort_at_cycle}")
+        if args.abort_at_filter > 0:
+            plusargs.append(f"+abort_at_filter={args.abort_at_filter}")
+        if args.filter_iter_window >= 0:
+            plusargs.append(f"+filter_iter_window={args.filter_iter_window}")
         if args.check_partial:
             plusargs.append("+check_partial")
         for channel in ("ar", "r", "aw", "w", "b"):
             percent = getattr(args, f"{channel}_stall")
             if percent >= 0:
                 plusargs.append(f"+{channel}_stall={percent}")
+            run = getattr(args, f"{channel}_stall_run")
+            if run > 0:
+                plusargs.append(f"+{channel}_stall_run={run}")
         if args.inject:
             fields = args.inject.split(":")
             plusargs += [f"+inject_kind={fields[0]}", f"+inject_job={int(fields[1])}",

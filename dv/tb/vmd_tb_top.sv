@@ -1,5 +1,7 @@
 // Velletri-MUD top-level testbench
 
+`include "vmd_defs.vh"
+
 module vmd_tb_top;
 
   import vmd_tb_pkg::*;
@@ -18,6 +20,7 @@ module vmd_tb_top;
   localparam int STATUS_IDLE = 32'h1;
   localparam int STATUS_BUSY = 32'h2;
   localparam int STATUS_ABORT_DONE = 32'h4;
+  localparam int STATUS_HALTED = 32'h8;
   localparam int IRQ_JOB_DONE = 32'h1;
   localparam int IRQ_ABORT_DONE = 32'h4;
   localparam int IRQ_FATAL = 32'h8;
@@ -251,6 +254,35 @@ module vmd_tb_top;
     if (m_axi_wvalid && m_axi_wready) write_beats++;
   end
 
+  // Watch the sequencer's pass issue for an abort timed on a FILTER pass
+  int              filters_counted = 0;
+  bit              filter_chosen = 0;
+  longint unsigned filter_chosen_cycle = 0;
+  longint unsigned last_iter_cycle = 0;
+  longint unsigned closest_iter_gap = 0;
+  bit              iter_seen = 0;
+  bit              watch_passes = 0;
+  always @(posedge clk) begin
+    if (watch_passes && dut.u_array_seq.pass_valid && dut.u_array_seq.pass_ready) begin
+      if (dut.u_array_seq.pass_type == `VMD_PASS_ITER) begin
+        last_iter_cycle = cycle;
+        iter_seen = 1;
+      end
+      if (dut.u_array_seq.pass_type == `VMD_PASS_FILTER && iter_seen &&
+          (closest_iter_gap == 0 || cycle - last_iter_cycle < closest_iter_gap))
+        closest_iter_gap = cycle - last_iter_cycle;
+      if (dut.u_array_seq.pass_type == `VMD_PASS_FILTER && !filter_chosen &&
+          (filter_iter_window < 0 || (iter_seen && cycle - last_iter_cycle <= filter_iter_window)))
+      begin
+        filters_counted++;
+        if (filters_counted == abort_at_filter) begin
+          filter_chosen = 1;
+          filter_chosen_cycle = cycle;
+        end
+      end
+    end
+  end
+
   function automatic void fail(string message);
     failures++;
     $display("FAIL: cycle %0d: %s", cycle, message);
@@ -367,6 +399,8 @@ module vmd_tb_top;
   int              cpl_hold = 0;
   int              abort_at_record = -1;
   int              abort_at_cycle = -1;
+  int              abort_at_filter = -1;
+  int              filter_iter_window = -1;
   bit              check_partial = 0;
   beat_t           collected[$];
   int              backpressure = 0;
@@ -539,6 +573,8 @@ module vmd_tb_top;
 
       read_register("IRQ_STATUS", status);
       if (status != 0) write_register("IRQ_STATUS", status);
+      if (resume_pending && (status & IRQ_ABORT_DONE))
+        check(irq_seen, "IRQ_STATUS.ABORT_DONE set without irq");
       read_register("CPL_PROD", produced);
       if (produced != taken) begin
         check(irq_seen, "completion records written without irq");
@@ -570,7 +606,9 @@ module vmd_tb_top;
           read_register("CTRL", control);
         check(control == 0, $sformatf("CTRL %h after ABORT_DONE, expected 0", control));
         read_register("STATUS", consumed);
-        check((consumed & STATUS_ABORT_DONE) != 0, "STATUS.ABORT_DONE after the abort");
+        check((consumed & (STATUS_BUSY | STATUS_ABORT_DONE | STATUS_HALTED)) == STATUS_ABORT_DONE,
+              $sformatf("STATUS %h after the abort, expected ABORT_DONE with no job in flight",
+                        consumed));
         write_register("CTRL", CTRL_ENABLE);
         resume_pending = 0;
         $display("case: abort done, enabled again at cycle %0d", cycle);
@@ -937,6 +975,10 @@ module vmd_tb_top;
         mem.set_channel_stall(stall_channels[i], percent);
         $display("case: %s channel stalls %0d percent of cycles", stall_channels[i], percent);
       end
+      if ($value$plusargs({stall_channels[i], "_stall_run=%d"}, percent)) begin
+        mem.set_stall_run(stall_channels[i], percent);
+        $display("case: each %s stall lasts %0d cycles", stall_channels[i], percent);
+      end
     end
     expected_records = 0;
     foreach (region_kind[r]) if (region_kind[r] == "cpl") expected_records += region_length[r] / 64;
@@ -979,7 +1021,28 @@ module vmd_tb_top;
       for (int job = inject_job; job < jobs; job++) job_mode[job] = JOB_UNCHECKED;
     end
 
-    resumed_abort = abort_at_record >= 0 || abort_at_cycle >= 0;
+    // Abort as soon as the chosen FILTER pass is accepted
+    if (abort_at_filter > 0) begin
+      watch_passes = 1;
+      for (int waited = 0; waited < 200_000 && !filter_chosen; waited++) @(posedge clk);
+      if (!filter_chosen) begin
+        fail($sformatf("only %0d FILTER passes accepted%s, none for the abort", filters_counted,
+                       filter_iter_window < 0 ? "" : " close to an ITER pass"));
+        if (iter_seen)
+          $display("case: the closest FILTER pass came %0d cycles after an ITER pass",
+                   closest_iter_gap);
+      end else begin
+        $display("case: FILTER pass %0d%s accepted at cycle %0d, %0d reads outstanding",
+                 abort_at_filter, filter_iter_window < 0 ? "" :
+                 $sformatf(" within %0d cycles of an ITER pass", filter_iter_window),
+                 filter_chosen_cycle - doorbell_cycle, mem.reads_outstanding);
+        write_register("CTRL", CTRL_ABORT);
+        $display("case: abort written %0d cycles after the FILTER pass was accepted",
+                 cycle - filter_chosen_cycle);
+      end
+    end
+
+    resumed_abort = abort_at_record >= 0 || abort_at_cycle >= 0 || abort_at_filter > 0;
     if (abort_at_cycle >= 0) begin
       while (cycle < doorbell_cycle + abort_at_cycle) @(posedge clk);
       $display("case: abort %0d cycles after the doorbell with %0d reads outstanding",
@@ -1003,7 +1066,7 @@ module vmd_tb_top;
     end
 
     collect(expected_records, aborting, inject_kind == "desc" || inject_kind == "cpl",
-            abort_at_cycle >= 0, records);
+            abort_at_cycle >= 0 || abort_at_filter > 0, records);
     clocks(1000);
     expect_register("CPL_PROD", (ring_start + records) & cpl_mask());
     read_register("STATUS", status);
@@ -1227,6 +1290,8 @@ module vmd_tb_top;
     void'($value$plusargs("cpl_hold=%d", cpl_hold));
     void'($value$plusargs("abort_at_record=%d", abort_at_record));
     void'($value$plusargs("abort_at_cycle=%d", abort_at_cycle));
+    void'($value$plusargs("abort_at_filter=%d", abort_at_filter));
+    void'($value$plusargs("filter_iter_window=%d", filter_iter_window));
     void'($value$plusargs("inject_ue=%d", inject_ue));
     check_partial = $test$plusargs("check_partial");
     rng = new(seed);
