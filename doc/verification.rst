@@ -33,7 +33,8 @@ Piece                            Role
 ``dv/tb/vmd_axi_mem.sv``         AXI4 slave memory: sparse image of 64-byte beats, hex load
                                  and dump, read latency with up to 64 bursts in flight and
                                  one beat per cycle after it, write latency, random stalls
-                                 on every channel (one rate, or each channel's own), RRESP
+                                 on every channel (one rate, or each channel's own, each
+                                 stall one cycle or a run of cycles), RRESP
                                  and BRESP injection by address, a record of every byte
                                  written and of the bytes of bursts answered with an
                                  error, protocol checks (4 KB
@@ -134,6 +135,19 @@ compared by identity as above. ``--abort-at-cycle N`` does the same with the
 abort written N cycles after the doorbell, which places it inside a job's
 compute phase without a view of the RTL.
 
+``--abort-at-filter N`` times the abort from an event instead. The
+testbench watches the sequencer's pass port (``pass_valid``,
+``pass_ready`` and ``pass_type`` of ``dut.u_array_seq``) and writes
+CTRL.ABORT as soon as the Nth FILTER pass after the doorbell is accepted.
+The write reaches the register unit a few cycles later, well inside the 64
+issue cycles of a FILTER pass at 64 antennas. With ``--filter-iter-window
+C`` only FILTER passes accepted at most C cycles after an ITER pass count,
+so that the abort falls while ITER passes of an iterative job are still in
+flight. A run whose Nth FILTER pass never comes fails. When ABORT_DONE is
+seen, in every resumed abort, ``irq`` must have been high, CTRL must read
+0 and STATUS must show ABORT_DONE with BUSY and HALTED clear, before
+CTRL.ENABLE is written again.
+
 With ``--check-partial`` the aborted and failed jobs are checked further.
 Every byte that was written in their LLR and SINR regions must equal the
 model, and LLR_BYTES of their records must equal the LLR bytes written by
@@ -145,7 +159,11 @@ checked, because the interface gives the block no reaction time.
 
 The options ``--ar-stall``, ``--r-stall``, ``--aw-stall``, ``--w-stall``
 and ``--b-stall`` give a channel its own stall percentage in place of
-``--backpressure``.
+``--backpressure``. ``--ar-stall-run`` to ``--b-stall-run`` make each
+stall of that channel last a run of cycles, so that a low percentage gives
+long stretches of ready (or valid on R and B) low. A run of 1, the
+default, draws every cycle afresh as before. On R and B the run counts
+only cycles in which a beat or a response is due.
 
 Tests
 -----
@@ -396,6 +414,63 @@ reads outstanding), 41 to 42 percent at 3,500 and 86 to 87 percent at
 before the abort completes ABORTED as well, so each case has three jobs
 of its kind after the first.
 
+Abort on a FILTER pass and full queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These compare every region with the model as well. The abort tests run
+with ``--check-partial`` and 20 percent stalls on every channel, and time
+the abort from the sequencer's pass issue (``--abort-at-filter``) rather
+than from a cycle count. FILTER passes run only in direct mode, so the
+iterative variant aborts at a direct FILTER pass that follows an ITER pass
+of the job before it. ``tb_abort_filter`` holds seven direct 64-antenna
+jobs of one to three PRBs and two to four data symbols, and
+``tb_abort_filter_iter`` four iterative jobs (ITERS 1 to 4) each followed
+by a direct job of 2 to 16 layers.
+
+============================== ============================================ ==============================================
+Test                           Case and options                             Covers
+============================== ============================================ ==============================================
+top_abort_filter_first         ``tb_abort_filter --abort-at-filter 1``      Abort at the first FILTER pass of the slot,
+                                                                            before any LLR write: the three fetched jobs
+                                                                            ABORTED with no LLR bytes, the other four
+                                                                            exact after re-enable
+top_abort_filter_direct        ``tb_abort_filter --abort-at-filter 4``      Abort at the second FILTER pass of job 1: job
+                                                                            0 completes OK, job 1 ABORTED after some of
+                                                                            its LLR writes, jobs 2 and 3 ABORTED, jobs 4
+                                                                            to 6 exact after re-enable
+top_abort_filter_iter          ``tb_abort_filter_iter --abort-at-filter 1   Abort at the first direct FILTER pass
+                               --filter-iter-window 16``                    accepted within 16 cycles of an ITER pass, so
+                                                                            that FILTER and ITER passes are in flight
+                                                                            together; iterative and direct jobs exact
+                                                                            after re-enable
+top_fifo_fill                  ``tb_fifo_fill``, stall runs: AR 1 percent   Eight jobs of every class (16 one-layer UEs,
+                               of 600 cycles, R 1 of 800, AW 1 of 800, W 2  iterative, 8 and 16 antennas with unaligned
+                               of 800, B 1 of 600                           bases, 16 1-PRB blocks of one data symbol,
+                                                                            2-PRB blocks) byte for byte while the queues
+                                                                            of the read engine, solver, demapper, SINR
+                                                                            report and write engine run full
+============================== ============================================ ==============================================
+
+In every abort test the write of CTRL.ABORT completed 5 to 7 cycles
+after the FILTER pass was accepted, inside its 64 issue cycles, and the
+sequencer's checker counted the abort with a FILTER pass in flight
+(``c_abort_filter_in_flight``), in top_abort_filter_iter with ITER passes
+in flight too (``c_abort_filter_iter_in_flight``). The FILTER passes came
+1,530, 3,314 and 2,795 cycles after the doorbell. In
+top_abort_filter_direct job 1 had 3,840 LLR bytes answered OKAY when it
+stopped, and in top_abort_filter_iter the iterative job 0 had 2,688.
+
+The stall runs of top_fifo_fill were chosen by their coverage, from five
+trial profiles of the same case and seed. The jobs take 4,572 to 28,572
+cycles each, and the slot spans 59,979 cycles from the doorbell to the
+last write response. The block has 19 FIFOs, whose full covers make 17
+points because the three request FIFOs of the read splitters share one.
+Thirteen of them run full and are popped while full, and the read engine
+holds its most bursts (``c_full_outstanding``). The demapper's command
+FIFO, the SINR report's tally queue and the write engine's ``u_w_fifo``
+and ``u_end_fifo`` never filled in any of the trials, nor did the read
+realigners' queues.
+
 Cover points
 ------------
 
@@ -433,13 +508,18 @@ Pivot flag                          rank-deficient block, zero channel, pass shi
                                     of range                                             top_shift_range
 Abort                               while idle, with 32 reads outstanding, in mid-slot   top_regs, top_*abort_*,
                                     followed by the rest of the ring, at three points    top_slot40
-                                    of a direct and an iterative job's compute phase
+                                    of a direct and an iterative job's compute phase,
+                                    at the acceptance of a FILTER pass, alone and with
+                                    ITER passes in flight
 Reset                               alone, in mid-traffic, first-cycle access            top_reset_*, every case
 Ring registers                      written while enabled, SIZE write clears indices     top_regs
 Rings                               wrap of both rings, completion ring full             top_ring_wrap, top_cpl_full
 AXI stalls                          0 and 20 to 30 percent on every channel, AW, W and   top_back_to_back, tb_*,
                                     B at their own rates of 10 to 60 percent             top_wr_ues_*
-Read depth                          32 bursts outstanding                                top_abort_outstanding
+Read depth                          32 bursts outstanding, the most bursts in flight     top_abort_outstanding,
+                                                                                         top_fifo_fill
+Queues full                         13 FIFOs of the read engine, solver, demapper, SINR  top_fifo_fill
+                                    report and write engine, full and popped while full
 =================================== ==================================================== ==========================
 
 Cover properties
@@ -591,14 +671,17 @@ merge. Toggle coverage is not taken.
 The check fails when the line or the branch points of the files under
 ``rtl/`` fall below 90 percent, when a top-level test left no data, or
 when a cover property of the test plan is never hit. The test plan's
-cover properties are every one of ``vmd_cover_checker`` and the
-sequencer checker's cross-job covers (``c_final_held_across_jobs``,
-``c_filter_held_by_iter``, both W-slot hand-overs, and abort with RE and
-with ITER passes in flight). The other covers of the unit checkers bound
-in the top level are counted and every miss is printed, but they are not
-required there: no top-level test fills the FIFOs of their full covers,
-and abort with a FILTER in flight is required by the sequencer's unit
-test array_seq_abort_filter_iter instead. A point can be left out
+cover properties are every one of ``vmd_cover_checker``, the sequencer
+checker's cross-job covers (``c_final_held_across_jobs``,
+``c_filter_held_by_iter`` and both W-slot hand-overs) and its abort
+covers (abort with RE, ITER or FILTER passes in flight, and with FILTER
+and ITER passes together), and the full covers (``c_full`` and
+``c_push_pop_full``) of the 13 FIFOs that top_fifo_fill fills, with the
+read engine's ``c_full_outstanding``. ``PLAN_FULL_FIFOS`` in
+``dv/tb/coverage.py`` names those FIFOs. The other covers of the unit
+checkers bound in the top level are counted and every miss is printed,
+but they are not required there, because no top-level test reaches them.
+A point can be left out
 only by a line of ``dv/tb/coverage_exclusions.txt`` with its reason, and
 the report prints every exclusion it applied. A Verilator line point is
 one block of statements, so the counts are far below the line counts of
@@ -634,6 +717,11 @@ demapper, the SINR report and the read and write engines, the read
 engine's ``c_full_outstanding``, the realigners' ``c_full`` and
 ``c_two_pushes``, and the sequencer's abort with a FILTER in flight,
 alone and with ITER passes, which array_seq_abort_filter_iter reaches.
+top_fifo_fill and the top_abort_filter tests were added after that run
+and reach all but ten of them: the full covers of the demapper's command
+FIFO, the SINR report's tally queue and the write engine's ``u_w_fifo``
+and ``u_end_fifo``, and the realigners' two covers. Those stay not
+required. The figures above were not rerun with the new tests.
 
 The top-level simulations run about 2.1 times slower on the coverage
 build. Five tests run in turn on both builds took 1.84 and 3.87 s

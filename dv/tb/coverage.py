@@ -21,12 +21,23 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 EXCLUSIONS = os.path.join(HERE, "coverage_exclusions.txt")
 
-# The test plan's cover points: every cover of its own checker, and the sequencer's
-# cross-job covers. The other unit covers (FIFOs full, abort with a FILTER in flight) are
-# reported but required only by the unit testbenches that fill them.
+# The test plan's cover points: every cover of its own checker, the sequencer's cross-job
+# and abort covers, and the full covers of the queues that top_fifo_fill fills. The other
+# unit covers are reported but required only by the unit testbenches that reach them.
 PLAN_CHECKER = os.path.join("dv", "checkers", "vmd_cover_checker.sv")
 PLAN_UNIT_COVERS = {"c_final_held_across_jobs", "c_filter_held_by_iter", "c_wslot_direct_to_iter",
-                    "c_wslot_iter_to_direct", "c_abort_re_in_flight", "c_abort_iter_in_flight"}
+                    "c_wslot_iter_to_direct", "c_abort_re_in_flight", "c_abort_iter_in_flight",
+                    "c_abort_filter_in_flight", "c_abort_filter_iter_in_flight"}
+PLAN_FULL_FIFOS = ["u_rd_engine.u_ar_fifo", "u_rd_engine.u_burst_fifo",
+                   "u_rd_engine.g_splitter[*].u_splitter.u_request_fifo",
+                   "u_ldl_solver.u_item_fifo", "u_demapper.out_fifo",
+                   "u_demapper.sinr_report.item_queue", "u_demapper.sinr_report.record_queue",
+                   "u_wr_engine.u_stage.u_in_fifo", "u_wr_engine.u_addr.u_cmd_fifo",
+                   "u_wr_engine.u_axi.u_beat_fifo", "u_wr_engine.u_axi.u_b_fifo",
+                   "u_wr_engine.u_sinr_cmd_fifo", "u_wr_engine.u_sinr_payload_fifo"]
+PLAN_FULL_COVERS = {f"{fifo}.u_fifo_checker.{name}" for fifo in PLAN_FULL_FIFOS
+                    for name in ("c_full", "c_push_pop_full")}
+PLAN_FULL_COVERS.add("u_rd_engine.u_axi_rd_checker.c_full_outstanding")
 
 
 def select_tests():
@@ -187,7 +198,9 @@ def main():
 
     # Every cover property, from the test plan's checker and the unit checkers
     def planned(cover):
-        return cover[1] == PLAN_CHECKER or cover[0].rsplit(".", 1)[-1] in PLAN_UNIT_COVERS
+        below_top = cover[0].partition(".dut.")[2].rsplit(".", 1)[0]
+        return (cover[1] == PLAN_CHECKER or cover[0].rsplit(".", 1)[-1] in PLAN_UNIT_COVERS
+                or below_top in PLAN_FULL_COVERS)
     hit = [c for c in covers if c[3] > 0]
     plan = [c for c in covers if planned(c)]
     plan_hit = [c for c in plan if c[3] > 0]
