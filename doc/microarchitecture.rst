@@ -138,10 +138,11 @@ lane keeps the upper half of the previous beat and puts it first in each
 output beat, and the step's last output beat is emitted without a pop.
 
 The lane also whitens every sample, ``yw = sat_16(rnd(y * w_a, 16))``,
-with the weight of the half's job slot and antenna. It realigns,
-multiplies and rounds in three register stages after the buffer read, so
-a beat leaves ``VMD_LANE_LATENCY = VMD_SB_RD_LATENCY + 3`` cycles after
-the array asked for it. Every antenna count from 8 to 64, with 16 layers
+with the weight of the half's job slot and antenna. It registers the pop
+before it reaches the sample buffer, and realigns, multiplies and rounds
+in three register stages after the buffer read, so a beat leaves
+``VMD_LANE_LATENCY = VMD_SB_RD_LATENCY + 4`` cycles after the array asked
+for it. Every antenna count from 8 to 64, with 16 layers
 on 16 antennas among them, is run against the model by
 ``mac_array_pe64_antennas``.
 
@@ -213,7 +214,9 @@ through a root register and one register per PE group. Samples, H rows
 and Aq columns pass only the group register, because the output
 registers of the data lane, the conditioner and ``vmd_iter_ctrl``
 already drive the four groups. To keep the samples' timing against the
-ops, an RE or MF pass pops its first beat three cycles after acceptance.
+ops, an RE or MF pass pops its first beat two cycles after acceptance,
+and the sample buffer sees the pop in the third, behind the lane's pop
+register.
 
 The table counts flop bits after Yosys elaboration (``read_slang``,
 ``proc``, ``flatten``), as printed by ``mac_array_flops``
@@ -1058,9 +1061,11 @@ top-level input reaches a top-level output through logic except
 synchronizer (``top_comb_paths``, run on the 4-PE build, and the
 ``*_comb_paths`` elab tests of the units).
 
-No input of the register file, the scheduler or the read and write
-engines reaches an output of the same unit through logic (the
-``*_comb_paths`` elab tests), so their port budgets add up at the top.
+No input of the register file, the scheduler, the read and write
+engines or the conditioner reaches an output of the same unit through
+logic (the ``*_comb_paths`` elab tests), so their port budgets add up at
+the top. The conditioner's ``hload_ready`` is a register, and the data
+lane registers ``lane_pop`` before it leaves as ``sb_rd_en``.
 ``abort_flush_next`` is a register of the scheduler, which therefore
 raises ``abort`` two cycles after ``ctrl_abort`` or a failed record write
 instead of one. One unit-crossing path remains combinational:
@@ -1219,7 +1224,12 @@ conditioner has two block slots. Blocks arrive in request order and fill
 the slots alternately, starting with slot 0 after reset or flush. The
 sequencer issues a channel request only while a block slot is free, and
 it may issue an H load before its block has arrived; the conditioner
-holds ``hload_ready`` low until the block is complete.
+holds ``hload_ready`` low until the block is complete. Loads take the
+block slots in turn, starting with slot 0 after reset or flush and
+changing slot after every load with ``hload_release``. The conditioner
+keeps the same count and forms ``hload_ready`` a cycle ahead from the
+block slot of the next load, so ``hload_ready`` leaves a register and a
+load that names another slot is an error (``a_load_block_order``).
 
 ======================= ========== ================================================
 Signal                  Direction  Meaning

@@ -71,13 +71,14 @@ module vmd_array_ctrl #(
   localparam PE_LOG = $clog2(PE_COUNT);
   localparam ITER_SPAN_LOG = (PE_LOG > 4) ? 4 : PE_LOG;
 
-  // An RE pass pops its first beat three cycles after acceptance and works
+  // An RE pass pops its first beat two cycles after acceptance, so the
+  // lane's registered pop reaches the sample buffer in the third, and works
   // in steps of four cycles, one group of side-by-side REs per step. Its ops
   // trail by LEAD so that the ops of step k read the committed samples of
   // step k, which land LANE_LATENCY + LANE_STAGES + 2 cycles after the
   // step's last pop. Samples skip the root stage of the broadcast, because
   // the lane's output register already drives the PE groups.
-  localparam POP_DELAY = 3;
+  localparam POP_DELAY = 2;
   localparam LANE_STAGES = BCAST_STAGES - 1;
   localparam LEAD = POP_DELAY + (STEP_CYCLES - 1) + LANE_LATENCY + LANE_STAGES + 2 - OP_READ_DELAY;
   localparam DELAY = LEAD - 2;
@@ -497,27 +498,8 @@ module vmd_array_ctrl #(
   wire [3:0] pass_octets = {1'b0, pass_antennas[5:3]} + {3'd0, pass_antennas[2:0] != 3'd0} +
       {pass_antennas[6], 3'd0};
 
-  // Take the pass's pop fields one cycle after acceptance
-  reg pop_start_reg;
-  reg [3:0] start_octets_reg;
-  reg [1:0] start_copies_log_reg;
-  reg [2:0] start_octet_log_reg;
-  reg [`VMD_SLOT_W-1:0] start_slot_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pop_start_reg <= 1'b0;
-    end else begin
-      pop_start_reg <= accept && pass_samples;
-    end
-  end
-
-  always @(posedge clk) begin
-    start_octets_reg <= pass_octets;
-    start_copies_log_reg <= pass_copies_log;
-    start_octet_log_reg <= (pass_span_log > 3'd3) ? pass_span_log - 3'd3 : 3'd0;
-    start_slot_reg <= pass_slot;
-  end
+  // Start the pops in the cycle after acceptance
+  wire pop_start = accept && pass_samples;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -525,7 +507,7 @@ module vmd_array_ctrl #(
       lane_pop <= 1'b0;
       lane_pop_tag <= {`VMD_LANE_POP_TAG_W{1'b0}};
     end else begin
-      if (pop_start_reg) begin
+      if (pop_start) begin
         pop_active_reg <= 1'b1;
       end else if (step_end && (pop_res_left_reg <= (4'd1 << step_res_log))) begin
         pop_active_reg <= 1'b0;
@@ -547,14 +529,14 @@ module vmd_array_ctrl #(
   end
 
   always @(posedge clk) begin
-    if (pop_start_reg) begin
+    if (pop_start) begin
       pop_cycle_reg <= 2'd0;
       pop_res_left_reg <= GROUP_RES[3:0];
       pop_shifted_reg <= 1'b0;
-      pop_octets_reg <= start_octets_reg;
-      pop_copies_log_reg <= start_copies_log_reg;
-      pop_octet_log_reg <= start_octet_log_reg;
-      pop_slot_reg <= start_slot_reg;
+      pop_octets_reg <= pass_octets;
+      pop_copies_log_reg <= pass_copies_log;
+      pop_octet_log_reg <= (pass_span_log > 3'd3) ? pass_span_log - 3'd3 : 3'd0;
+      pop_slot_reg <= pass_slot;
       pop_copy_reg <= 3'd0;
       pop_antenna_reg <= 3'd0;
     end else if (pop_active_reg) begin

@@ -179,6 +179,7 @@ module vmd_chan_cond (
 
   // Block slot state: a block serves loads from its exponent until its release
   reg  [                1:0] block_ready_reg;
+  reg  [                1:0] block_ready_next;
   reg  [   2*`VMD_EXP_W-1:0] block_exp_reg;
   reg  [                1:0] block_zero_reg;
   reg  [2*`VMD_SIGMA2_W-1:0] block_sigma2_reg;
@@ -187,18 +188,23 @@ module vmd_chan_cond (
   wire                       row_out_block;
   wire                       release_now = h_row_valid && row_out_last && row_out_release;
 
+  always @(*) begin
+    block_ready_next = block_ready_reg;
+    if (exp_valid) begin
+      block_ready_next[exp_block] = 1'b1;
+    end
+    if (release_now) begin
+      block_ready_next[row_out_block] = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       block_ready_reg  <= 2'b00;
       block_free_valid <= 1'b0;
     end else begin
       block_free_valid <= release_now;
-      if (exp_valid) begin
-        block_ready_reg[exp_block] <= 1'b1;
-      end
-      if (release_now) begin
-        block_ready_reg[row_out_block] <= 1'b0;
-      end
+      block_ready_reg  <= block_ready_next;
     end
   end
 
@@ -226,20 +232,35 @@ module vmd_chan_cond (
 
   wire                   accept = hload_valid && hload_ready;
   wire                   sweep_last = ({1'b0, sweep_row_reg} == sweep_antennas_reg - 1'b1);
-
-  assign hload_ready = rst_n && !sweep_active_reg && block_ready_reg[hload_block_slot];
+  wire                   sweep_active_next = accept || (sweep_active_reg && !sweep_last);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       sweep_active_reg <= 1'b0;
     end else begin
-      if (accept) begin
-        sweep_active_reg <= 1'b1;
-      end else if (sweep_last) begin
-        sweep_active_reg <= 1'b0;
-      end
+      sweep_active_reg <= sweep_active_next;
     end
   end
+
+  // Loads take the blocks in arrival order, so the block slot of the next
+  // load turns over with every releasing load, as in the sequencer. Ready
+  // is formed from that slot a cycle ahead, which keeps hload_block_slot
+  // off the path to hload_ready.
+  reg  load_block_reg;
+  reg  hload_ready_reg;
+  wire load_block_next = load_block_reg ^ (accept && hload_release);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      load_block_reg  <= 1'b0;
+      hload_ready_reg <= 1'b0;
+    end else begin
+      load_block_reg  <= load_block_next;
+      hload_ready_reg <= !sweep_active_next && block_ready_next[load_block_next];
+    end
+  end
+
+  assign hload_ready = rst_n && hload_ready_reg;
 
   // A zero weight needs the first estimate only
   always @(posedge clk) begin

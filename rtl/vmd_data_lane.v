@@ -26,16 +26,26 @@ module vmd_data_lane (
   localparam PROD_W = IQ + `VMD_WEIGHT_W;
   localparam FACTOR_W = `VMD_WEIGHT_W + 1;
 
-  // Pop the sample buffer for every array request
-  assign sb_rd_en = lane_pop;
+  // Pop the sample buffer from a register for every array request
+  reg pop_reg;
 
-  // Carry the tag across the buffer's read latency
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pop_reg <= 1'b0;
+    end else begin
+      pop_reg <= lane_pop;
+    end
+  end
+
+  assign sb_rd_en = pop_reg;
+
+  // Carry the tag across the pop register and the buffer's read latency
   wire                           read_pop;
   wire [`VMD_LANE_POP_TAG_W-1:0] read_tag;
 
   vmd_array_pipe #(
       .WIDTH(1 + `VMD_LANE_POP_TAG_W),
-      .DEPTH(`VMD_SB_RD_LATENCY)
+      .DEPTH(1 + `VMD_SB_RD_LATENCY)
   ) u_tag_pipe (
       .clk(clk),
       .rst_n(rst_n),

@@ -288,7 +288,7 @@
 // Fixed latencies between units
 `define VMD_SB_RD_LATENCY       2
 `define VMD_AINV_RD_LATENCY     2
-`define VMD_LANE_LATENCY        (`VMD_SB_RD_LATENCY + 3)
+`define VMD_LANE_LATENCY        (`VMD_SB_RD_LATENCY + 4)
 `define VMD_X_RD_LATENCY        2
 `define VMD_X_RD_MIN            10
 `define VMD_MF_SUM_MIN          24

@@ -20,6 +20,7 @@ bind vmd_chan_cond vmd_chan_cond_checker u_chan_cond_checker (
     .buf_rd_valid(sweep_active_reg),
     .buf_rd_block(sweep_block_reg),
     .block_ready(block_ready_reg),
+    .load_block(load_block_reg),
     .lane_pop(lane_pop),
     .lane_emit(lane_pop_tag[`VMD_LPT_EMIT]),
     .lane_valid(lane_valid),

@@ -22,6 +22,7 @@ module vmd_chan_cond_checker (
     input logic          buf_rd_valid,
     input logic          buf_rd_block,
     input logic [   1:0] block_ready,
+    input logic          load_block,
     input logic          lane_pop,
     input logic          lane_emit,
     input logic          lane_valid,
@@ -88,6 +89,10 @@ module vmd_chan_cond_checker (
   // Channel rows never land in a block slot that still holds a loadable block
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) buf_wr_valid |-> !block_ready[buf_wr_block]);
+
+  // Loads name the block slots in turn, as the conditioner expects
+  a_load_block_order :
+  assert property (@(posedge clk) disable iff (!rst_n) hload_valid |-> hload_block_slot == load_block);
 
   // Loads read only complete blocks
   a_read_ready_block :
