@@ -333,7 +333,8 @@ module vmd_chan_cond (
   wire [ROW_TAG_W-1:0] row_out_tag;
 
   vmd_chan_norm #(
-      .TAG_W(ROW_TAG_W)
+      .TAG_W (ROW_TAG_W),
+      .LAYERS(`VMD_MAX_LAYERS)
   ) u_norm (
       .clk(clk),
       .rst_n(rst_n),

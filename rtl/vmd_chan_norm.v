@@ -3,7 +3,8 @@
 `include "vmd_defs.vh"
 
 module vmd_chan_norm #(
-    parameter TAG_W = 1
+    parameter TAG_W  = 1,
+    parameter LAYERS = `VMD_MAX_LAYERS
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -11,17 +12,17 @@ module vmd_chan_norm #(
     // Raw rows of the two estimates
     input  wire                  in_valid,
     input  wire [     TAG_W-1:0] in_tag,
-    input  wire [          15:0] in_layer_mask,
+    input  wire [    LAYERS-1:0] in_layer_mask,
     input  wire [`VMD_EXP_W-1:0] in_exp,
     input  wire [          16:0] in_weight,
     input  wire                  in_pair,
     input  wire [          15:0] in_interp,
-    input  wire [         511:0] in_data0,
-    input  wire [         511:0] in_data1,
+    input  wire [ 32*LAYERS-1:0] in_data0,
+    input  wire [ 32*LAYERS-1:0] in_data1,
     // Normalized, interpolated row
     output wire                  out_valid,
     output wire [     TAG_W-1:0] out_tag,
-    output reg  [         511:0] out_data
+    output reg  [ 32*LAYERS-1:0] out_data
 );
 
   localparam IQ = `VMD_IQ_W;
@@ -78,7 +79,7 @@ module vmd_chan_norm #(
 
   genvar part;
   generate
-    for (part = 0; part < 32; part = part + 1) begin : g_part
+    for (part = 0; part < 2 * LAYERS; part = part + 1) begin : g_part
       reg signed [    IQ-1:0] raw0_reg;
       reg signed [    IQ-1:0] raw1_reg;
       reg signed [PROD_W-1:0] prod0_reg;

@@ -370,7 +370,9 @@ module vmd_mac_array #(
       wire [OP_W-1:0] op = bus[BUS_OP+:OP_W];
       wire [AQ_W-1:0] aq = aq_group_reg[G*AQ_W+:AQ_W];
 
-      vmd_mac_pe u_pe (
+      vmd_mac_pe #(
+          .LANES(`VMD_LANES)
+      ) u_pe (
           .clk(clk),
           .rst_n(rst_n),
           .pe_index(PE_INDEX),

@@ -2,47 +2,49 @@
 
 `include "vmd_defs.vh"
 
-module vmd_mac_pe (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
+module vmd_mac_pe #(
+    parameter LANES = `VMD_LANES
+) (
+    input  wire                               clk,
+    input  wire                               rst_n,
     // Antenna index, tied to a constant per instance
-    input  wire [                             5:0] pe_index,
+    input  wire [                        5:0] pe_index,
     // Op bus
-    input  wire [                 `VMD_PASS_W-1:0] op_type,
-    input  wire                                    op_hreg,
-    input  wire [                            15:0] op_row,
-    input  wire [                            15:0] op_col,
-    input  wire [                             1:0] op_wslot,
-    input  wire [                  `VMD_ANT_W-1:0] op_antennas,
-    input  wire [                             2:0] op_span_log,
-    input  wire [                           127:0] op_ainv,
-    input  wire [                            31:0] op_x,
+    input  wire [            `VMD_PASS_W-1:0] op_type,
+    input  wire                               op_hreg,
+    input  wire [                4*LANES-1:0] op_row,
+    input  wire [                4*LANES-1:0] op_col,
+    input  wire [                        1:0] op_wslot,
+    input  wire [             `VMD_ANT_W-1:0] op_antennas,
+    input  wire [                        2:0] op_span_log,
+    input  wire [               32*LANES-1:0] op_ainv,
+    input  wire [                       31:0] op_x,
     // Combine control of the PE group, in the multiply cycle
-    input  wire                                    mul_conj,
-    input  wire                                    mul_filter,
-    input  wire                                    mul_first,
-    input  wire [                `VMD_SHIFT_W-1:0] mul_shift,
+    input  wire                               mul_conj,
+    input  wire                               mul_filter,
+    input  wire                               mul_first,
+    input  wire [           `VMD_SHIFT_W-1:0] mul_shift,
     // W write of the PE group, in the cycle after the sum
-    input  wire                                    w_write,
-    input  wire [                             1:0] w_write_slot,
+    input  wire                               w_write,
+    input  wire [                        1:0] w_write_slot,
     // Aq column writes
-    input  wire                                    aq_valid,
-    input  wire [                             1:0] aq_wslot,
-    input  wire [                             3:0] aq_col,
-    input  wire [                           127:0] aq_data,
+    input  wire                               aq_valid,
+    input  wire [                        1:0] aq_wslot,
+    input  wire [                        3:0] aq_col,
+    input  wire [               32*LANES-1:0] aq_data,
     // Sample bus, one word from each half beat
-    input  wire                                    y_load_lo,
-    input  wire                                    y_load_hi,
-    input  wire                                    y_commit,
-    input  wire [                            31:0] y_lo,
-    input  wire [                            31:0] y_hi,
+    input  wire                               y_load_lo,
+    input  wire                               y_load_hi,
+    input  wire                               y_commit,
+    input  wire [                       31:0] y_lo,
+    input  wire [                       31:0] y_hi,
     // H row bus
-    input  wire                                    row_valid,
-    input  wire                                    row_hreg,
-    input  wire [                             5:0] row_index,
-    input  wire [                           511:0] row_data,
+    input  wire                               row_valid,
+    input  wire                               row_hreg,
+    input  wire [                        5:0] row_index,
+    input  wire [                      511:0] row_data,
     // Lane products, {imag, real} per lane
-    output wire [`VMD_LANES*2*(2*`VMD_IQ_W+1)-1:0] lane_sum
+    output wire [LANES*2*(2*`VMD_IQ_W+1)-1:0] lane_sum
 );
 
   localparam PROD_W = 2 * `VMD_IQ_W + 1;
@@ -125,7 +127,7 @@ module vmd_mac_pe (
 
   genvar lane;
   generate
-    for (lane = 0; lane < `VMD_LANES; lane = lane + 1) begin : g_lane
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       reg  [    127:0] w_reg;
       reg  [     31:0] a_reg;
       reg  [     31:0] b_reg;

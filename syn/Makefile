@@ -3,7 +3,7 @@
 # Run from the repository root with the OpenROAD flow scripts in FLOW_HOME:
 #   make synth                           every unit of UNITS, then the summary table
 #   make synth-unit UNIT=vmd_ldl_solver  one unit of UNITS
-#   make pnr UNIT=vmd_top_pe16           layout of one unit
+#   make pnr UNIT=vmd_mac_pe_lane1       layout of one unit or layout size
 # Results land in $(VMD_BUILD)/syn, or build/syn, with each run's reports in
 # reports/asap7/<design>/<variant> and the table in summary.md.
 
@@ -64,6 +64,27 @@ vmd_top_pe16_VARIANT := pe16
 vmd_top_pe16_PARAMS  := PE_COUNT 16
 vmd_top_pe16_ARGS    := SYNTH_HIERARCHICAL=1
 
+# Layout sizes of the units that do not fit the machine whole, each built
+# from the shipped RTL: the PE with one of its four layer lanes, the
+# conditioner's row unit with one of its 16 layers, one of the demapper's
+# eight LLR lanes, and the solver's split 33 x 33 product. Run each with
+# make pnr UNIT=<name>.
+LAYOUT_UNITS := vmd_mac_pe_lane1 \
+                vmd_chan_norm_layer1 \
+                vmd_llr_calc \
+                vmd_ldl_mul
+
+vmd_mac_pe_lane1_DESIGN      := vmd_mac_pe
+vmd_mac_pe_lane1_VARIANT     := lane1
+vmd_mac_pe_lane1_LISTS       := rtl/vmd_common.f rtl/vmd_mac_array.f
+vmd_mac_pe_lane1_PARAMS      := LANES 1
+vmd_chan_norm_layer1_DESIGN  := vmd_chan_norm
+vmd_chan_norm_layer1_VARIANT := layer1
+vmd_chan_norm_layer1_LISTS   := rtl/vmd_common.f rtl/vmd_mac_array.f rtl/vmd_chan_cond.f
+vmd_chan_norm_layer1_PARAMS  := TAG_W 10 LAYERS 1
+vmd_llr_calc_LISTS           := rtl/vmd_common.f rtl/vmd_demapper.f
+vmd_ldl_mul_LISTS            := rtl/vmd_common.f rtl/vmd_ldl_solver.f
+
 # Yosys turns the seed tables of the reciprocals and the square root and the
 # iteration's bound table (8,960 bits) into ROMs, which map to logic; the
 # flow's RAM check would stop at 4,096 bits
@@ -74,6 +95,7 @@ vmd_iter_ctrl_ARGS   := SYNTH_MEMORY_MAX_BITS=8960
 vmd_job_sched_CROSSING := cpl_done_valid cpl_done_err abort_flush_next
 vmd_rd_engine_CROSSING := abort_flush_next
 vmd_demapper_CROSSING  := item_valid iter_item_valid item_ready iter_item_ready
+vmd_chan_cond_CROSSING := hload_block_slot hload_ready lane_pop sb_rd_en
 
 UNIT          ?= $(DESIGN)
 UNIT_DESIGN   := $(or $($(UNIT)_DESIGN),$(UNIT))
