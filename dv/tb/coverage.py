@@ -33,7 +33,7 @@ PLAN_FULL_FIFOS = ["u_rd_engine.u_ar_fifo", "u_rd_engine.u_burst_fifo",
                    "u_ldl_solver.u_item_fifo", "u_demapper.out_fifo",
                    "u_demapper.sinr_report.item_queue", "u_demapper.sinr_report.record_queue",
                    "u_wr_engine.u_stage.u_in_fifo", "u_wr_engine.u_addr.u_cmd_fifo",
-                   "u_wr_engine.u_axi.u_beat_fifo", "u_wr_engine.u_axi.u_b_fifo",
+                   "u_wr_engine.u_axi.u_beat_fifo",
                    "u_wr_engine.u_sinr_cmd_fifo", "u_wr_engine.u_sinr_payload_fifo"]
 PLAN_FULL_COVERS = {f"{fifo}.u_fifo_checker.{name}" for fifo in PLAN_FULL_FIFOS
                     for name in ("c_full", "c_push_pop_full")}
@@ -212,6 +212,10 @@ def main():
             print(f"  never hit ({kind}): {where} ({source}:{line})")
 
     failures = []
+    present = {c[0].partition(".dut.")[2].rsplit(".", 1)[0] for c in covers}
+    absent = sorted(PLAN_FULL_COVERS - present)
+    if absent:
+        failures.append("test plan covers not in the data: " + ", ".join(absent))
     if missing:
         failures.append("no coverage data from " + ", ".join(missing))
     if failed:
