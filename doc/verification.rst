@@ -469,7 +469,8 @@ Thirteen of them run full and are popped while full, and the read engine
 holds its most bursts (``c_full_outstanding``). The demapper's command
 FIFO, the SINR report's tally queue and the write engine's ``u_w_fifo``
 and ``u_end_fifo`` never filled in any of the trials, nor did the read
-realigners' queues.
+realigners' queues. On the coverage build the three abort tests took 7
+to 8 seconds each and top_fifo_fill 31 seconds.
 
 Cover points
 ------------
@@ -721,7 +722,12 @@ top_fifo_fill and the top_abort_filter tests were added after that run
 and reach all but ten of them: the full covers of the demapper's command
 FIFO, the SINR report's tally queue and the write engine's ``u_w_fifo``
 and ``u_end_fifo``, and the realigners' two covers. Those stay not
-required. The figures above were not rerun with the new tests.
+required. ``top_coverage`` run on its own on commit 264ae8b, which added
+them, reran all 112 top-level tests on the coverage build, and every one
+passed. 4,119 of 4,474 line points (92.1 percent) and 2,480 of 2,523
+branch points (98.3 percent) were hit, with the same five files below 90
+percent, and all 103 of the test plan's cover properties were hit (108 of
+the 118 in the data).
 
 The top-level simulations run about 2.1 times slower on the coverage
 build. Five tests run in turn on both builds took 1.84 and 3.87 s
