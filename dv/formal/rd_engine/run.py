@@ -11,7 +11,7 @@ BUILD = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
 sys.path.insert(0, os.path.dirname(HERE))
 import sby_task  # noqa: E402
 
-LIMITS_DEFAULT = 900
+LIMITS_DEFAULT = 1800
 
 # What each task shows, and how far
 CLAIMS = {
