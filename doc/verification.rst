@@ -1107,13 +1107,21 @@ data. The runner starts the top-level build first, then the mutants, the
 proofs and the other builds, and holds the tests that share a build until
 it exists.
 
-``.ci/run`` on a clean clone of commit bc10401, with CI set, an empty
-HOME and all 8 cores of the shared machine (with one other simulation
-run beside it), took 22.6 minutes and closed with 335 passed and 0
-failed, plus six listed known failures (chan_cond_comb_paths, mutants
-M16, M40, M60 and M61, and wr_rate_slow_bresp). The per-test limit of
-``make ci`` is 3,600 s, because a coverage build on a loaded machine once
-took 44.6 minutes against the runner's default of 1,800 s.
+Each test's line gives its wall-clock and CPU time, the CPU time of its
+whole process tree with its build, and the run ends with the CPU and
+wall-clock time of all of it. The runner adopts the processes that a
+mutant run leaves when it stops its test at the first failure, so their
+CPU time is counted too. Verilator's C++ compiles go through ccache
+when it is on the path (``.ci/run`` installs it from Debian's packages),
+with one cache for the run in the build folder. Each mutant rebuilds its
+unit testbench from a copy of the tree, and most of that build's objects
+are those of the unmutated build, so a mutant run costs about a quarter
+of the compile time of its testbench.
+
+CI_RUN_PARAGRAPH
+The per-test limit of ``make ci`` is 3,600 s, because a coverage build on
+a loaded machine once took 44.6 minutes against the runner's default of
+1,800 s.
 
 The iterative control's mutants (M37 to M41) each build the iterative
 control's unit testbench afresh, which now takes one to three minutes. They change the iterative

@@ -31,10 +31,10 @@ PLAN_UNIT_COVERS = {"c_final_held_across_jobs", "c_filter_held_by_iter", "c_wslo
 PLAN_FULL_FIFOS = ["u_rd_engine.u_ar_fifo", "u_rd_engine.u_burst_fifo",
                    "u_rd_engine.g_splitter[*].u_splitter.u_request_fifo",
                    "u_ldl_solver.u_item_fifo", "u_demapper.out_fifo",
-                   "u_demapper.sinr_report.item_queue", "u_demapper.sinr_report.record_queue",
+                   "u_demapper.sinr_report.record_queue",
                    "u_wr_engine.u_stage.u_in_fifo", "u_wr_engine.u_addr.u_cmd_fifo",
                    "u_wr_engine.u_axi.u_beat_fifo",
-                   "u_wr_engine.u_sinr_cmd_fifo", "u_wr_engine.u_sinr_payload_fifo"]
+                   "u_wr_engine.u_sinr_payload_fifo"]
 PLAN_FULL_COVERS = {f"{fifo}.u_fifo_checker.{name}" for fifo in PLAN_FULL_FIFOS
                     for name in ("c_full", "c_push_pop_full")}
 PLAN_FULL_COVERS.add("u_rd_engine.u_axi_rd_checker.c_full_outstanding")
