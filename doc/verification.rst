@@ -502,11 +502,16 @@ trial profiles of the same case and seed. The jobs take 4,572 to 28,572
 cycles each, and the slot spans 59,979 cycles from the doorbell to the
 last write response. The block has 19 FIFOs, whose full covers make 17
 points because the three request FIFOs of the read splitters share one.
-Thirteen of them run full and are popped while full, and the read engine
-holds its most bursts (``c_full_outstanding``). The demapper's command
-FIFO, the SINR report's tally queue and the write engine's ``u_w_fifo``
-and ``u_end_fifo`` never filled in any of the trials, nor did the read
-realigners' queues. On the coverage build the three abort tests took 7
+Thirteen of them ran full and were popped while full, and the read
+engine held its most bursts (``c_full_outstanding``), with write
+responses 50 cycles after WLAST. The demapper's command FIFO, the SINR
+report's tally queue and the write engine's ``u_w_fifo`` and
+``u_end_fifo`` never filled in any of the trials, nor did the read
+realigners' queues. Since the write responses moved to 300 cycles and
+the write side to 128 outstanding bursts (whose records replaced the
+response FIFO), ten of them fill: the SINR report's item queue and the
+write engine's SINR command FIFO no longer do, and the response tag
+queue of 128 never does. On the coverage build the three abort tests took 7
 to 8 seconds each and top_fifo_fill 31 seconds.
 
 Cover points
@@ -556,7 +561,7 @@ AXI stalls                          0 and 20 to 30 percent on every channel, AW,
                                     B at their own rates of 10 to 60 percent             top_wr_ues_*
 Read depth                          32 bursts outstanding, the most bursts in flight     top_abort_outstanding,
                                                                                          top_fifo_fill
-Queues full                         13 FIFOs of the read engine, solver, demapper, SINR  top_fifo_fill
+Queues full                         10 FIFOs of the read engine, solver, demapper, SINR  top_fifo_fill
                                     report and write engine, full and popped while full
 =================================== ==================================================== ==========================
 
@@ -722,7 +727,7 @@ checker's cross-job covers (``c_final_held_across_jobs``,
 ``c_filter_held_by_iter`` and both W-slot hand-overs) and its abort
 covers (abort with RE, ITER or FILTER passes in flight, and with FILTER
 and ITER passes together), and the full covers (``c_full`` and
-``c_push_pop_full``) of the 13 FIFOs that top_fifo_fill fills, with the
+``c_push_pop_full``) of the 10 FIFOs that top_fifo_fill fills, with the
 read engine's ``c_full_outstanding``. ``PLAN_FULL_FIFOS`` in
 ``dv/tb/coverage.py`` names those FIFOs. The other covers of the unit
 checkers bound in the top level are counted and every miss is printed,
@@ -1118,7 +1123,18 @@ unit testbench from a copy of the tree, and most of that build's objects
 are those of the unmutated build, so a mutant run costs about a quarter
 of the compile time of its testbench.
 
-CI_RUN_PARAGRAPH
+``.ci/run`` on a clean clone of commit 0bb1505, with CI set, an empty
+HOME and the 8 cores of a machine shared with other builds and
+simulations (load about 30), took 59 minutes and 281.5 CPU-minutes and
+closed with 349 passed and 2 failed, plus the two waived mutants. The
+read engine's control proof reached its 900 s wall-clock limit after
+74 s of CPU, and four required queue covers were not hit (top_fifo_fill's
+stall runs no longer fill the SINR report's item queue and the write
+engine's SINR command FIFO at 300-cycle write responses). The proof
+limit is now 1,800 s and those two queues left the required list, and
+top_fifo_fill and top_coverage then passed on the same build. In that
+run the proofs took about 63 CPU-minutes, the mutants about 49 and the
+first top-level test, which builds the coverage model, 63.
 The per-test limit of ``make ci`` is 3,600 s, because a coverage build on
 a loaded machine once took 44.6 minutes against the runner's default of
 1,800 s.
