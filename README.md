@@ -145,7 +145,7 @@ target applies at ITERS 3.
 
 The rate table of the microarchitecture chapter is measured by `make
 rate-table`, and `doc/verification.rst` gives its rows, which were not
-rerun on the release commit. At 8, 16 and 32 antennas and at 1 and 4
+rerun on the RTL of this README. At 8, 16 and 32 antennas and at 1 and 4
 layers with interpolated 4-PRB blocks the full 273 PRBs fit the slot,
 and three rows miss (see the known issues).
 
