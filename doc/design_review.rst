@@ -444,12 +444,12 @@ found it correct, and worked the queues and the AXI side by hand.
        within about 94 cycles of the burst's AW load. At a 300-cycle
        write response the 16-UE slot would take about 547,000 cycles.
      - High
-     - Not changed. MAX_OUTSTANDING stays 32, because the specification
-       fixes only the read latency, and the testbench memory answers a
-       write 50 cycles after WLAST. The chapter gives the bound, and the
-       README lists slower write responses as a known issue.
-     - wr_rate_slow_bresp (listed known failure, 49.7 cycles per group
-       at 90 cycles after WLAST); top_slot_16ues
+     - The specification gives writes the 300-cycle latency of reads,
+       from WLAST to BVALID. The write side has its own WR_OUTSTANDING of
+       128 bursts, with their addresses in a register file, and the
+       testbench memory answers writes after 300 cycles.
+     - wr_rate_slow_bresp (40.8 cycles per group at 300 cycles after
+       WLAST), wr_limit; top_slot_16ues
    * - 29
      - W and B records were to be pushed at the AW handshake, so WVALID
        waited for AWREADY. A subordinate that waits for WVALID before
@@ -553,6 +553,52 @@ model of the schedule rule.
      - The chapter says at most three jobs.
      - iter_ctrl unit tests
 
+Demapper item handshake
+-----------------------
+
+The demapper's item readies were combinational from ``item_valid`` and
+``iter_item_valid``. A version that took each source's items into a
+two-entry buffer hung top_sweep_3 and was taken out before the cause was
+known. That version was run again on the current RTL with the checkers
+bound and the item, group and pass handshakes traced. The fault below was
+in ``vmd_iter_ctrl`` and was reached only because the buffer took an item
+as soon as it was offered, which the valid/ready rule allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - top_sweep_3: a direct 64 x 12 job, then the first iterative job
+       since reset (48 x 13, ITERS 3). The iterative group command waits
+       for the direct job's last RE pass, so the buffer took the report
+       of iterative item 0 (cycle 1,648 of the run) before its first
+       group command. ``vmd_iter_ctrl`` freed an entry once its report
+       was taken and its tag differed from that of the latest group,
+       which after reset or flush is the initial 3, so entry 0 was freed
+       in the next cycle and item 1 was freed at its report in the same
+       way (cycle 1,983). After that no item, group or pass handshake
+       took place up to cycle 140,000, where the run was stopped: the
+       group command stayed valid with ``it_group_ready`` low because no
+       entry was live, and the demapper waited for the group's
+       reservation. With more items in flight, a freed entry would have
+       been reallocated and a group would have read another item's
+       parameters.
+     - High
+     - An entry is freed only after its own first group command and the
+       first group command of the next item. The demapper holds one item
+       per source in a stage whose ready is a register, so no input
+       reaches the readies through logic.
+     - iter_ctrl_group_hold and iter_ctrl_group_hold_flush (every first
+       group command after its item's report, failing on the old rule)
+       and ``a_free_after_groups`` in the iterative checker;
+       top_sweep_3, the demapper unit tests and demapper_comb_paths
+
 Component-carrier contexts
 --------------------------
 
@@ -574,7 +620,7 @@ yet.
      - Severity
      - Fix
      - Covered by
-   * - 38
+   * - 39
      - One context-store entry had to hold two jobs at once. One
        context, SLICE_PRBS 16, a 32-PRB job A and then job B: B's
        descriptor is fetched while A's last slice computes and
@@ -590,7 +636,7 @@ yet.
        records compared with the model) and top_ctx_abort_replay_next
        (a slice replayed after an abort of another context while the
        next job of its own context is loaded), both planned
-   * - 39
+   * - 40
      - Only a job's last slice reserved completion space, so error,
        invalid and abort records stalled every context. With context
        0's ring full, its READ_ERROR or DESC_INVALID record blocks the
@@ -606,7 +652,7 @@ yet.
        rate), planned, and the two-context bound of job_sched_ctx_bound
        that a full ring of one context does not stop the records of the
        other
-   * - 40
+   * - 41
      - An error stopped only the failing slice, not the job's next slice
        already in the table. SLVERR in slice k of a 273-PRB job while
        slice k+1 is loaded: k+1 writes PRBs 48 to 63 after a hole, or
@@ -620,7 +666,7 @@ yet.
      - top_ctx_error_next_read and top_ctx_error_next_write (read and
        write errors injected in a slice whose successor is loaded, bytes
        compared with the model's error image), both planned
-   * - 41
+   * - 42
      - The start latency of a new context was two slice periods. With the
        load entry filled as soon as it is free, context 1's first slice
        computes about 23,100 cycles after its doorbell, against about
@@ -632,7 +678,7 @@ yet.
        period, two channel blocks and the descriptor fetch).
      - top_ctx_start_latency (context 1 posted while context 0 runs a
        273-PRB job), planned, in ``make contexts``
-   * - 42
+   * - 43
      - An abort replay ran again a slice that had finished during the
        drain. Context 1's last slice finishes its writes during context
        0's abort drain and its record lands, then the replay rewrites

@@ -90,11 +90,13 @@ irq                 out       N       One line per context (N = CONTEXTS). Bit `
 =============== ======= ==================================================
 Parameter       Default Meaning
 =============== ======= ==================================================
-PE_COUNT        64      Antenna PEs of the array (16 for layout, 4 for proofs)
-BURST_BEATS     16      Longest AXI burst (4 for proofs)
+PE_COUNT        64      Antenna PEs of the array (16 in the layout build)
+BURST_BEATS     16      Longest AXI burst
 MAX_OUTSTANDING 32      Read beats in flight, counted in full bursts (at
                         most MAX_OUTSTANDING x BURST_BEATS beats in up to
                         2 x MAX_OUTSTANDING bursts)
+WR_OUTSTANDING  128     Write bursts issued and not yet answered by a B
+                        response
 SB_DEPTH        1024    Sample buffer depth in 64-byte beats
 CONTEXTS        4       Contexts, 2 to 4 (4 in every build of ``vmd_top``)
 =============== ======= ==================================================
@@ -106,6 +108,16 @@ read burst only after reserving buffer space for it, so read data is never
 held back for lack of space. The block does not order its reads after its
 own writes, so the buffers of jobs in flight at one time, in every
 context, must not overlap.
+
+The block is specified for a memory that returns the first R beat of a
+read up to 300 cycles after its AR handshake and raises BVALID for a write
+up to 300 cycles after its WLAST beat. Within these latencies the memory
+does not lower the block's rate: MAX_OUTSTANDING covers the reads, and
+WR_OUTSTANDING covers the write traffic of 16 one-layer 256QAM UEs (about
+16.4 bursts per 48-cycle group). With a slower memory the master stops
+issuing at these limits until responses return, so the rate falls, but no
+request, beat or response is lost or reordered, and errors, abort and
+completion order work as described below.
 
 The slave accepts a write address and write data in either order and
 answers each write with one B response after both have arrived. It holds
@@ -345,13 +357,26 @@ Code Field        Rule
                   same modulation
 13   STRIDE       SYMBOL_STRIDE is at least
                   ``(PRB_START + PRB_COUNT) * 12 * ANTENNAS * 4``
-14   UNSUPPORTED  The descriptor asks for a feature this build does not implement
-                  (iterative mode, MODE 1, in the current build)
+14   UNSUPPORTED  The descriptor asks for a mode or an antenna count that this
+                  build does not run (see the table below)
 ==== ============ ================================================================
 
 Code 0 (NONE) never appears in a record. Note that the TIME_MODE rule comes
 before the EST_COUNT rule, so an interpolating descriptor with EST_COUNT 0
 fails with code 4.
+
+A job of A antennas occupies copies of ``2^ceil(log2 A)`` PEs, at least 8,
+so a build runs at most as many antennas as the largest power of two that
+is not above PE_COUNT. Iterative mode needs 64 PEs, because the ITER pass
+uses the array as 16 x 16. A descriptor that passes rules 1 to 13 and asks
+for more than its build runs fails with UNSUPPORTED:
+
+====================== ======== ===========================================
+Build                  PE_COUNT Runs
+====================== ======== ===========================================
+``rtl/vmd_top.f``      64       Every descriptor that passes rules 1 to 13
+``rtl/vmd_top_pe16.f`` 16       Direct mode at 8 and 16 antennas
+====================== ======== ===========================================
 
 Completion record
 -----------------

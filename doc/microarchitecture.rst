@@ -138,10 +138,11 @@ lane keeps the upper half of the previous beat and puts it first in each
 output beat, and the step's last output beat is emitted without a pop.
 
 The lane also whitens every sample, ``yw = sat_16(rnd(y * w_a, 16))``,
-with the weight of the half's job slot and antenna. It realigns,
-multiplies and rounds in three register stages after the buffer read, so
-a beat leaves ``VMD_LANE_LATENCY = VMD_SB_RD_LATENCY + 3`` cycles after
-the array asked for it. Every antenna count from 8 to 64, with 16 layers
+with the weight of the half's job slot and antenna. It registers the pop
+before it reaches the sample buffer, and realigns, multiplies and rounds
+in three register stages after the buffer read, so a beat leaves
+``VMD_LANE_LATENCY = VMD_SB_RD_LATENCY + 4`` cycles after the array asked
+for it. Every antenna count from 8 to 64, with 16 layers
 on 16 antennas among them, is run against the model by
 ``mac_array_pe64_antennas``.
 
@@ -213,7 +214,9 @@ through a root register and one register per PE group. Samples, H rows
 and Aq columns pass only the group register, because the output
 registers of the data lane, the conditioner and ``vmd_iter_ctrl``
 already drive the four groups. To keep the samples' timing against the
-ops, an RE or MF pass pops its first beat three cycles after acceptance.
+ops, an RE or MF pass pops its first beat two cycles after acceptance,
+and the sample buffer sees the pop in the third, behind the lane's pop
+register.
 
 The table counts flop bits after Yosys elaboration (``read_slang``,
 ``proc``, ``flatten``), as printed by ``mac_array_flops``
@@ -335,7 +338,7 @@ never longer than the 48 cycles of a 64-antenna one.
 The write engine takes one LLR word a cycle and needs at most 48 cycles
 for a 16-layer group in any grouping into UEs (see Write engine), so it
 never binds the rate. At 16 layers it measures 25.0 cycles per group with
-one UE and 40.5 with 16 one-layer UEs of 256QAM (``wr_rate``). A slot of 273 PRBs at 13 data
+one UE and 40.0 with 16 one-layer UEs of 256QAM (``wr_rate``). A slot of 273 PRBs at 13 data
 symbols with 16 single-layer UEs at 256QAM has 3,549 groups of 16 chunks
 of 96 bytes: 56,784 write bursts and 113,568 W beats (141,960 when LLR_BASE
 is not 32-byte aligned), under 60 percent of the slot.
@@ -403,7 +406,11 @@ gamma               kappa, rho, rsqrt, gamma                  68
 
 An item entry holds these values together with the item's job slot,
 layer count, ITERS, the Y shift ``sA - 12 - e`` and the pivot flag, and
-every group reads them through its context. The latencies are fixed, so
+every group reads them through its context. An entry is freed when the
+demapper has taken the item's report, no context holds a group of the
+item, and the first group of the next item has been taken, so the
+item's last group has found its entry. The demapper may take the report
+before the item's first group command (``iter_ctrl_group_hold``). The latencies are fixed, so
 ``vmd_iter_ctrl`` accepts the command of the item's first group from the
 cycle after the item's last Gram entry, 21 cycles before the first quad
 of its step sizes is complete. This is safe because the array delivers
@@ -762,7 +769,7 @@ it. The array reads every row at least two cycles after its write, and
 
 The Gram buffer is read one Aq column a cycle, 16 entries from across
 the triangle, so it stays in registers (10,880 bits). ``vmd_iter_ctrl``
-holds 97,803 flop bits (``make elab``, ``iter_ctrl_flops``), against
+holds 97,807 flop bits (``make elab``, ``iter_ctrl_flops``), against
 209,134 when Y and X were register banks.
 
 Flush clears every item entry, the Gram buffer, the parameter pipeline,
@@ -808,6 +815,7 @@ vmd_wr_lane      One of eight gather lanes: compaction, rotation, merge with
 vmd_wr_addr      Chunk addresses, one UE a cycle
 vmd_wr_axi       Burst split, AW, W and B channels, error and job-end
                  accounting, completion records
+vmd_wr_resp      Record of every burst awaiting its write response
 ================ ===========================================================
 
 LLR words
@@ -946,11 +954,11 @@ AW and W pacing
 
 ``m_axi_awvalid`` is a register that takes the next burst in the cycle of
 the handshake, so AW carries one burst a cycle while chunks are ready. A
-burst is loaded only while fewer than MAX_OUTSTANDING (32) bursts await a
-response and the W record queue has room. Loading a burst into the AW
-register pushes its W and B records, so its W beats can go before, with or
-after its AW, and WVALID never waits for AWREADY, as the AXI write
-dependency rules require.
+burst is loaded only while fewer than WR_OUTSTANDING (128) bursts await a
+response and the W record queue (34 records) has room. Loading a burst
+into the AW register pushes its W and B records, so its W beats can go
+before, with or after its AW, and WVALID never waits for AWREADY, as the
+AXI write dependency rules require.
 
 The W side reads one staging beat a cycle, rotates it from chunk order to
 the address's byte lanes, fills the low lanes from the chunk's previous
@@ -961,28 +969,46 @@ A completion record is a one-beat chunk taken from its own register, ahead
 of the next chunk.
 
 A burst counts as outstanding from its load into the AW register to its
-response. At 16 one-layer UEs a group has about 16.4 bursts, so 48 cycles
-per group need every response within about 94 cycles of its load
-(``32 x 48 / 16.4``), which includes the burst's wait for the W channel.
-The testbenches answer 50 cycles after WLAST. With responses 90 cycles
-after WLAST the rows of ``wr_rate`` measure 25.0, 26.0, 28.0, 32.1, 49.7
-and 48.9 cycles per group (``wr_rate_slow_bresp``, a known failure), so a
-memory that slow lowers the rate at 16 UEs below the array's.
+response. At 16 one-layer UEs a group has about 16.4 bursts, so at the
+array's 48 cycles per group 128 outstanding bursts allow each burst about
+374 cycles from its load to its response (``128 x 48 / 16.4``). That
+covers the burst's wait for the W channel and a response 300 cycles after
+WLAST, the latency of the specification. The W record queue does not
+depend on the responses, so it stays at 34 records, about two groups of 16
+UEs.
+
+With responses 300 cycles after WLAST (``wr_rate_slow_bresp``) the rows of
+``wr_rate`` measure 25.0, 26.0, 28.0, 32.0, 40.8 and 38.6 cycles per
+group. At 16 UEs the 128 outstanding bursts, not the W port, bound the
+engine there, at about 0.4 bursts a cycle, which is still above the
+array's rate. At 50 cycles after WLAST at most 69 bursts are outstanding.
 
 Responses, errors and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine uses one AWID, so responses return in issue order, and a B
-record per burst holds its kind, slot, the address of its first data byte
-and its LLR bytes. The first SLVERR or DECERR on a slot's LLR or SINR write
-sets the slot's error with that response and address. From then on the
-slot's bursts that have not been loaded are dropped before AW, even in the
-middle of a chunk, and a marker in the W record queue frees the chunk's
-staging beats that no loaded burst reads, in order with the W reads. An OKAY
-response adds the burst's LLR bytes to the slot's count on
-``wr_llr_bytes``. A job end waits in order until its slot has no data burst
-outstanding, then leaves on ``wr_job_done_*`` with the slot's error and
-count, which are cleared.
+The engine uses one AWID, so responses return in issue order.
+``vmd_wr_resp`` keeps a record of every burst from its load to its
+response. The kind, slot and LLR bytes of a burst (15 bits) go into a
+128-entry flop queue, whose head the response uses in its own cycle. The
+address of the burst's first data byte goes into a 128 x 64 register file
+(one ``fakeregfile_128x64`` behind ``vmd_ram_1r1w``), with its own
+pointers in step with the queue. The register file is read at the head in
+every cycle that holds a record, so the response port never drives the
+RAM, and the address of an answered burst is on the RAM output one cycle
+after its response.
+
+The first SLVERR or DECERR on a slot's LLR or SINR write sets the slot's
+error with that response. From then on the slot's bursts that have not
+been loaded are dropped before AW, even in the middle of a chunk, and a
+marker in the W record queue frees the chunk's staging beats that no
+loaded burst reads, in order with the W reads. An OKAY response adds the
+burst's LLR bytes to the slot's count on ``wr_llr_bytes``. The add and
+the failing address, taken from the RAM output, both land one cycle
+after the response, so the 32-bit add has a stage of its own behind the
+queue's 128-way head multiplexer. A job end waits in order until its
+slot has no data burst outstanding and nothing in that stage, then
+leaves on ``wr_job_done_*`` with the slot's error and count, which are
+cleared.
 
 Under abort the input queue takes and drops every word, and stage A
 consumes the words of the decode stages without accepting them, a first
@@ -1029,9 +1055,9 @@ at most 32 bursts in a group, one a cycle.
 
 ``wr_rate`` sends the rows of the table with LLR words back to back and
 measures, from the first to the last W beat of 48 groups, 25.0, 26.0,
-28.0, 32.0, 40.5 and 30.5 cycles per group, with the write port busy in
-at least 98 percent of the cycles. ``wr_rate_array`` measures 40.2 cycles
-for 16 UEs of 256QAM at byte lane 40 and 32.2 for 16 mixed UEs at lane 57.
+28.0, 32.0, 40.0 and 30.0 cycles per group, with the write port busy in
+at least 98 percent of the cycles. ``wr_rate_array`` measures 40.0 cycles
+for 16 UEs of 256QAM at byte lane 40 and 31.0 for 16 mixed UEs at lane 57.
 
 Contracts between units
 -----------------------
@@ -1057,19 +1083,18 @@ readies also take
 ``abort`` one cycle late, which only delays its drain by a cycle. No
 top-level input reaches a top-level output through logic except
 ``rst_n``, which gates the handshake outputs at once through the reset
-synchronizer (``top_comb_paths``, run on the 4-PE build, and the
+synchronizer (``top_comb_paths``, run on the 16-PE build, and the
 ``*_comb_paths`` elab tests of the units).
 
-No input of the register file, the scheduler or the read and write
-engines reaches an output of the same unit through logic (the
-``*_comb_paths`` elab tests), so their port budgets add up at the top.
-``abort_flush_next`` is a register of the scheduler, which therefore
+No input of the register file, the scheduler, the read and write
+engines, the conditioner or the demapper reaches an output of the same
+unit through logic (the ``*_comb_paths`` elab tests), so their port
+budgets add up at the top. The conditioner's ``hload_ready`` is a
+register, and the data lane registers ``lane_pop`` before it leaves as
+``sb_rd_en``. ``abort_flush_next`` is a register of the scheduler, which therefore
 raises ``abort`` two cycles after ``ctrl_abort`` or a failed record write
-instead of one. One unit-crossing path remains combinational:
-``item_valid`` and ``iter_item_valid`` reach ``item_ready`` and
-``iter_item_ready`` through the demapper's item take. It starts and ends
-at registers, and the demapper's synthesis row times it within the
-unit's port budgets.
+instead of one. The demapper's ``item_ready`` and ``iter_item_ready`` are
+the registers of its item stages (see Demapper and write engine).
 
 Flush and results in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1224,7 +1249,12 @@ conditioner has two block slots. Blocks arrive in request order and fill
 the slots alternately, starting with slot 0 after reset or flush. The
 sequencer issues a channel request only while a block slot is free, and
 it may issue an H load before its block has arrived; the conditioner
-holds ``hload_ready`` low until the block is complete.
+holds ``hload_ready`` low until the block is complete. Loads take the
+block slots in turn, starting with slot 0 after reset or flush and
+changing slot after every load with ``hload_release``. The conditioner
+keeps the same count and forms ``hload_ready`` a cycle ahead from the
+block slot of the next load, so ``hload_ready`` leaves a register and a
+load that names another slot is an error (``a_load_block_order``).
 
 ======================= ========== ================================================
 Signal                  Direction  Meaning
@@ -1512,6 +1542,16 @@ equal to ``l`` mod 4, as the array's and ``vmd_iter_ctrl``'s ports do.
 The demapper reads eight layers of one RE a cycle and takes the next group
 in the cycle of the previous group's last read, so a 16-layer group takes
 24 cycles (``demapper_rate``).
+
+The demapper holds one item of the solver and one of ``vmd_iter_ctrl``
+in an item stage each. A stage's ready is a register that is high while
+the stage is empty, so an item offered to an empty stage is taken at
+once, and the next item is in the stage two cycles after the stage's
+item was used at the earliest. A group with ``grp_item_first`` starts only when the
+stage of its job's MODE is full, and uses that item. Because a stage
+takes an item whenever one is offered, a source must keep every state
+that later group commands of the item need after the item is taken,
+which can be before the item's first group command reaches the source.
 
 An item is pivot-flagged when the solver reports ``solve_done_pivot`` for
 it, or when its pass shifts fall out of range (the FILTER shift would have

@@ -208,6 +208,7 @@
 `define VMD_CPLX_W              32
 `define VMD_CHAN_ROW_BYTES      64
 `define VMD_GRAM_W              40
+`define VMD_SOLVER_W            29
 `define VMD_AINV_W              16
 `define VMD_AINV_EXP_W          6
 `define VMD_W_W                 16
@@ -312,7 +313,7 @@
 // Fixed latencies between units
 `define VMD_SB_RD_LATENCY       2
 `define VMD_AINV_RD_LATENCY     2
-`define VMD_LANE_LATENCY        (`VMD_SB_RD_LATENCY + 3)
+`define VMD_LANE_LATENCY        (`VMD_SB_RD_LATENCY + 4)
 `define VMD_X_RD_LATENCY        2
 `define VMD_X_RD_MIN            10
 `define VMD_MF_SUM_MIN          24

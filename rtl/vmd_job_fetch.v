@@ -3,9 +3,10 @@
 `include "vmd_defs.vh"
 
 module vmd_job_fetch #(
-    parameter [4:0] FEATURES = 5'b00000,
-    parameter       CONTEXTS = 1,
-    parameter       CTX_W    = (CONTEXTS > 2) ? 2 : 1
+    parameter [4:0] FEATURES     = 5'b00000,
+    parameter       MAX_ANTENNAS = 64,
+    parameter       CONTEXTS     = 1,
+    parameter       CTX_W        = (CONTEXTS > 2) ? 2 : 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -356,7 +357,8 @@ module vmd_job_fetch #(
   endgenerate
 
   vmd_desc_check #(
-      .FEATURES(FEATURES)
+      .FEATURES    (FEATURES),
+      .MAX_ANTENNAS(MAX_ANTENNAS)
   ) u_desc_check (
       .clk        (clk),
       .rst_n      (rst_n),

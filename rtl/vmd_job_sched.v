@@ -4,8 +4,9 @@
 
 module vmd_job_sched #(
     // Implemented features, see vmd_desc_check
-    parameter [4:0] FEATURES = 5'b00000,
-    parameter       CONTEXTS = 1
+    parameter [4:0] FEATURES     = 5'b00000,
+    parameter       MAX_ANTENNAS = 64,
+    parameter       CONTEXTS     = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -242,8 +243,9 @@ module vmd_job_sched #(
   wire [SLOTS-1:0] copy_abort;
 
   vmd_job_fetch #(
-      .FEATURES(FEATURES),
-      .CONTEXTS(CONTEXTS)
+      .FEATURES    (FEATURES),
+      .MAX_ANTENNAS(MAX_ANTENNAS),
+      .CONTEXTS    (CONTEXTS)
   ) u_fetch (
       .clk             (clk),
       .rst_n           (rst_n),

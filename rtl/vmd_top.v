@@ -14,6 +14,7 @@ module vmd_top #(
     parameter       PE_COUNT        = `VMD_TOP_PE_COUNT,
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
+    parameter       WR_OUTSTANDING  = 128,
     parameter       SB_DEPTH        = 1024
 ) (
     input wire clk,
@@ -90,6 +91,11 @@ module vmd_top #(
   // Descriptor features of this build: iterative mode needs all 64 PEs, and
   // the descriptor check rejects it as UNSUPPORTED in smaller builds
   localparam [4:0] FEATURES = (PE_COUNT >= 64) ? 5'b11111 : 5'b11110;
+
+  // A job of A antennas takes copies of 2^ceil(log2 A) PEs, at least 8, so
+  // the array holds at most the largest power of two within PE_COUNT
+  localparam MAX_ANTENNAS = (PE_COUNT >= 64) ? 64 : (PE_COUNT >= 32) ? 32 :
+                            (PE_COUNT >= 16) ? 16 : (PE_COUNT >= 8) ? 8 : 0;
 
   // Reset
   wire                                       rst_sync_n;
@@ -447,8 +453,9 @@ module vmd_top #(
 
   // Whole jobs: the units behind the scheduler take no slice yet
   vmd_job_sched #(
-      .FEATURES(FEATURES),
-      .CONTEXTS(CONTEXTS)
+      .FEATURES    (FEATURES),
+      .MAX_ANTENNAS(MAX_ANTENNAS),
+      .CONTEXTS    (CONTEXTS)
   ) u_job_sched (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -1013,7 +1020,7 @@ module vmd_top #(
 
   vmd_wr_engine #(
       .BURST_BEATS    (BURST_BEATS),
-      .MAX_OUTSTANDING(MAX_OUTSTANDING)
+      .MAX_OUTSTANDING(WR_OUTSTANDING)
   ) u_wr_engine (
       .clk              (clk),
       .rst_n            (rst_sync_n),

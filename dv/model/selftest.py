@@ -229,7 +229,9 @@ def test_solver(c):
         print(f"rank-deficient {antennas}x{layers}, zero noise: {flagged} of 30 flagged, "
               f"largest failing pivot {worst} LSB", flush=True)
         c.check(flagged == 30, f"rank-deficient {antennas}x{layers} not always flagged")
-        c.check(worst < 64, f"rank-deficient {antennas}x{layers}: pivot {worst} LSB")
+        threshold = nm.PIVOT_MIN >> (32 - nm.SOLVER_W)
+        c.check(worst < threshold // 4, f"rank-deficient {antennas}x{layers}: pivot {worst} LSB "
+                f"against a threshold of {threshold}")
     c.check(nm.block_exponent(np.zeros((8, 16), np.int64), np.zeros((8, 16), np.int64)) is None,
             "zero block")
 
@@ -261,6 +263,10 @@ def test_records(c):
     desc["MODE"] = 1
     c.check(job.validate(unpack(pack(desc)), ["iterative"]) == DEFS["VMD_FIELD_UNSUPPORTED"],
             "unsupported feature")
+    desc["MODE"] = 0
+    c.check(job.validate(unpack(pack(desc)), ["antennas>16"]) == 0, "16 antennas within the limit")
+    c.check(job.validate(unpack(pack(desc)), ["antennas>8"]) == DEFS["VMD_FIELD_UNSUPPORTED"],
+            "16 antennas above the limit")
     print(f"validation: {len(casegen.INVALID_FIELDS)} rules give their codes", flush=True)
 
     # Check LLR chunk addresses and the byte count of one job

@@ -14,10 +14,10 @@ import simlib  # noqa: E402
 TB_SOURCES = ["dv/tb/vmd_axi_mem.f", "dv/tb/vmd_axil_master.sv"]
 
 
-def top_sources():
+def top_sources(filelist="rtl/vmd_top.f"):
     checkers = sorted(os.path.relpath(p, simlib.ROOT)
                       for p in glob.glob(os.path.join(simlib.ROOT, "dv", "checkers", "*.f")))
-    return (["rtl/vmd_top.f"] + checkers + TB_SOURCES
+    return ([filelist] + checkers + TB_SOURCES
             + ["dv/tb/vmd_regs_dpi.cpp", "dv/tb/vmd_tb_top.sv"])
 
 
@@ -25,6 +25,11 @@ def top_sources():
 # Cases run with --as-built expect the same field code for them,
 # and every other case expects the feature to work.
 BUILD_UNSUPPORTED = ""
+
+# Reduced builds: file list and the features and antenna counts they reject
+VARIANTS = {
+    "pe16": ("rtl/vmd_top_pe16.f", "iterative,antennas>16"),
+}
 
 
 def generate_case(name, out, unsupported):
@@ -47,6 +52,8 @@ def main():
                         "built:<seed>[:<jobs>] or sweep:<seed>[:<jobs>]")
     parser.add_argument("--as-built", action="store_true",
                         help="expect UNSUPPORTED for the features of BUILD_UNSUPPORTED")
+    parser.add_argument("--build", choices=sorted(VARIANTS), default="",
+                        help="run a reduced build in its own Verilator folder")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--backpressure", type=int, default=0)
     parser.add_argument("--reset-traffic", action="store_true",
@@ -60,12 +67,19 @@ def main():
                         help="abort once this many records have arrived, then enable again")
     parser.add_argument("--abort-at-cycle", type=int, default=-1,
                         help="abort this many cycles after the doorbell, then enable again")
+    parser.add_argument("--abort-at-filter", type=int, default=-1,
+                        help="abort when the Nth FILTER pass is accepted, then enable again")
+    parser.add_argument("--filter-iter-window", type=int, default=-1,
+                        help="count only FILTER passes accepted within this many cycles "
+                        "of an ITER pass")
     parser.add_argument("--check-partial", action="store_true",
                         help="compare the written bytes and LLR_BYTES of aborted and failed jobs")
     for channel in ("ar", "r", "aw", "w", "b"):
         parser.add_argument(f"--{channel}-stall", type=int, default=-1,
                             help=f"percent of cycles the {channel.upper()} channel stalls, "
                             "replacing --backpressure for it")
+        parser.add_argument(f"--{channel}-stall-run", type=int, default=0,
+                            help=f"cycles each {channel.upper()} stall lasts (default 1)")
     parser.add_argument("--ring-start", type=int, default=0,
                         help="start both rings at this entry, so that they wrap")
     parser.add_argument("--cpl-log2", type=int, default=0,
@@ -101,7 +115,8 @@ def main():
         if not args.case:
             print("FAIL: no case named")
             return 1
-        unsupported = BUILD_UNSUPPORTED if args.as_built else ""
+        build_unsupported = VARIANTS[args.build][1] if args.build else BUILD_UNSUPPORTED
+        unsupported = build_unsupported if args.as_built else ""
         print(f"expecting UNSUPPORTED for: {unsupported or 'nothing'}", flush=True)
         plusargs.append(f"+case={generate_case(args.case, os.path.join(out, 'cases'), unsupported)}")
         if args.reset_traffic:
@@ -116,12 +131,19 @@ def main():
             plusargs.append(f"+abort_at_record={args.abort_at_record}")
         if args.abort_at_cycle >= 0:
             plusargs.append(f"+abort_at_cycle={args.abort_at_cycle}")
+        if args.abort_at_filter > 0:
+            plusargs.append(f"+abort_at_filter={args.abort_at_filter}")
+        if args.filter_iter_window >= 0:
+            plusargs.append(f"+filter_iter_window={args.filter_iter_window}")
         if args.check_partial:
             plusargs.append("+check_partial")
         for channel in ("ar", "r", "aw", "w", "b"):
             percent = getattr(args, f"{channel}_stall")
             if percent >= 0:
                 plusargs.append(f"+{channel}_stall={percent}")
+            run = getattr(args, f"{channel}_stall_run")
+            if run > 0:
+                plusargs.append(f"+{channel}_stall_run={run}")
         if args.inject:
             fields = args.inject.split(":")
             plusargs += [f"+inject_kind={fields[0]}", f"+inject_job={int(fields[1])}",
@@ -136,6 +158,11 @@ def main():
         plusargs.append("+test=reset")
 
     # Keep the coverage data of each run when the build is instrumented
+    if args.build:
+        print(f"reduced build {args.build}", flush=True)
+        binary = simlib.build(f"tb_top_{args.build}", "vmd_tb_top",
+                              top_sources(VARIANTS[args.build][0]))
+        return simlib.run(binary, plusargs, seed=args.seed)
     binary = simlib.build("tb_top", "vmd_tb_top", top_sources())
     if simlib.coverage_on("tb_top"):
         plusargs.append("+verilator+coverage+file+" + simlib.coverage_file(os.path.basename(out)))

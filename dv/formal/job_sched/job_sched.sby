@@ -15,6 +15,7 @@ ctx_reach
 
 [options]
 prove: mode prove
+prove: depth 2
 order: mode bmc
 order: depth 40
 bound: mode bmc
