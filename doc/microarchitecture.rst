@@ -1859,6 +1859,10 @@ fetched last that may fetch, registered from these terms:
 * the context's fetch gate, no copy from its store in progress, and no
   abort drain in progress.
 
+No fetch starts while any copy is in progress, so the beats of at most one
+fetch, the one under way when the copy starts, take the store's port from a
+copy.
+
 The allocation also takes the current ENABLE, stop and halt of each
 context, so a fetch never starts in the cycle after an abort or a halt.
 The arbiter is a rotate-and-find-first over the registered candidates.

@@ -153,7 +153,9 @@ module vmd_job_fetch #(
     end
   end
 
-  assign fetch_alloc  = fetch_state_reg == FETCH_IDLE && alloc_found && drain_idle && !flush;
+  // No fetch starts while a copy runs, so the beats of at most one fetch slow a copy down
+  assign fetch_alloc  = fetch_state_reg == FETCH_IDLE && alloc_found && drain_idle && !flush &&
+                        copy_ctx == {CONTEXTS{1'b0}};
   assign check_finish = fetch_state_reg == FETCH_CHECK && check_done;
 
   // Register the fetch terms of every context

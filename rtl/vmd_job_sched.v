@@ -155,6 +155,7 @@ module vmd_job_sched #(
   wire [SLOTS-1:0] slot_seq_flat;
   wire [9*SLOTS-1:0] slot_first_flat;
   wire [RECORDS-1:0] rec_open_nonzero;
+  wire [IDX_W*RECORDS-1:0] rec_index_flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Record fields
@@ -685,6 +686,7 @@ module vmd_job_sched #(
       );
 
       assign rec_open_nonzero[rec_g] = open != 2'd0;
+      assign rec_index_flat[IDX_W*rec_g+:IDX_W] = rec_index[rec_g];
     end
   endgenerate
 

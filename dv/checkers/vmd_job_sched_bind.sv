@@ -70,5 +70,15 @@ bind vmd_job_sched vmd_job_sched_checker #(
     .fetch_ctx        (fetch_ctx),
     .copy_busy        (copy_busy),
     .fetch_beats      (!fetch_idle && fetch_settled && !desc_req_valid),
-    .kill             (kill_reg)
+    .kill             (kill_reg),
+    .fetch_state      (u_fetch.fetch_state_reg),
+    .check_stages     (u_fetch.u_desc_check.stage_valid_reg),
+    .cpl_state        (cpl_state),
+    .cpl_event_valid  (cpl_event_valid),
+    .record_index     (u_cpl.rec_index_reg),
+    .rec_index_flat   (rec_index_flat),
+    .write_seq        (write_seq),
+    .drain_state      (drain_state_reg),
+    .pick_busy        (pick_busy),
+    .retire_valid     (retire_valid_reg)
 );

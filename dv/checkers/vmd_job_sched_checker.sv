@@ -72,7 +72,17 @@ module vmd_job_sched_checker #(
     input logic [        CTX_W-1:0] fetch_ctx,
     input logic                     copy_busy,
     input logic                     fetch_beats,
-    input logic [     CONTEXTS-1:0] kill
+    input logic [     CONTEXTS-1:0] kill,
+    input logic [              2:0] fetch_state,
+    input logic [              4:0] check_stages,
+    input logic [              2:0] cpl_state,
+    input logic [     CONTEXTS-1:0] cpl_event_valid,
+    input logic [             15:0] record_index,
+    input logic [   RECORDS*16-1:0] rec_index_flat,
+    input logic [     CONTEXTS-1:0] write_seq,
+    input logic [              1:0] drain_state,
+    input logic                     pick_busy,
+    input logic                     retire_valid
 );
 
   localparam logic [2:0] SLOT_FREE = 3'd0;
@@ -82,6 +92,24 @@ module vmd_job_sched_checker #(
   localparam logic [2:0] SLOT_END = 3'd4;
   localparam logic [1:0] STORE_EMPTY = 2'd0;
   localparam logic [1:0] STORE_FETCH = 2'd1;
+  localparam logic [1:0] STORE_CHECK = 2'd2;
+  localparam logic [2:0] FETCH_IDLE = 3'd0;
+  localparam logic [2:0] FETCH_REQ = 3'd3;
+  localparam logic [2:0] FETCH_CHECK = 3'd5;
+  localparam logic [2:0] CPL_IDLE = 3'd0;
+  localparam logic [2:0] CPL_BUILD = 3'd1;
+  localparam logic [2:0] CPL_REQ = 3'd4;
+  localparam logic [2:0] CPL_RESP = 3'd5;
+  localparam logic [1:0] DRAIN_WAIT = 2'd2;
+  localparam logic [1:0] DRAIN_POST = 2'd3;
+  localparam int COPY_CYCLES_MAX = 17;
+  localparam int IDLE_CYCLES_MAX = 2;
+
+  // A fetch between its allocation and its last beat
+  wire fetching = fetch_state != FETCH_IDLE && fetch_state != FETCH_CHECK;
+  // Work in hand: a fetch, pick, copy, taken entry, retire, record or drain
+  wire working = fetch_state != FETCH_IDLE || pick_busy || copy_busy || slot_state_flat != 9'd0 ||
+      retire_valid || cpl_state != CPL_IDLE || drain_state != 2'd0;
 
   function automatic logic [2:0] state_of(input logic [1:0] slot);
     return slot_state_flat[3*slot+:3];
@@ -151,6 +179,12 @@ module vmd_job_sched_checker #(
     logic [15:0] last_index;
     logic [8:0] next_first;
 
+    wire [15:0] index_a = rec_index_flat[16*(2*c)+:16];
+    wire [15:0] index_b = rec_index_flat[16*(2*c+1)+:16];
+    wire [1:0] pending = 2'(cpl_state == CPL_RESP && int'(head_ctx) == c) + 2'(cpl_event_valid[c]);
+    wire [1:0] fetch_here = 2'(fetching && int'(fetch_ctx) == c);
+    int idle_cycles;
+
     // Reservations never exceed the free entries of the ring
     a_reserve_bound :
     assert property (@(posedge clk) disable iff (!rst_n) 16'(reserved) <= free_of(c));
@@ -182,6 +216,39 @@ module vmd_job_sched_checker #(
       record_fire && chain_valid |->
       cpl_data[`VMD_C_DESC_INDEX] == ((last_index + 16'd1) & desc_mask));
 
+    // Invariants of the release proof carried over per context: busy records are the
+    // counted jobs without a record, the fetch in progress and the record being answered,
+    // and the newer busy record names the next ring entry. The write sequence bit moves
+    // on at the record's response, a cycle before the written record is freed.
+    a_busy_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !kill[c] |-> int'(reserved) == consumed + int'(desc_cons_inc[c]) - completed +
+        int'(fetch_here) + int'(pending));
+    a_index_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rec_busy[2*c] && rec_busy[2*c+1] && !kill[c] && !cpl_event_valid[c] |->
+        (write_seq[c] ? index_a : index_b) ==
+        (((write_seq[c] ? index_b : index_a) + 16'd1) & desc_mask));
+    a_fetch_store :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fetching && int'(fetch_ctx) == c |-> store_state[2*c+:2] == STORE_FETCH);
+    a_check_store :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_state == FETCH_CHECK && int'(fetch_ctx) == c |-> store_state[2*c+:2] == STORE_CHECK);
+    a_kill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kill[c] |-> !(cpl_state != CPL_IDLE && int'(head_ctx) == c) && !cpl_event_valid[c]);
+
+    // A counted job never waits on a scheduler without work, outside an abort
+    always_ff @(posedge clk) begin
+      if (!rst_n) idle_cycles <= 0;
+      else if (consumed == completed || kill[c] || working || abort || flush) idle_cycles <= 0;
+      else idle_cycles <= idle_cycles + 1;
+    end
+
+    a_record_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) idle_cycles <= IDLE_CYCLES_MAX);
+
     // Slices of a job are picked in PRB order and cover it once
     always_ff @(posedge clk) begin
       if (!rst_n) next_first <= 9'd0;
@@ -201,6 +268,47 @@ module vmd_job_sched_checker #(
     a_fetch_into_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
       $rose(desc_req_valid) && int'(desc_req_slot) == c |-> store_state[2*c+:2] == STORE_FETCH);
+  end
+
+  // Fetch, check, record and drain states agree with their outputs
+  a_state_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_state <= FETCH_CHECK && cpl_state <= CPL_RESP);
+  a_check_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fetch_state == FETCH_CHECK) == (check_stages != 5'd0) && $onehot0(check_stages) &&
+    (desc_cons_inc != '0) == check_stages[0]);
+  a_request_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid == (fetch_state == FETCH_REQ));
+  a_record_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid == (cpl_state == CPL_REQ) && record_pending == (cpl_state == CPL_RESP));
+  a_record_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_state != CPL_IDLE |-> rec_ready[2*int'(head_ctx)+int'(head_seq)] && !kill[head_ctx]);
+  a_record_index_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_state != CPL_IDLE && cpl_state != CPL_BUILD |->
+      record_index == rec_index_flat[16*(2*int'(head_ctx)+int'(head_seq))+:16]);
+  a_drain_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort == (drain_state == DRAIN_WAIT) && flush == (drain_state == DRAIN_POST));
+  a_flush_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush |-> fetch_state inside {FETCH_IDLE, 3'd3, 3'd4});
+
+  // A copy from the store ends within 17 cycles, beat writes included
+  for (genvar e = 0; e < 3; e++) begin : gen_copy
+    int load_cycles;
+    always_ff @(posedge clk) begin
+      if (!rst_n || state_of(2'(e)) != SLOT_LOAD) load_cycles <= 0;
+      else load_cycles <= load_cycles + 1;
+    end
+
+    a_copy_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state_of(2'(e)) == SLOT_LOAD |-> load_cycles < COPY_CYCLES_MAX);
   end
 
   // Picks only at the look-ahead point, with nothing waiting to start

@@ -36,6 +36,7 @@ module tb_job_sched;
   int     hold_cycles;
   int     abort_count;
   bit     abort_at_writeback;
+  int     desc_err_pct;      // jobs of the last context whose first fetch takes a beat error
   int     reset_count;
   longint watchdog;
 
@@ -226,6 +227,7 @@ module tb_job_sched;
     int     pivots;
     int     plan_rd_slice;    // slice index that takes a read error, -1 for none
     int     plan_wr_slice;
+    int     plan_desc_beat;   // descriptor beat that returns an error at the first fetch, -1 for none
   } job_t;
 
   job_t jobs[$];
@@ -346,6 +348,8 @@ module tb_job_sched;
         j.block_prbs = 1 << j.desc[`VMD_D_BLOCK];
         j.plan_rd_slice = ($urandom_range(0, 99) < rd_err_pct) ? $urandom_range(0, 3) : -1;
         j.plan_wr_slice = ($urandom_range(0, 99) < wr_err_pct) ? $urandom_range(0, 3) : -1;
+        j.plan_desc_beat = (c == C - 1 && $urandom_range(0, 99) < desc_err_pct) ?
+            $urandom_range(0, 7) : -1;
         jobs.push_back(j);
       end
     end
@@ -366,6 +370,13 @@ module tb_job_sched;
   int aborts_done;
   int aborts_with_drain;
   int held_progress;          // records of other contexts while the held ring is full
+  bit halt_due[C];            // a descriptor read error of the context awaits its halt
+  int halt_index[C];
+  bit halted[C];
+  longint reenable_at[C];
+  int halts;
+  int halts_beside_jobs;      // halts while another context had a job in flight
+  int copy_beat_steals;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -389,8 +400,50 @@ module tb_job_sched;
           ctrl_enable[c] <= 1'b0;
           ctrl_abort[c]  <= 1'b0;
         end
-        if (fatal_valid[c]) fail($sformatf("context %0d halted", c));
+        if (fatal_valid[c]) begin
+          if (!halt_due[c]) fail($sformatf("context %0d halted", c));
+          else begin
+            // The halt waits for the context's other records, then clears ENABLE
+            if (fatal_cause[2*c+:2] != `VMD_FATAL_DESC_READ || int'(fatal_index[16*c+:16]) != halt_index[c])
+              fail($sformatf("context %0d halted with cause %0d index %0d, expected 1 and %0d", c,
+                             fatal_cause[2*c+:2], fatal_index[16*c+:16], halt_index[c]));
+            if (in_flight[c] != 0 || record_queue[c].size() != 0)
+              fail($sformatf("context %0d halted with %0d records to write", c, record_queue[c].size()));
+            for (int k = 0; k < C; k++)
+              if (k != c && (u_sched.rec_busy[2*k] || u_sched.rec_busy[2*k+1])) begin
+                halts_beside_jobs++;
+                break;
+              end
+            halts++;
+            halt_due[c] = 0;
+            halted[c] = 1;
+            reenable_at[c] = cycle + $urandom_range(10, 300);
+            ctrl_enable[c] <= 1'b0;
+          end
+        end
       end
+    end
+  end
+
+  // Copies from the store slowed by the descriptor beats of another context
+  always @(posedge clk) begin
+    if (rst_n && u_sched.copy_busy && u_sched.beat_write && !u_sched.copy_ctx[u_sched.fetch_ctx])
+      copy_beat_steals++;
+  end
+
+  // Every copy takes 9 to 17 cycles from the pick, as the store's port allows
+  longint load_start[SLOTS];
+  logic [2:0] state_prev[SLOTS];
+  int copy_longest;
+  always @(posedge clk) begin
+    for (int k = 0; k < SLOTS; k++) begin
+      if (rst_n && u_sched.slot_state[k] == 3'd1 && state_prev[k] != 3'd1) load_start[k] = cycle;
+      if (rst_n && u_sched.slot_state[k] == 3'd2 && state_prev[k] == 3'd1) begin
+        if (cycle - load_start[k] < 9 || cycle - load_start[k] > 17)
+          fail($sformatf("entry %0d copied in %0d cycles", k, cycle - load_start[k]));
+        if (cycle - load_start[k] > copy_longest) copy_longest = int'(cycle - load_start[k]);
+      end
+      state_prev[k] = rst_n ? u_sched.slot_state[k] : 3'd0;
     end
   end
 
@@ -420,6 +473,11 @@ module tb_job_sched;
             $urandom_range(0, 3) == 0) begin
           cpl_sw_cons[c] = int'(cpl_prod[16*c+:16]);
           cpl_cons[16*c+:16] <= 16'(cpl_sw_cons[c]);
+        end
+        // Re-enable after a descriptor read halt; the failed entry is fetched again
+        if (halted[c] && cycle >= reenable_at[c]) begin
+          halted[c] = 0;
+          ctrl_enable[c] <= 1'b1;
         end
         // Re-enable after an abort
         if (abort_req[c] && !ctrl_abort[c] && !abort_done[c] && cycle > abort_start[c] + 2) begin
@@ -513,15 +571,24 @@ module tb_job_sched;
           desc_beat_valid <= 1'b1;
           desc_beat_data  <= jobs[n].desc[512*beat_index+:512];
           desc_beat_last  <= beat_index == 7;
-          desc_beat_err   <= 1'b0;
+          desc_beat_err   <= beat_index == jobs[n].plan_desc_beat;
           if ($urandom_range(0, 99) < stall_pct) beat_gap = $urandom_range(1, 3);
           if (beat_index == 7) begin
             int c;
             c = jobs[n].ctx;
             beat_index = 0;
-            jobs[n].consumed = 1;
-            record_queue[c].push_back(n);
-            fetch_expect[c] = (fetch_expect[c] + 1) % (1 << desc_log2[c]);
+            if (jobs[n].plan_desc_beat >= 0) begin
+              // A failed fetch is not counted, drops its reservation and halts the context
+              jobs[n].plan_desc_beat = -1;
+              jobs[n].requested = 0;
+              in_flight[c]--;
+              halt_due[c] = 1;
+              halt_index[c] = jobs[n].ring_index;
+            end else begin
+              jobs[n].consumed = 1;
+              record_queue[c].push_back(n);
+              fetch_expect[c] = (fetch_expect[c] + 1) % (1 << desc_log2[c]);
+            end
             void'(fetch_queue.pop_front());
           end else beat_index++;
         end
@@ -988,6 +1055,8 @@ module tb_job_sched;
       hold_until[c] = 0;
       records[c] = 0;
       abort_req[c] = 0;
+      halt_due[c] = 0;
+      halted[c] = 0;
       record_queue[c].delete();
       ring_job[c].delete();
       for (int s = 0; s < 8; s++) records_by_status[c][s] = 0;
@@ -1044,6 +1113,11 @@ module tb_job_sched;
     hold_cycles = 0;
     abort_count = 0;
     abort_at_writeback = 0;
+    desc_err_pct = 0;
+    halts = 0;
+    halts_beside_jobs = 0;
+    copy_beat_steals = 0;
+    copy_longest = 0;
     reset_count = 0;
     watchdog = 600000;
     for (int c = 0; c < C; c++) begin
@@ -1093,6 +1167,14 @@ module tb_job_sched;
         abort_at_writeback = 1;
         jobs_per_ctx = 60;
         for (int c = 0; c < C; c++) slice_cfg[c] = $urandom_range(2, 8);
+      end
+      "ctx_desc_err": begin
+        // The last context halts on descriptor read errors while the others run sliced jobs
+        // with write errors, and its software enables it again after each halt
+        desc_err_pct = 30;
+        wr_err_pct = 15;
+        invalid_pct = 5;
+        for (int c = 0; c < C; c++) slice_cfg[c] = $urandom_range(1, 4);
       end
       "ctx_reset": begin
         reset_count = 3;
@@ -1184,6 +1266,11 @@ module tb_job_sched;
              slices_run, replays, cancels_seen, turn_checks, aborts_done, aborts_with_drain);
     $display("largest CYCLES difference from the fetch request and last slice end: %0d, cycles %0d",
              cycles_worst, cycle);
+    if (desc_err_pct > 0) begin
+      $display("descriptor read halts %0d, %0d beside another context's job, copies slowed by another context's beats %0d cycles, longest copy %0d cycles",
+               halts, halts_beside_jobs, copy_beat_steals, copy_longest);
+      if (halts_beside_jobs == 0) fail("no descriptor read halt met another context's job");
+    end
     if (hold_ctx >= 0) begin
       $display("records of other contexts while context %0d's ring was full: %0d", hold_ctx, held_progress);
       if (held_progress == 0) fail("no other context made progress while the ring was held full");
