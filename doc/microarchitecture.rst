@@ -1934,11 +1934,17 @@ validated, so the pick, the copy and the dispatch add about 12 cycles to
 today's dispatch, which the next job's channel look-ahead hides.
 
 Until the sequencer drives ``seq_lookahead`` and ``fetch_hint_slot`` and
-the write engine drives ``wr_resp_err``, ``vmd_top`` builds the scheduler
-with CONTEXTS 1, SLICE_PRBS 0 and WEIGHT 1 and ties ``seq_lookahead``
-high, ``fetch_hint_slot`` to 0 and ``wr_resp_err`` low. A job is then one
-slice that is picked as soon as an entry is free and nothing waits to
-start, and write errors reach the record with ``wr_job_done_err``.
+takes ``job_slice``, and the write engine drives ``wr_resp_err`` and takes
+``job_cancel``, ``vmd_top`` builds the register file and the scheduler with
+CONTEXTS 4, gives the scheduler SLICE_PRBS 0 for every context whatever
+the register holds, and ties ``seq_lookahead`` high, ``fetch_hint_slot``
+to 0 and ``wr_resp_err``, ``wr_resp_code`` and ``wr_resp_addr`` to 0. A
+job is then one slice that is picked as soon as an entry is free and
+nothing waits to start, and write errors reach the record with
+``wr_job_done_err``. Each context's WEIGHT takes effect, and the fetch
+gate of a context other than that of entry 0 opens only when its job is
+no longer live, so a second job of such a context is fetched later than
+the hint would allow.
 
 Records and the writer
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2225,6 +2231,15 @@ a_cancel_no_offer        A cancelled entry is never newly offered for dispatch
 a_no_failed_replay       An entry of a failed job is not replayed by a flush
 a_done_not_replayed      An entry that reported ``wr_job_done`` ends
 a_entry_has_record       A taken entry belongs to a busy record with an open slice
+a_open_count             A record's open slices are its taken entries and the one
+                         retired in the cycle before
+a_busy_count             Per context, busy records are the counted jobs without a
+                         record, the fetch under way and the record being answered
+a_index_next             Per context, the newer of two busy records names the ring
+                         entry after the older one
+a_copy_time              A copy from the store takes at most 17 cycles
+a_record_idle            A counted job never waits while the scheduler has no
+                         fetch, pick, copy, taken entry, record or drain in hand
 ======================== ==========================================================
 
 The handshake, abort and flush assertions of the release stay. The

@@ -15,7 +15,8 @@ module vmd_top #(
     parameter       BURST_BEATS     = `VMD_TOP_BURST_BEATS,
     parameter       MAX_OUTSTANDING = 32,
     parameter       WR_OUTSTANDING  = 128,
-    parameter       SB_DEPTH        = 1024
+    parameter       SB_DEPTH        = 1024,
+    parameter       CONTEXTS        = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -80,13 +81,10 @@ module vmd_top #(
     input  wire                       m_axi_bvalid,
     output wire                       m_axi_bready,
 
-    output wire irq
+    output wire [CONTEXTS-1:0] irq
 );
 
   localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
-
-  // One context until the units behind the scheduler take slices
-  localparam CONTEXTS = 1;
 
   // Descriptor features of this build: iterative mode needs all 64 PEs, and
   // the descriptor check rejects it as UNSUPPORTED in smaller builds
@@ -377,7 +375,7 @@ module vmd_top #(
   wire                                       m_axi_awvalid_unit;
   wire                                       m_axi_wvalid_unit;
   wire                                       m_axi_bready_unit;
-  wire                                       irq_unit;
+  wire [                       CONTEXTS-1:0] irq_unit;
 
   vmd_reset_sync u_reset_sync (
       .clk      (clk),
@@ -397,7 +395,7 @@ module vmd_top #(
   assign m_axi_awvalid  = m_axi_awvalid_unit & rst_sync_n;
   assign m_axi_wvalid   = m_axi_wvalid_unit & rst_sync_n;
   assign m_axi_bready   = m_axi_bready_unit & rst_sync_n;
-  assign irq            = irq_unit & rst_sync_n;
+  assign irq            = irq_unit & {CONTEXTS{rst_sync_n}};
 
   vmd_regs #(
       .CONTEXTS(CONTEXTS)
@@ -451,7 +449,9 @@ module vmd_top #(
       .fatal_index           (fatal_index)
   );
 
-  // Whole jobs: the units behind the scheduler take no slice yet
+  // Whole jobs: until the sequencer and write engine take slices, SLICE_PRBS is held
+  // at 0 towards the scheduler, and their contract inputs are tied as the chapter of
+  // contexts allows
   vmd_job_sched #(
       .FEATURES    (FEATURES),
       .MAX_ANTENNAS(MAX_ANTENNAS),
@@ -469,7 +469,7 @@ module vmd_top #(
       .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod),
       .cpl_cons              (cpl_cons),
-      .slice_prbs            (slice_prbs),
+      .slice_prbs            ({CONTEXTS * `VMD_CTX_SLICE_PRBS_W{1'b0}}),
       .weight                (weight),
       .sched_idle            (sched_idle),
       .sched_busy            (sched_busy),
@@ -537,7 +537,7 @@ module vmd_top #(
       .flush                 (flush)
   );
 
-  wire unused_slices = ^{job_slice, job_cancel};
+  wire unused_slices = ^{job_slice, job_cancel, slice_prbs};
 
   vmd_rd_engine #(
       .BURST_BEATS    (BURST_BEATS),

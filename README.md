@@ -271,9 +271,10 @@ top_fifo_fill and top_coverage then passed on the same build.
   sequencer checker rules out in every simulation. M40 changes only the
   update lanes' row select for beats that are not valid, before a
   context is first taken.
-- The scheduler's record order and exactly-once rules are proved
-  unbounded in CI by k-induction (`job_sched_proof`), and its record
-  time bounds are checked to depth 90 only. The sequencer's proofs are
+- The scheduler's proofs on the scheduler of contexts are bounded. Its
+  unbounded proofs, with one context by abc pdr (`job_sched_proof`) and
+  with two by k-induction (`job_sched_ctx_proof`), do not close, and
+  both are listed in `dv/known_failures.txt`. The sequencer's proofs are
   bounded. Under free timing its ordering task reaches only 20 cycles
   with one job, short of the end of any job, because each further BMC
   step costs about twice the one before. Two whole direct jobs of one PRB
@@ -289,6 +290,11 @@ top_fifo_fill and top_coverage then passed on the same build.
   FIFO were filled by `top_fifo_fill` with write responses 50 cycles
   after WLAST and are no longer at 300. The required full covers of the
   ten queues it does fill depend on the timing of one seed.
-- The requirements' later work (component-carrier contexts,
-  interference-rejection combining, a K-best detector and beamspace
+- Component-carrier contexts are built in the register file and the
+  scheduler (CONTEXTS 4 in every build of `vmd_top`), but the sequencer
+  and the write engine do not take slices yet, so the top level gives
+  the scheduler SLICE_PRBS 0 and each job runs whole. top_regs still
+  expects the register map of one context and fails (listed in
+  `dv/known_failures.txt`). The requirements' other later work
+  (interference-rejection combining, a K-best detector and beamspace
   reduction) is not in this release.
