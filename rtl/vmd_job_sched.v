@@ -156,6 +156,7 @@ module vmd_job_sched #(
   wire [9*SLOTS-1:0] slot_first_flat;
   wire [RECORDS-1:0] rec_open_nonzero;
   wire [IDX_W*RECORDS-1:0] rec_index_flat;
+  wire [2*RECORDS-1:0] rec_open_flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Record fields
@@ -687,6 +688,7 @@ module vmd_job_sched #(
 
       assign rec_open_nonzero[rec_g] = open != 2'd0;
       assign rec_index_flat[IDX_W*rec_g+:IDX_W] = rec_index[rec_g];
+      assign rec_open_flat[2*rec_g+:2] = open;
     end
   endgenerate
 

@@ -77,6 +77,8 @@ bind vmd_job_sched vmd_job_sched_checker #(
     .cpl_event_valid  (cpl_event_valid),
     .record_index     (u_cpl.rec_index_reg),
     .rec_index_flat   (rec_index_flat),
+    .rec_open_flat    (rec_open_flat),
+    .retire_key       (retire_key_reg),
     .write_seq        (write_seq),
     .drain_state      (drain_state_reg),
     .pick_busy        (pick_busy),

@@ -79,6 +79,8 @@ module vmd_job_sched_checker #(
     input logic [     CONTEXTS-1:0] cpl_event_valid,
     input logic [             15:0] record_index,
     input logic [   RECORDS*16-1:0] rec_index_flat,
+    input logic [    RECORDS*2-1:0] rec_open_flat,
+    input logic [          CTX_W:0] retire_key,
     input logic [     CONTEXTS-1:0] write_seq,
     input logic [              1:0] drain_state,
     input logic                     pick_busy,
@@ -297,6 +299,19 @@ module vmd_job_sched_checker #(
   a_flush_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
     flush |-> fetch_state inside {FETCH_IDLE, 3'd3, 3'd4});
+
+  // Each record counts its taken entries, and the entry retired in the cycle before
+  for (genvar r = 0; r < RECORDS; r++) begin : gen_open
+    logic [1:0] taken;
+    always_comb begin
+      taken = 2'(retire_valid && int'(retire_key) == r);
+      for (int e = 0; e < 3; e++)
+        if (state_of(2'(e)) != SLOT_FREE && record_of(2'(e)) == r) taken = taken + 2'd1;
+    end
+
+    a_open_count :
+    assert property (@(posedge clk) disable iff (!rst_n) rec_open_flat[2*r+:2] == taken);
+  end
 
   // A copy from the store ends within 17 cycles, beat writes included
   for (genvar e = 0; e < 3; e++) begin : gen_copy

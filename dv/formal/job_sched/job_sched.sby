@@ -12,6 +12,7 @@ reach
 ctx_order
 ctx_bound
 ctx_reach
+ctx_prove
 
 [options]
 prove: mode prove
@@ -30,6 +31,8 @@ ctx_bound: depth 72
 ctx_reach: mode cover
 ctx_reach: vcd off
 ctx_reach: depth 90
+ctx_prove: mode prove
+ctx_prove: depth 12
 
 [engines]
 prove: abc pdr
@@ -39,6 +42,7 @@ reach: smtbmc bitwuzla
 ctx_order: abc bmc3
 ctx_bound: abc bmc3
 ctx_reach: smtbmc bitwuzla
+ctx_prove: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL -D SAFETY_ONLY -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
@@ -47,6 +51,7 @@ reach: read_slang -D FORMAL -I . --top job_sched_formal desc_check_abstract.v ra
 bound: read_slang -D FORMAL -D PROMPT -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 ctx_order: read_slang -D FORMAL -D TWO_CONTEXTS -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 ctx_reach: read_slang -D FORMAL -D TWO_CONTEXTS -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+ctx_prove: read_slang -D FORMAL -D TWO_CONTEXTS -D SAFETY_ONLY -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 ctx_bound: read_slang -D FORMAL -D TWO_CONTEXTS -D PROMPT -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 prep -top job_sched_formal
 memory_map

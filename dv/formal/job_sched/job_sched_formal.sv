@@ -360,6 +360,7 @@ module job_sched_formal (
 
   wire record_fire = cpl_valid && cpl_ready;
   wire record_failed = cpl_done_valid && env_cpl_err;
+  genvar slot_g;
 
   // Work in hand: a fetch, pick, copy, taken entry, retire, record or drain
   wire sched_working = !u_sched.fetch_idle || u_sched.pick_busy || u_sched.copy_busy ||
@@ -428,8 +429,125 @@ module job_sched_formal (
     end
   endgenerate
 
+`ifdef SAFETY_ONLY
+  // ---------------------------------------------------------------------------
+  // Invariants for the unbounded tasks, the release proof's that still apply,
+  // per context where they concern records; vmd_job_sched_checker holds the
+  // same rules as concurrent assertions
+  // ---------------------------------------------------------------------------
+
+  wire [2:0] fetch_state = u_sched.u_fetch.fetch_state_reg;
+  wire [4:0] check_stages = u_sched.u_fetch.u_desc_check.stage_valid_reg;
+  wire [2:0] cpl_state = u_sched.cpl_state;
+  wire [1:0] drain_state = u_sched.drain_state_reg;
+  wire fetching = fetch_state != 3'd0 && fetch_state != 3'd5;
+  wire [2:0] head_record = 3'd2 * u_sched.head_ctx + u_sched.head_seq;
+
+  // Fetch, check, record and drain states agree with their outputs
+  a_state_range : assert property (@(posedge clk)
+      init_reg || (fetch_state <= 3'd5 && cpl_state <= 3'd5));
+  a_check_stages : assert property (@(posedge clk)
+      init_reg || ((fetch_state == 3'd5) == (check_stages != 5'd0) &&
+                   (check_stages & (check_stages - 5'd1)) == 5'd0 &&
+                   (desc_cons_inc != {C{1'b0}}) == check_stages[0]));
+  a_request_state : assert property (@(posedge clk)
+      init_reg || desc_req_valid == (fetch_state == 3'd3));
+  a_record_state : assert property (@(posedge clk)
+      init_reg || (cpl_valid == (cpl_state == 3'd4) && cpl_pending_reg == (cpl_state == 3'd5)));
+  a_record_head : assert property (@(posedge clk)
+      init_reg || cpl_state == 3'd0 ||
+      (u_sched.rec_ready[head_record] && !u_sched.kill_reg[u_sched.head_ctx]));
+  a_record_index_held : assert property (@(posedge clk)
+      init_reg || cpl_state == 3'd0 || cpl_state == 3'd1 ||
+      u_sched.u_cpl.rec_index_reg == u_sched.rec_index_flat[16*head_record+:16]);
+  a_drain_state : assert property (@(posedge clk)
+      init_reg || (abort == (drain_state == 2'd2) && flush == (drain_state == 2'd3)));
+  a_flush_fetch : assert property (@(posedge clk)
+      init_reg || !flush || fetch_state == 3'd0 || fetch_state == 3'd3 || fetch_state == 3'd4);
+  a_beats_follow : assert property (@(posedge clk)
+      init_reg || !desc_pending_reg ||
+      (fetch_state == 3'd4 && desc_beat_reg == u_sched.u_fetch.beat_count_reg));
+
+  // Running entries are the harness's runs, oldest first
+  wire [1:0] run_first = run_slot_reg[0];
+  wire [1:0] run_second = run_slot_reg[1];
+  generate
+    for (slot_g = 0; slot_g < 3; slot_g = slot_g + 1) begin : gen_running
+      wire listed = (run_count_reg >= 2'd1 && run_first == slot_g) ||
+                    (run_count_reg >= 2'd2 && run_second == slot_g);
+      a_running : assert property (@(posedge clk)
+          init_reg || (u_sched.slot_state_flat[3*slot_g+:3] == 3'd3) == listed);
+    end
+  endgenerate
+  a_run_count : assert property (@(posedge clk)
+      init_reg || (run_count_reg <= 2'd2 &&
+                   (run_count_reg < 2'd2 || run_first != run_second)));
+
+  // Each record counts its taken entries, and an entry retired last cycle
+  genvar rec_g;
+  generate
+    for (rec_g = 0; rec_g < 2 * C; rec_g = rec_g + 1) begin : gen_open
+      function automatic [1:0] taken(input integer i);
+        taken = (u_sched.slot_state_flat[3*i+:3] != 3'd0 &&
+                 2 * u_sched.slot_ctx_flat[i] + u_sched.slot_seq_flat[i] == rec_g) ? 2'd1 : 2'd0;
+      endfunction
+      wire [1:0] retiring = (u_sched.retire_valid_reg &&
+                             2 * u_sched.retire_key_reg[1] + u_sched.retire_key_reg[0] == rec_g) ?
+                            2'd1 : 2'd0;
+      a_open_count : assert property (@(posedge clk)
+          init_reg || u_sched.gen_rec[rec_g].open == taken(0) + taken(1) + taken(2) + retiring);
+    end
+  endgenerate
+
+  // Per context: busy records are the counted jobs without a record, the fetch
+  // in progress and the record being answered, in ring order
+  generate
+    for (ctx_g = 0; ctx_g < C; ctx_g = ctx_g + 1) begin : gen_inv
+      wire [2:0] consumed = gen_count[ctx_g].consumed_reg;
+      wire [2:0] completed = gen_count[ctx_g].completed_reg;
+      wire killed = gen_count[ctx_g].killed_reg || u_sched.kill_reg[ctx_g];
+      wire pending = (cpl_pending_reg && cpl_ctx_reg == ctx_g) || cpl_event_valid[ctx_g];
+      wire fetch_here = fetching && u_sched.u_fetch.fetch_ctx_reg == ctx_g;
+      wire [2:0] busy = {2'd0, u_sched.rec_busy[2*ctx_g]} + {2'd0, u_sched.rec_busy[2*ctx_g+1]};
+      wire older_seq = u_sched.write_seq[ctx_g];
+      wire [15:0] older_index = u_sched.rec_index_flat[16*(2*ctx_g+older_seq)+:16];
+      wire [15:0] newer_index = u_sched.rec_index_flat[16*(2*ctx_g+!older_seq)+:16];
+
+      a_ring_range : assert property (@(posedge clk)
+          init_reg || ((cpl_prod_reg[16*ctx_g+:16] & ~gen_regs[ctx_g].cpl_mask) == 16'd0 &&
+                       (cpl_cons_reg[16*ctx_g+:16] & ~gen_regs[ctx_g].cpl_mask) == 16'd0));
+      a_cons_count : assert property (@(posedge clk)
+          init_reg || desc_cons_reg[16*ctx_g+:16] == {13'd0, consumed});
+      a_cons_left : assert property (@(posedge clk)
+          init_reg || consumed + {2'd0, desc_cons_inc[ctx_g]} + {2'd0, fetch_here} <= JOBS);
+      a_busy_count : assert property (@(posedge clk)
+          init_reg || killed ||
+          busy == consumed + {2'd0, desc_cons_inc[ctx_g]} - completed + {2'd0, fetch_here} +
+                  {2'd0, pending});
+      a_fetch_store : assert property (@(posedge clk)
+          init_reg || !fetch_here || u_sched.store_state[2*ctx_g+:2] == 2'd1);
+      a_check_store : assert property (@(posedge clk)
+          init_reg || !(fetch_state == 3'd5 && u_sched.u_fetch.fetch_ctx_reg == ctx_g) ||
+          u_sched.store_state[2*ctx_g+:2] == 2'd2);
+      a_older_index : assert property (@(posedge clk)
+          init_reg || killed || pending || !u_sched.rec_busy[2*ctx_g+older_seq] ||
+          older_index == {13'd0, completed});
+      a_index_next : assert property (@(posedge clk)
+          init_reg || killed || cpl_event_valid[ctx_g] || busy != 3'd2 ||
+          newer_index == ((older_index + 16'd1) & 16'd3));
+      a_killed : assert property (@(posedge clk)
+          init_reg || !gen_count[ctx_g].killed_reg ||
+          (completed == consumed && (u_sched.kill_reg[ctx_g] ||
+           (busy == 3'd0 && !fetch_here && !desc_cons_inc[ctx_g] &&
+            !(cpl_state != 3'd0 && u_sched.head_ctx == ctx_g) && !pending))));
+      a_kill : assert property (@(posedge clk)
+          init_reg || !u_sched.kill_reg[ctx_g] ||
+          (!(cpl_state != 3'd0 && u_sched.head_ctx == ctx_g) && !cpl_event_valid[ctx_g]));
+    end
+  endgenerate
+`endif
+
   // Copies from the store end within 17 cycles, beat writes included
-  genvar slot_g;
   generate
     for (slot_g = 0; slot_g < 3; slot_g = slot_g + 1) begin : gen_copy
       reg [4:0] load_reg;
