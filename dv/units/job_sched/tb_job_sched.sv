@@ -703,6 +703,18 @@ module tb_job_sched;
     return job_fail[slot] || job_cancel[slot];
   endfunction
 
+  // A read error raises job_fail of its own entry two cycles after the report
+  longint fail_due[SLOTS];
+  always @(posedge clk) begin
+    for (int k = 0; k < SLOTS; k++) begin
+      if (!rst_n || flush) fail_due[k] = 0;
+      else if (fail_due[k] != 0 && cycle >= fail_due[k]) begin
+        if (!job_fail[k]) fail($sformatf("entry %0d without job_fail after its read error", k));
+        fail_due[k] = 0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job_start_ready   <= 1'b0;
@@ -826,6 +838,7 @@ module tb_job_sched;
           rd_err_addr   <= addr;
           note_error(s, `VMD_ST_READ_ERROR, {stream, resp}, {addr[63:6], 6'd0});
           seq_active[0].rd_err_sent = 1;
+          fail_due[s.slot] = cycle + 2;
         end else if ((cycle >= s.end_at && s.hinted && (s.pivots_left == 0 || stopped(s.slot))) ||
                      (s.hinted && stopped(s.slot))) begin
           wr_queue.push_back(seq_active[0]);
