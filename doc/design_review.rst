@@ -649,9 +649,10 @@ yet.
        contexts resume as soon as the abort's drain ends.
      - top_ctx_cpl_full (context 0's ring held full while it takes a
        read error, an invalid descriptor and an abort, context 1 at full
-       rate), planned, and the two-context bound of job_sched_ctx_bound
-       that a full ring of one context does not stop the records of the
-       other
+       rate), planned; job_sched_ctx2_reserve and job_sched_ctx4_reserve;
+       and job_sched_ctx_bound, in which no counted job of either context
+       waits on a scheduler without work while context 0's ring is full
+       (not completed, known failure)
    * - 41
      - An error stopped only the failing slice, not the job's next slice
        already in the table. SLVERR in slice k of a 273-PRB job while

@@ -620,7 +620,12 @@ top_regs reads 0x068 and 0x100 as unmapped offsets and VERSION from the
 header's ``VMD_VERSION_VALUE``, so it changes with the RTL of contexts:
 0x068 and 0x100 become registers, another unmapped offset such as 0x070
 takes their place, and ``VMD_VERSION_VALUE`` takes the value of
-``VMD_CTX_VERSION_VALUE``.
+``VMD_CTX_VERSION_VALUE``. ``vmd_top`` is now built with CONTEXTS 4, so
+top_regs fails at offset 0x068 until that change is made, and is listed
+as a known failure. top_smoke, top_reset_alone, top_reset_traffic,
+top_direct_then_iterative, top_desc_read_error, top_slverr_data,
+top_random_1 and top_abort_outstanding pass on the four-context top, whose
+``irq`` bit 0 the testbench reads.
 
 ``make contexts`` will run top_ctx_throughput, top_ctx_start_latency and
 top_throughput, which checks that one context at SLICE_PRBS 0 keeps the
@@ -725,6 +730,13 @@ job_sched_ctx2_replay,         Twelve aborts of random contexts with errors; sli
 job_sched_ctx4_replay          the other contexts replayed, records once and in order
 job_sched_ctx2_drain_finish,   Ten aborts, each timed while another context's last slice
 job_sched_ctx4_drain_finish    is in write-back and a slice of the aborted one computes
+job_sched_ctx2_desc_err,       The last context takes a descriptor beat error in 30
+job_sched_ctx4_desc_err        percent of its fetches beside the others' sliced jobs with
+                               write errors: FATAL_CAUSE 1 and FATAL_INDEX of the failed
+                               entry once the context's other records are written, the
+                               entry fetched again after software enables the context,
+                               at least one halt while another context has a job in
+                               flight, and every copy 9 to 17 cycles long
 job_sched_ctx4_reset           Three resets 500 to 4,000 cycles into traffic, requests
                                low through reset and in the release cycle, a fresh run
 ============================== ========================================================
@@ -738,8 +750,10 @@ model onto the AXI4-Lite port and change the timing the scenarios rely on. Two d
 tried by hand on a copy of the working tree and reverted: a turn that keeps
 one slice too many (caught by job_sched_ctx_turns) and cancellation
 switched off (caught by job_sched_ctx2_cancel). The context tests do not
-cover descriptor read errors, failed record writes or WEIGHT and
-SLICE_PRBS written while a context runs.
+cover failed record writes or WEIGHT and SLICE_PRBS written while a
+context runs. In the runs of job_sched_ctx2_desc_err and
+job_sched_ctx4_desc_err, 6 to 9 halts per seed came with another
+context's job in flight, and the longest copy took 17 cycles.
 
 Cover points
 ------------
@@ -1086,14 +1100,18 @@ job_sched_ctx_order            BMC, abc bmc3      36      \-    1800     Two con
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
                                                                          context, records once and in ring order
-job_sched_ctx_bound            BMC, abc bmc3      72      \-    2400     The same with every unit answering at once:
-                                                                         every consumed job of either context gets
-                                                                         its record within 56 cycles of progress, 44
-                                                                         without an abort, whatever context 0's
-                                                                         software does
+job_sched_ctx_bound            BMC, abc bmc3      72      \-    2400        The same with every unit answering at once:
+                                                                         every copy ends within 17 cycles, and no
+                                                                         consumed job of either context waits three
+                                                                         cycles on a scheduler without work,
+                                                                         whatever context 0's software does
 job_sched_ctx_reach            cover, bitwuzla    90      \-    1800     Both contexts complete, context 1 writes a
                                                                          record while context 0's ring is full, a
-                                                                         flush with a replay
+                                                                         flush with a replay; not completed (known
+                                                                         failure)
+job_sched_ctx_proof            k-induction,       length  15    600      The rules of job_sched_ctx_order in every
+                               yices              12                     reachable state; does not close (known
+                                                                         failure)
 rd_engine_formal_bound         unbounded, abc     \-      \-    900      Beats in flight at most MAX_OUTSTANDING x
                                pdr                                       BURST_BEATS, bursts at most twice
                                                                          MAX_OUTSTANDING
@@ -1139,9 +1157,29 @@ port are free within a patience of three cycles, so errors, aborts and
 failed record writes come at any time. The bound tasks have every unit
 answer in the cycle it is asked. The release harness's k-induction
 invariants name the release scheduler's slot ring, dispatch pointer and
-abort states, which the scheduler of contexts no longer has, so none of
-them was carried over. ``job_sched_proof`` runs abc pdr on the order
-rules without invariants instead.
+abort states, which the scheduler of contexts no longer has. Those that
+still apply are carried over per context where they concern records:
+busy records against the counted jobs, the fetch under way and the record
+being answered, the ring order of a context's two records, the fetch and
+check states against the store, the state encodings and outputs, and the
+kill. The harness adds the open slices of each record, the running
+entries against its own runs, the ring pointers in range and the kill
+against its own counts. ``job_sched_ctx_proof`` runs k-induction of
+length 12 on them at two contexts and ``job_sched_proof`` abc pdr at one,
+and neither closes.
+
+A wait for a record in cycles has no useful bound at two contexts,
+because a job also waits for the other context's slices and records and
+each copy from the store takes 9 to 17 cycles. The earlier 44-cycle
+bound failed at step 61 on a legal run: context 0's second slice stayed
+17 cycles in LOAD while context 1's failing descriptor fetch and its fetch
+again after the halt took the store's port, and the job's record came 46
+cycles after its descriptor was counted. job_sched_ctx_bound therefore
+holds that every copy ends within 17 cycles and that a consumed job never
+waits three cycles while the scheduler has no fetch, pick, copy, taken
+entry, retire, record or drain in hand. A copy could have outlasted 17
+cycles when a failed or flushed fetch was followed at once by another
+context's fetch, so no fetch now starts while a copy runs.
 
 In trials on the loaded machine, job_sched_order passed to depth 40 in
 90 s, job_sched_bound to depth 60 in 1,042 s and job_sched_ctx_order to
@@ -1151,12 +1189,19 @@ descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
 work, retire and record), which set the bounds above. job_sched_reach
 reached its four covers by step 41 in 125 s. job_sched_proof reached
 frame 39 of abc pdr in about 14 minutes without converging.
-job_sched_ctx_bound failed at step 61 after 1,776 s: a job of context 0
-waited more than 44 cycles for its record while context 1 took slice
-errors and halted, which is not analysed yet. job_sched_ctx_reach had
-reached five of its seven covers by step 58 when the trial was stopped
-(both contexts completing and the flush with a replay were still open).
-The three are listed as known failures. Under free timing each step of the order
+With these properties job_sched_ctx_bound found no failure to step 62
+in 55 minutes of wall clock on a machine at a load of about 18 on 8
+cores, when the run had to be left unfinished (known failure); an earlier
+run before the fetch rule above found none to step 58.
+job_sched_ctx_reach had reached five of its seven covers by step 58 when
+the trial was stopped (both contexts completing and the flush with a
+replay were still open), and btormc reached step 42 in 17 minutes. In a
+simulation of the harness with every unit answering at once and valid
+one-PRB jobs, context 1 alone completes its second job at cycle 70,
+context 0 alone at 83 and both together at 112, so no bounded task
+reaches the second job of each context. job_sched_proof,
+job_sched_ctx_proof and job_sched_ctx_reach are listed as known failures
+with this gap. Under free timing each step of the order
 tasks takes about twice as long as the one before past step 40, which is
 why their depths stop there.
 
@@ -1193,7 +1238,19 @@ Scheduler                  ``vmd_job_sched_checker``: per context one record per
                            ``a_record_order``), records only when ready and never into a
                            full ring (``a_record_ready``, ``a_cpl_reserved``), the slice,
                            cancel and replay rules listed in the microarchitecture's
-                           contexts chapter. The record time bound has no concurrent form
+                           contexts chapter. The invariants of the unbounded tasks that
+                           concern the scheduler alone: busy records against the counts
+                           (``a_busy_count``), ring order of the two records
+                           (``a_index_next``), open slices per record
+                           (``a_open_count``), fetch and check against the store
+                           (``a_fetch_store``, ``a_check_store``), the state encodings and
+                           outputs (``a_state_range`` to ``a_flush_fetch``) and the kill
+                           (``a_kill``). The two-context bound task's copy and idle bounds
+                           are ``a_copy_time`` and ``a_record_idle``. The harness's own
+                           relations (``a_running``, ``a_run_count``, ``a_killed``,
+                           ``a_ring_range``, ``a_cons_count``, ``a_cons_left``,
+                           ``a_older_index``, ``a_beats_follow``) and the one-context
+                           record time bound have no concurrent form
 Read engine                ``vmd_rd_engine_checker``: beats owed and last flags
                            (``a_beat_owed``, ``a_beat_last``, ``a_beat_slot``), quiet only
                            when complete (``a_quiet_complete``), the beat bound
@@ -1237,12 +1294,29 @@ Third        M43 to M56   Lines changed since b3e2798 in the write engine (5), s
 Fourth       M57 to M61   Lines changed since b3e2798 in the demapper (1), scheduler (1),
                           conditioner (1) and the solver's input stage (2), seeds
                           dem-items, sched-arm, cond-widths and solver-prep
+Fifth        M62 to M77   Lines of the scheduler (10) and the register file (6) changed
+                          since 27f9e7f, the scheduler and register pages of contexts,
+                          seed velletri
 ============ ============ ================================================================
 
-Four rows have left the table. The lines of M19 (conditioner), M35
-(the write engine's cut end, gone with the gather lanes) and M57 (the
-demapper's item buffer, taken out of the RTL again) no longer exist, and
-M32 turned a nonblocking assignment into a comparison and did not build.
+Five rows have left the table. The lines of M19 (conditioner), M35
+(the write engine's cut end, gone with the gather lanes), M57 (the
+demapper's item buffer, taken out of the RTL again) and M21 (the release
+scheduler's descriptor read halt, now one halt per context) no longer
+exist, and M32 turned a nonblocking assignment into a comparison and did
+not build. M00, M24 and M27 follow their lines into ``vmd_regs_page.v``,
+and M17 and M58 name the occurrence of their text, which now stands more
+than once in its file, on which they were drawn.
+
+All sixteen rows of the fifth draw and the five moved rows were run, one
+at a time, on the shared machine in 37 to 146 s each. M63 (the failed
+record write reported for every other context) survived
+job_sched_ctx4_replay, because the context tests write no record that
+fails, and is pointed at job_sched_cpl_write_error, which kills it. M62
+(the slice's own read error taken only for the descriptor stream)
+survived until the testbench checked that a read error raises
+``job_fail`` of its own entry two cycles after the report, which every
+context scenario now does.
 
 A fault that no test can observe is proved equivalent instead. Its row
 names a proof, ``equiv_Mxx``, which ``dv/mutants/prove.py`` runs between

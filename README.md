@@ -264,7 +264,7 @@ top_fifo_fill and top_coverage then passed on the same build.
   probe channels whose dependent layer combines four others with
   coefficients up to 7 (none at 30 or 32 bits, `doc/numerics.rst`). The
   channels of the tests and the narrower probe are all flagged.
-- Two of the 58 deliberate faults survive their tests and are waived,
+- Two of the 73 deliberate faults survive their tests and are waived,
   the two that are allowed (M16 and M40, each with its reason in
   `dv/known_failures.txt`). Neither is proved equivalent. M16 can show
   only if a release reaches an H register that is not busy, which the
