@@ -1056,8 +1056,10 @@ CPU is the time that SymbiYosys reports for the task's solvers
 on this branch, two tasks at a time, on the shared machine at a load
 average of about 33 on 8 cores. Such load inflates CPU time as well as
 wall-clock time, which was 1.1 to 1.5 times the CPU time. The read
-engine's tasks were not rerun, and the scheduler's tasks have no CPU
-figure yet on the scheduler of contexts.
+engine's tasks were not rerun. Of the scheduler's tasks on the scheduler
+of contexts, job_sched_order, job_sched_ctx_order and job_sched_ctx_proof
+were run one at a time at a load of about 18 on 8 cores; the others have
+no CPU figure.
 
 ============================== ================== ======= ===== ======== ===========================================
 Test                           Engine             Depth   CPU s Limit s  Shows
@@ -1090,13 +1092,13 @@ job_sched_proof                unbounded, abc     \-      \-    600      One con
                                pdr                                       two jobs: every record names the next
                                                                          consumed ring entry, once; a failed record
                                                                          write resolves the jobs in flight
-job_sched_order                BMC, abc bmc3      40      \-    1800     The same under free timing
+job_sched_order                BMC, abc bmc3      40      9     1800     The same under free timing
 job_sched_bound                BMC, abc bmc3      60      \-    1800     The same with every unit answering at once:
                                                                          every consumed job gets its record within
                                                                          40 cycles of progress, 32 without an abort
 job_sched_reach                cover, bitwuzla    64      \-    1800     Two completions, abort, fatal halt, drain
                                                                          after a failed record write
-job_sched_ctx_order            BMC, abc bmc3      36      \-    1800     Two contexts of two jobs each, one-block
+job_sched_ctx_order            BMC, abc bmc3      36      15    1800     Two contexts of two jobs each, one-block
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
                                                                          context, records once and in ring order
@@ -1181,9 +1183,9 @@ entry, retire, record or drain in hand. A copy could have outlasted 17
 cycles when a failed or flushed fetch was followed at once by another
 context's fetch, so no fetch now starts while a copy runs.
 
-In trials on the loaded machine, job_sched_order passed to depth 40 in
-90 s, job_sched_bound to depth 60 in 1,042 s and job_sched_ctx_order to
-depth 36 in 185 s. A first bound task with a calm bound of 24 cycles
+On the loaded machine, job_sched_order passed to depth 40 in 17 s and
+job_sched_ctx_order to depth 36 in 27 s, and in an earlier trial
+job_sched_bound passed to depth 60 in 1,042 s. A first bound task with a calm bound of 24 cycles
 failed at step 41 on an ordinary job, whose record follows its last
 descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
 work, retire and record), which set the bounds above. job_sched_reach
