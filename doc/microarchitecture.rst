@@ -1692,9 +1692,9 @@ context ``c``'s enabled causes, as ``irq`` is today. No port of
 ``vmd_regs`` also builds with CONTEXTS = 1, which gives the register map
 of interface version 1.0: one page, no SLICE_PRBS or WEIGHT (offsets
 0x068 and 0x06C answer SLVERR), ``slice_prbs`` held at 0 and ``weight``
-at 1. ``vmd_top`` uses it that way until the scheduler serves several
-contexts, with context 0's vectors wired to the scheduler's scalars. The
-page checker and the unit testbench run both sizes.
+at 1. The scheduler's one-context unit tests use it that way, and
+``vmd_top`` builds it with CONTEXTS 4. The page checker and the unit
+testbench run both sizes.
 
 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~
