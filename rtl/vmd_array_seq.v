@@ -10,17 +10,20 @@ module vmd_array_seq #(
     input wire rst_n,
 
     // Job table
-    input  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
-    input  wire                              job_start_valid,
-    output wire                              job_start_ready,
-    input  wire [           `VMD_SLOT_W-1:0] job_start_slot,
-    input  wire [            `VMD_SLOTS-1:0] job_fail,
-    output wire                              fetch_hint,
+    input  wire [ `VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input  wire [`VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice,
+    input  wire                               job_start_valid,
+    output wire                               job_start_ready,
+    input  wire [            `VMD_SLOT_W-1:0] job_start_slot,
+    input  wire [             `VMD_SLOTS-1:0] job_fail,
+    output wire                               fetch_hint,
+    output wire [            `VMD_SLOT_W-1:0] fetch_hint_slot,
+    output reg                                seq_lookahead,
     /* verilator lint_off SYMRSVDWORD */
-    input  wire                              abort,
+    input  wire                               abort,
     /* verilator lint_on SYMRSVDWORD */
-    input  wire                              flush,
-    output wire                              seq_quiet,
+    input  wire                               flush,
+    output wire                               seq_quiet,
 
     // Quiet levels of the units that return pass results
     input wire array_quiet,
@@ -119,6 +122,8 @@ module vmd_array_seq #(
   localparam GROUP_W = 12;
   localparam ITEM_W = `VMD_SEQ_ITEM_W;
   localparam PRB_W = `VMD_PRB_W;
+  localparam CHAN_LEN_W = 15;
+  localparam CHAN_OFFSET_W = PRB_W + CHAN_LEN_W;
 
   // Job queue
   reg  [                1:0] queue_valid_reg;
@@ -127,6 +132,7 @@ module vmd_array_seq #(
   wire [                1:0] queue_alloc;
   wire [                1:0] queue_fail;
   wire [                1:0] job_retire;
+  wire [                1:0] chan_pending;
 
   // Channel walk
   reg                        chan_index_reg;
@@ -136,24 +142,34 @@ module vmd_array_seq #(
   reg  [          PRB_W-1:0] chan_block_prb_reg;
   reg  [`VMD_AXI_ADDR_W-1:0] chan_addr_reg;
   reg  [ `VMD_REQ_LEN_W-1:0] chan_len_reg;
+  reg                        chan_product_reg;
+  reg                        chan_sum_reg;
+  reg  [          PRB_W-1:0] chan_first_block_reg;
+  reg  [  CHAN_OFFSET_W-1:0] chan_offset_reg;
   reg  [        2*PRB_W-1:0] chan_count_reg;
   reg  [                1:0] block_slots_free_reg;
   wire [    `VMD_SLOT_W-1:0] chan_slot;
   wire [     `VMD_ANT_W-1:0] chan_antennas;
-  wire [          PRB_W-1:0] chan_prb_count;
   wire [                2:0] chan_block_prbs;
   wire [                2:0] chan_est_count;
   wire [`VMD_AXI_ADDR_W-1:0] chan_base;
+  wire [          PRB_W-1:0] chan_slice_first;
+  wire [          PRB_W-1:0] chan_slice_end;
+  wire [          PRB_W-1:0] chan_first_block;
+  wire                       chan_starting;
   wire                       chan_active;
   wire                       chan_failed;
   wire                       chan_issue;
   wire                       chan_last_block;
+  wire                       chan_walk_end;
+  wire [                1:0] chan_done_set;
 
   // Unused job fields of the channel walk
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] unused_tag, unused_stride;
   wire [                    `VMD_LAYER_W-1:0] unused_layers;
   wire [                           PRB_W-1:0] unused_start;
+  wire [                           PRB_W-1:0] unused_count;
   wire [                    `VMD_SYMBOLS-1:0] unused_mask;
   wire                                        unused_time_mode;
   wire [                                63:0] unused_sample_base;
@@ -196,12 +212,13 @@ module vmd_array_seq #(
 
   vmd_seq_job_fields chan_fields (
       .job_desc     (job_desc),
+      .job_slice    (job_slice),
       .slot         (chan_slot),
       .tag          (unused_tag),
       .antennas     (chan_antennas),
       .layers       (unused_layers),
       .prb_start    (unused_start),
-      .prb_count    (chan_prb_count),
+      .prb_count    (unused_count),
       .symbol_mask  (unused_mask),
       .block_prbs   (chan_block_prbs),
       .time_mode    (unused_time_mode),
@@ -209,14 +226,25 @@ module vmd_array_seq #(
       .symbol_stride(unused_stride),
       .sample_base  (unused_sample_base),
       .channel_base (chan_base),
-      .symbol_cfg   (unused_cfg)
+      .symbol_cfg   (unused_cfg),
+      .slice_first  (chan_slice_first),
+      .slice_end    (chan_slice_end)
   );
 
   assign chan_active = queue_valid_reg[chan_index_reg] && !chan_done_reg[chan_index_reg];
   assign chan_failed = queue_fail[chan_index_reg];
-  assign chan_last_block = (chan_prb_count - chan_block_prb_reg) <= {6'd0, chan_block_prbs};
+  assign chan_starting = chan_product_reg || chan_sum_reg;
+  assign chan_last_block = (chan_slice_end - chan_block_prb_reg) <= {6'd0, chan_block_prbs};
   assign chan_issue      = chan_active && chan_started_reg && !chan_failed && !abort &&
                            (block_slots_free_reg != 2'd0) && (!chan_req_valid || chan_req_ready);
+  assign chan_walk_end   = (chan_issue && chan_last_block) ||
+                           (chan_active && (chan_started_reg || chan_starting) && chan_failed);
+  assign chan_done_set = chan_walk_end ? (2'b01 << chan_index_reg) : 2'b00;
+
+  // Block index of the slice's first PRB, a multiple of the block size
+  assign chan_first_block = (chan_block_prbs == 3'd4) ? {2'd0, chan_slice_first[PRB_W-1:2]} :
+                            (chan_block_prbs == 3'd2) ? {1'd0, chan_slice_first[PRB_W-1:1]} :
+                            chan_slice_first;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -227,6 +255,10 @@ module vmd_array_seq #(
       chan_block_prb_reg   <= {PRB_W{1'b0}};
       chan_addr_reg        <= {`VMD_AXI_ADDR_W{1'b0}};
       chan_len_reg         <= {`VMD_REQ_LEN_W{1'b0}};
+      chan_product_reg     <= 1'b0;
+      chan_sum_reg         <= 1'b0;
+      chan_first_block_reg <= {PRB_W{1'b0}};
+      chan_offset_reg      <= {CHAN_OFFSET_W{1'b0}};
       chan_count_reg       <= {2 * PRB_W{1'b0}};
       block_slots_free_reg <= 2'd2;
       chan_req_valid       <= 1'b0;
@@ -243,13 +275,24 @@ module vmd_array_seq #(
         chan_count_reg[PRB_W+:PRB_W] <= {PRB_W{1'b0}};
       end
 
-      // Start a job at its first record
-      if (chan_active && !chan_started_reg) begin
-        chan_started_reg   <= 1'b1;
-        chan_block_reg     <= {PRB_W{1'b0}};
-        chan_block_prb_reg <= {PRB_W{1'b0}};
-        chan_addr_reg      <= chan_base;
-        chan_len_reg       <= {3'd0, chan_antennas, 6'd0} * {13'd0, chan_est_count};
+      // Start a slice at the record of its first block: block and length, their
+      // product, then the add to the channel base
+      if (chan_active && !chan_started_reg && !chan_starting) begin
+        chan_product_reg     <= 1'b1;
+        chan_block_reg       <= {PRB_W{1'b0}};
+        chan_block_prb_reg   <= chan_slice_first;
+        chan_first_block_reg <= chan_first_block;
+        chan_len_reg         <= {3'd0, chan_antennas, 6'd0} * {13'd0, chan_est_count};
+      end
+      if (chan_product_reg) begin
+        chan_product_reg <= 1'b0;
+        chan_sum_reg     <= 1'b1;
+        chan_offset_reg  <= chan_first_block_reg * chan_len_reg[CHAN_LEN_W-1:0];
+      end
+      if (chan_sum_reg) begin
+        chan_sum_reg <= 1'b0;
+        chan_started_reg <= 1'b1;
+        chan_addr_reg <= chan_base + {{(`VMD_AXI_ADDR_W - CHAN_OFFSET_W) {1'b0}}, chan_offset_reg};
       end
 
       if (chan_req_valid && chan_req_ready) chan_req_valid <= 1'b0;
@@ -266,11 +309,29 @@ module vmd_array_seq #(
       block_slots_free_reg <= block_slots_free_reg - (chan_issue ? 2'd1 : 2'd0) +
                               (block_free_valid ? 2'd1 : 2'd0);
 
-      if ((chan_issue && chan_last_block) || (chan_active && chan_started_reg && chan_failed)) begin
+      if (chan_walk_end) begin
         chan_done_reg[chan_index_reg] <= 1'b1;
         chan_started_reg              <= 1'b0;
+        chan_product_reg              <= 1'b0;
+        chan_sum_reg                  <= 1'b0;
         chan_index_reg                <= !chan_index_reg;
       end
+    end
+  end
+
+  // Look-ahead for the pick: high once no slice taken has channel requests left to issue
+  assign chan_pending[0] = queue_alloc[0] ||
+                           (queue_valid_reg[0] && !job_retire[0] && !chan_done_reg[0] &&
+                            !chan_done_set[0] && !queue_fail[0]);
+  assign chan_pending[1] = queue_alloc[1] ||
+                           (queue_valid_reg[1] && !job_retire[1] && !chan_done_reg[1] &&
+                            !chan_done_set[1] && !queue_fail[1]);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      seq_lookahead <= 1'b1;
+    end else begin
+      seq_lookahead <= chan_pending == 2'b00;
     end
   end
 
@@ -284,6 +345,7 @@ module vmd_array_seq #(
       .flush           (flush),
       .abort           (abort),
       .job_desc        (job_desc),
+      .job_slice       (job_slice),
       .queue_valid     (queue_valid_reg),
       .queue_slot      (queue_slot_reg),
       .queue_alloc     (queue_alloc),
@@ -295,7 +357,8 @@ module vmd_array_seq #(
       .data_req_len    (data_req_len),
       .data_req_slot   (data_req_slot),
       .requested_groups(requested_groups),
-      .fetch_hint      (fetch_hint)
+      .fetch_hint      (fetch_hint),
+      .fetch_hint_slot (fetch_hint_slot)
   );
 
   // Items of every block
@@ -307,6 +370,7 @@ module vmd_array_seq #(
       .rst_n           (rst_n),
       .flush           (flush),
       .job_desc        (job_desc),
+      .job_slice       (job_slice),
       .queue_valid     (queue_valid_reg),
       .queue_slot      (queue_slot_reg),
       .queue_alloc     (queue_alloc),

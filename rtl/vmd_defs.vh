@@ -116,6 +116,11 @@
 `define VMD_SLOTS               3
 `define VMD_SLOT_W              2
 
+// Slice fields of a job table entry, beside its descriptor copy
+`define VMD_SLICE_W             18
+`define VMD_S_FIRST             8:0
+`define VMD_S_PRBS              17:9
+
 // Descriptor: 512 bytes, little-endian, bit 8*b+i is bit i of byte b
 `define VMD_DESC_BYTES          512
 `define VMD_DESC_W              4096

@@ -6,23 +6,25 @@ module vmd_seq_data_req #(
     parameter SB_DEPTH = 1024,
     parameter GROUP_W  = 12
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              flush,
-    input  wire                              abort,
-    input  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
-    input  wire [                       1:0] queue_valid,
-    input  wire [         2*`VMD_SLOT_W-1:0] queue_slot,
-    input  wire [                       1:0] queue_alloc,
-    input  wire [                       1:0] queue_fail,
-    input  wire                              sb_rd_en,
-    output wire                              data_req_valid,
-    input  wire                              data_req_ready,
-    output wire [       `VMD_AXI_ADDR_W-1:0] data_req_addr,
-    output wire [        `VMD_REQ_LEN_W-1:0] data_req_len,
-    output wire [           `VMD_SLOT_W-1:0] data_req_slot,
-    output wire [             2*GROUP_W-1:0] requested_groups,
-    output reg                               fetch_hint
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               flush,
+    input  wire                               abort,
+    input  wire [ `VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input  wire [`VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice,
+    input  wire [                        1:0] queue_valid,
+    input  wire [          2*`VMD_SLOT_W-1:0] queue_slot,
+    input  wire [                        1:0] queue_alloc,
+    input  wire [                        1:0] queue_fail,
+    input  wire                               sb_rd_en,
+    output wire                               data_req_valid,
+    input  wire                               data_req_ready,
+    output wire [        `VMD_AXI_ADDR_W-1:0] data_req_addr,
+    output wire [         `VMD_REQ_LEN_W-1:0] data_req_len,
+    output wire [            `VMD_SLOT_W-1:0] data_req_slot,
+    output wire [              2*GROUP_W-1:0] requested_groups,
+    output reg                                fetch_hint,
+    output reg  [            `VMD_SLOT_W-1:0] fetch_hint_slot
 );
 
   localparam CREDIT_W = $clog2(SB_DEPTH + 1) + 7;
@@ -78,6 +80,8 @@ module vmd_seq_data_req #(
   wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] symbol_cfg;
   wire                                        first_found;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [                           PRB_W-1:0] slice_first;
+  wire [                           PRB_W-1:0] slice_end;
 
   wire                                        active;
   wire                                        failed;
@@ -106,6 +110,7 @@ module vmd_seq_data_req #(
 
   vmd_seq_job_fields fields (
       .job_desc     (job_desc),
+      .job_slice    (job_slice),
       .slot         (slot),
       .tag          (tag),
       .antennas     (antennas),
@@ -119,7 +124,9 @@ module vmd_seq_data_req #(
       .symbol_stride(stride),
       .sample_base  (sample_base),
       .channel_base (channel_base),
-      .symbol_cfg   (symbol_cfg)
+      .symbol_cfg   (symbol_cfg),
+      .slice_first  (slice_first),
+      .slice_end    (slice_end)
   );
 
   vmd_seq_next_symbol first_finder (
@@ -147,7 +154,7 @@ module vmd_seq_data_req #(
   assign group_bytes = {10'd0, antennas, 4'd0} + {9'd0, antennas, 5'd0};
 
   // Position within the block
-  assign block_prbs_left = prb_count - block_prb_reg;
+  assign block_prbs_left = slice_end - block_prb_reg;
   assign prbs_in_block = (block_prbs_left < {6'd0, block_prbs}) ? block_prbs_left[2:0] : block_prbs;
   assign last_prb_of_block = ({1'b0, prb_offset_reg} + 3'd1) >= prbs_in_block;
   assign last_block = block_prbs_left <= {6'd0, block_prbs};
@@ -182,6 +189,7 @@ module vmd_seq_data_req #(
       prb_abs_reg     <= {PRB_W{1'b0}};
       count_reg       <= {2 * GROUP_W{1'b0}};
       fetch_hint      <= 1'b0;
+      fetch_hint_slot <= {`VMD_SLOT_W{1'b0}};
     end else begin
       fetch_hint <= 1'b0;
       if (queue_alloc[0]) begin
@@ -197,9 +205,9 @@ module vmd_seq_data_req #(
         started_reg    <= 1'b1;
         hinted_reg     <= 1'b0;
         symbol_reg     <= first_symbol;
-        block_prb_reg  <= {PRB_W{1'b0}};
+        block_prb_reg  <= slice_first;
         prb_offset_reg <= 2'd0;
-        prb_abs_reg    <= prb_start;
+        prb_abs_reg    <= prb_start + slice_first;
       end
 
       // Count a group once its request reaches the port, from where it always issues
@@ -207,14 +215,15 @@ module vmd_seq_data_req #(
         count_reg[sum_queue_reg*GROUP_W+:GROUP_W] <= count_reg[sum_queue_reg*GROUP_W+:GROUP_W] + 1'b1;
       end
 
-      // Hint at the first request of the job's last block. About one block of reads is
+      // Hint at the first request of the slice's last block. About one block of reads is
       // then left (624 beats at 64 antennas and 13 symbols), enough to cover the next
       // descriptor's fetch and validation, and the next job is fetched at most one
       // block period before this one's reads end.
       if (issue) begin
         if (last_block && !hinted_reg) begin
-          fetch_hint <= 1'b1;
-          hinted_reg <= 1'b1;
+          fetch_hint      <= 1'b1;
+          fetch_hint_slot <= slot;
+          hinted_reg      <= 1'b1;
         end
         if (!last_prb_of_block) begin
           prb_offset_reg <= prb_offset_reg + 2'd1;
@@ -236,7 +245,10 @@ module vmd_seq_data_req #(
         done_reg[queue_index_reg] <= 1'b1;
         started_reg               <= 1'b0;
         queue_index_reg           <= !queue_index_reg;
-        if (!hinted_reg && !(issue && last_block)) fetch_hint <= 1'b1;
+        if (!hinted_reg && !(issue && last_block)) begin
+          fetch_hint      <= 1'b1;
+          fetch_hint_slot <= slot;
+        end
       end
     end
   end

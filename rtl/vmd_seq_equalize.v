@@ -122,6 +122,8 @@ module vmd_seq_equalize #(
   wire [                           PRB_W-1:0] unused_count;
   wire [                                 2:0] unused_block_prbs;
   wire [                                 2:0] unused_est_count;
+  wire [                           PRB_W-1:0] unused_slice_first;
+  wire [                           PRB_W-1:0] unused_slice_end;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                           SYM_W-1:0] re_next_symbol;
   wire                                        re_next_valid;
@@ -150,6 +152,7 @@ module vmd_seq_equalize #(
 
   vmd_seq_job_fields re_fields (
       .job_desc     (job_desc),
+      .job_slice    ({`VMD_SLOTS * `VMD_SLICE_W{1'b0}}),
       .slot         (re_slot),
       .tag          (unused_tag),
       .antennas     (re_antennas),
@@ -163,7 +166,9 @@ module vmd_seq_equalize #(
       .symbol_stride(unused_stride),
       .sample_base  (unused_sample_base),
       .channel_base (unused_channel_base),
-      .symbol_cfg   (re_cfg)
+      .symbol_cfg   (re_cfg),
+      .slice_first  (unused_slice_first),
+      .slice_end    (unused_slice_end)
   );
 
   vmd_seq_next_symbol re_next_finder (

@@ -112,6 +112,8 @@ module vmd_seq_gram #(
   wire [                                 2:0] unused_ec;
   wire                                        unused_tm;
   wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] unused_cfg;
+  wire [                      `VMD_PRB_W-1:0] unused_slice_first;
+  wire [                      `VMD_PRB_W-1:0] unused_slice_end;
 
   // Item at the head
   assign gram_has = gram_ptr != load_ptr;
@@ -146,6 +148,7 @@ module vmd_seq_gram #(
 
   vmd_seq_job_fields gram_fields (
       .job_desc     (job_desc),
+      .job_slice    ({`VMD_SLOTS * `VMD_SLICE_W{1'b0}}),
       .slot         (gram_slot),
       .tag          (unused_tag),
       .antennas     (gram_antennas),
@@ -159,7 +162,9 @@ module vmd_seq_gram #(
       .symbol_stride(unused_stride),
       .sample_base  (unused_sbase),
       .channel_base (unused_cbase),
-      .symbol_cfg   (unused_cfg)
+      .symbol_cfg   (unused_cfg),
+      .slice_first  (unused_slice_first),
+      .slice_end    (unused_slice_end)
   );
 
   // Solve or item command, then the Gram pass
@@ -240,10 +245,10 @@ module vmd_seq_gram #(
   // Item command fields
   always @(posedge clk) begin
     if (gram_iter_start) begin
-      it_item_slot   <= gram_slot;
+      it_item_slot <= gram_slot;
       it_item_sigma2 <= gram_done_now ? hload_done_sigma2 : hreg_sigma2[gram_hreg*`VMD_SIGMA2_W+:`VMD_SIGMA2_W];
-      it_item_exp    <= gram_done_now ? hload_done_exp : hreg_exp[gram_hreg*`VMD_EXP_W+:`VMD_EXP_W];
-      it_item_wslot  <= w_pick;
+      it_item_exp <= gram_done_now ? hload_done_exp : hreg_exp[gram_hreg*`VMD_EXP_W+:`VMD_EXP_W];
+      it_item_wslot <= w_pick;
     end
   end
 

@@ -7,19 +7,20 @@ module vmd_seq_items #(
     parameter GROUP_W = 12,
     parameter ITEM_W  = `VMD_SEQ_ITEM_W
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              flush,
-    input  wire [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
-    input  wire [                       1:0] queue_valid,
-    input  wire [         2*`VMD_SLOT_W-1:0] queue_slot,
-    input  wire [                       1:0] queue_alloc,
-    input  wire [                       1:0] queue_fail,
-    input  wire [          2*`VMD_PRB_W-1:0] requested_blocks,
-    input  wire [             2*GROUP_W-1:0] requested_groups,
-    output wire                              item_valid,
-    input  wire                              item_ready,
-    output wire [                ITEM_W-1:0] item_data
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               flush,
+    input  wire [ `VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input  wire [`VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice,
+    input  wire [                        1:0] queue_valid,
+    input  wire [          2*`VMD_SLOT_W-1:0] queue_slot,
+    input  wire [                        1:0] queue_alloc,
+    input  wire [                        1:0] queue_fail,
+    input  wire [           2*`VMD_PRB_W-1:0] requested_blocks,
+    input  wire [              2*GROUP_W-1:0] requested_groups,
+    output wire                               item_valid,
+    input  wire                               item_ready,
+    output wire [                 ITEM_W-1:0] item_data
 );
 
   localparam SYM_W = `VMD_SYM_W;
@@ -57,6 +58,8 @@ module vmd_seq_items #(
   wire                                        first_found;
   wire [                                15:0] cfg_next;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [                           PRB_W-1:0] slice_first;
+  wire [                           PRB_W-1:0] slice_end;
 
   wire                                        active;
   wire                                        failed;
@@ -84,6 +87,7 @@ module vmd_seq_items #(
 
   vmd_seq_job_fields fields (
       .job_desc     (job_desc),
+      .job_slice    (job_slice),
       .slot         (slot),
       .tag          (tag),
       .antennas     (antennas),
@@ -97,7 +101,9 @@ module vmd_seq_items #(
       .symbol_stride(stride),
       .sample_base  (sample_base),
       .channel_base (channel_base),
-      .symbol_cfg   (symbol_cfg)
+      .symbol_cfg   (symbol_cfg),
+      .slice_first  (slice_first),
+      .slice_end    (slice_end)
   );
 
   vmd_seq_next_symbol first_finder (
@@ -122,7 +128,7 @@ module vmd_seq_items #(
   assign cfg_next = symbol_cfg[next_symbol*`VMD_D_SYMBOL_CFG_W+:`VMD_D_SYMBOL_CFG_W];
 
   // Block extent
-  assign block_prbs_left = prb_count - block_prb_reg;
+  assign block_prbs_left = slice_end - block_prb_reg;
   assign prbs_in_block = (block_prbs_left < {6'd0, block_prbs}) ? block_prbs_left[2:0] : block_prbs;
   assign last_block = block_prbs_left <= {6'd0, block_prbs};
 
@@ -173,7 +179,7 @@ module vmd_seq_items #(
         symbol_reg      <= first_symbol;
         data_symbol_reg <= {SYM_W{1'b0}};
         block_reg       <= {PRB_W{1'b0}};
-        block_prb_reg   <= {PRB_W{1'b0}};
+        block_prb_reg   <= slice_first;
         group_reg       <= {GROUP_W{1'b0}};
         open_reg        <= 1'b0;
       end

@@ -4,6 +4,7 @@
 
 module vmd_seq_job_fields (
     input  wire [          `VMD_SLOTS*`VMD_DESC_W-1:0] job_desc,
+    input  wire [         `VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice,
     input  wire [                     `VMD_SLOT_W-1:0] slot,
     output wire [                                31:0] tag,
     output wire [                      `VMD_ANT_W-1:0] antennas,
@@ -17,18 +18,21 @@ module vmd_seq_job_fields (
     output wire [                                31:0] symbol_stride,
     output wire [                 `VMD_AXI_ADDR_W-1:0] sample_base,
     output wire [                 `VMD_AXI_ADDR_W-1:0] channel_base,
-    output wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] symbol_cfg
+    output wire [`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W-1:0] symbol_cfg,
+    output wire [                      `VMD_PRB_W-1:0] slice_first,
+    output wire [                      `VMD_PRB_W-1:0] slice_end
 );
 
   // Only some descriptor bits are fields of the sequencer
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`VMD_DESC_W-1:0] desc;
-  wire [            7:0] antennas_field;
-  wire [            7:0] layers_field;
-  wire [           15:0] prb_start_field;
-  wire [           15:0] prb_count_field;
+  wire [ `VMD_DESC_W-1:0] desc;
+  wire [             7:0] antennas_field;
+  wire [             7:0] layers_field;
+  wire [            15:0] prb_start_field;
+  wire [            15:0] prb_count_field;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [            1:0] block_field;
+  wire [             1:0] block_field;
+  wire [`VMD_SLICE_W-1:0] slice;
 
   // Select the slot's descriptor
   assign desc = job_desc[slot*`VMD_DESC_W+:`VMD_DESC_W];
@@ -51,6 +55,11 @@ module vmd_seq_job_fields (
   assign sample_base = desc[`VMD_D_SAMPLE_BASE];
   assign channel_base = desc[`VMD_D_CHANNEL_BASE];
   assign symbol_cfg = desc[`VMD_D_SYMBOL_CFG_LSB+:`VMD_SYMBOLS*`VMD_D_SYMBOL_CFG_W];
+
+  // Slice of the job, in PRBs relative to its first PRB
+  assign slice = job_slice[slot*`VMD_SLICE_W+:`VMD_SLICE_W];
+  assign slice_first = slice[`VMD_S_FIRST];
+  assign slice_end = slice[`VMD_S_FIRST] + slice[`VMD_S_PRBS];
 
   // Decode the block size
   assign block_prbs      = (block_field == `VMD_BLOCK_4PRB) ? 3'd4 :
