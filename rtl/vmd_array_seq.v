@@ -157,6 +157,7 @@ module vmd_array_seq #(
   wire [          PRB_W-1:0] chan_slice_end;
   wire [          PRB_W-1:0] chan_first_block;
   wire                       chan_starting;
+  wire                       chan_from_base;
   wire                       chan_active;
   wire                       chan_failed;
   wire                       chan_issue;
@@ -234,6 +235,7 @@ module vmd_array_seq #(
   assign chan_active = queue_valid_reg[chan_index_reg] && !chan_done_reg[chan_index_reg];
   assign chan_failed = queue_fail[chan_index_reg];
   assign chan_starting = chan_product_reg || chan_sum_reg;
+  assign chan_from_base = chan_slice_first == {PRB_W{1'b0}};
   assign chan_last_block = (chan_slice_end - chan_block_prb_reg) <= {6'd0, chan_block_prbs};
   assign chan_issue      = chan_active && chan_started_reg && !chan_failed && !abort &&
                            (block_slots_free_reg != 2'd0) && (!chan_req_valid || chan_req_ready);
@@ -276,12 +278,15 @@ module vmd_array_seq #(
       end
 
       // Start a slice at the record of its first block: block and length, their
-      // product, then the add to the channel base
+      // product, then the add to the channel base. A slice from PRB 0 starts at the base
+      // at once, which keeps the timing of whole jobs.
       if (chan_active && !chan_started_reg && !chan_starting) begin
-        chan_product_reg     <= 1'b1;
+        chan_product_reg     <= !chan_from_base;
+        chan_started_reg     <= chan_from_base;
         chan_block_reg       <= {PRB_W{1'b0}};
         chan_block_prb_reg   <= chan_slice_first;
         chan_first_block_reg <= chan_first_block;
+        chan_addr_reg        <= chan_base;
         chan_len_reg         <= {3'd0, chan_antennas, 6'd0} * {13'd0, chan_est_count};
       end
       if (chan_product_reg) begin
