@@ -1,6 +1,7 @@
 // Array sequencer checker
 
 `include "vmd_defs.vh"
+`include "vmd_seq_item.vh"
 
 module vmd_array_seq_checker #(
     parameter SB_DEPTH = 1024
@@ -88,7 +89,40 @@ module vmd_array_seq_checker #(
     input logic [`VMD_ITER_CTX*`VMD_SLOT_W-1:0] iter_slots,
     input logic [                  2:0] re_state,
     input logic                         re_ainv_ready,
-    input logic [     `VMD_W_SLOTS-1:0] w_iter_open
+    input logic [     `VMD_W_SLOTS-1:0] w_iter_open,
+
+    // Slices
+    input logic [`VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice,
+    input logic [      `VMD_SLOT_W-1:0] job_start_slot,
+    input logic                         seq_lookahead,
+    input logic [                  1:0] queue_valid,
+    input logic [  2*`VMD_SLOT_W-1:0]   queue_slot,
+    input logic                         chan_active,
+    input logic                         chan_failed,
+    input logic                         chan_issue,
+    input logic [       `VMD_PRB_W-1:0] chan_block_prb,
+    input logic [       `VMD_PRB_W-1:0] chan_slice_first,
+    input logic [       `VMD_PRB_W-1:0] chan_slice_end,
+    input logic                         data_issue,
+    input logic [       `VMD_PRB_W-1:0] data_block_prb,
+    input logic [       `VMD_PRB_W-1:0] data_prb_abs,
+    input logic [       `VMD_PRB_W-1:0] data_prb_start,
+    input logic [       `VMD_PRB_W-1:0] data_slice_first,
+    input logic [       `VMD_PRB_W-1:0] data_slice_end,
+    input logic                         item_push,
+    input logic [  `VMD_SEQ_ITEM_W-1:0] item_data,
+    input logic [       `VMD_PRB_W-1:0] item_slice_first,
+    input logic [       `VMD_PRB_W-1:0] item_slice_end,
+    input logic [      `VMD_SLOT_W-1:0] grp_slot,
+    input logic [       `VMD_PRB_W-1:0] grp_prb_index,
+    input logic                         grp_drop,
+    input logic                         dir_grp_valid,
+    input logic                         dir_grp_drop,
+    input logic                         dir_grp_job_end,
+    input logic [      `VMD_SLOT_W-1:0] dir_grp_slot,
+    input logic                         it_grp_valid,
+    input logic                         it_grp_drop,
+    input logic [      `VMD_SLOT_W-1:0] it_grp_slot
 );
 
   // Handshakes hold valid and payload until ready
@@ -126,6 +160,78 @@ module vmd_array_seq_checker #(
   a_data_after_fail :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       data_req_valid && !data_held |-> !fail_seen[data_req_slot]);
+
+  // Slice fields of an entry
+  function automatic logic [`VMD_PRB_W-1:0] slice_first(input logic [`VMD_SLOT_W-1:0] slot);
+    return job_slice[slot*`VMD_SLICE_W+:`VMD_PRB_W];
+  endfunction
+
+  function automatic logic [`VMD_PRB_W-1:0] slice_prbs(input logic [`VMD_SLOT_W-1:0] slot);
+    return job_slice[slot*`VMD_SLICE_W+`VMD_PRB_W+:`VMD_PRB_W];
+  endfunction
+
+  function automatic logic [`VMD_PRB_W:0] slice_end(input logic [`VMD_SLOT_W-1:0] slot);
+    return {1'b0, slice_first(slot)} + {1'b0, slice_prbs(slot)};
+  endfunction
+
+  // A slice taken is not empty, starts on a block boundary and ends within its job
+  logic [`VMD_DESC_W-1:0] start_desc;
+  logic [            2:0] start_block_prbs;
+  assign start_desc = job_desc[job_start_slot*`VMD_DESC_W+:`VMD_DESC_W];
+  assign start_block_prbs = (start_desc[`VMD_D_BLOCK] == `VMD_BLOCK_4PRB) ? 3'd4 :
+                            (start_desc[`VMD_D_BLOCK] == `VMD_BLOCK_2PRB) ? 3'd2 : 3'd1;
+  a_slice_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      job_start_valid && job_start_ready |->
+      slice_prbs(job_start_slot) != '0 &&
+      slice_end(job_start_slot) <= {1'b0, start_desc[`VMD_D_PRB_COUNT]} &&
+      (slice_first(job_start_slot) % start_block_prbs) == 0);
+
+  // The slice of an entry is stable while the sequencer holds it
+  logic [`VMD_SLICE_W-1:0] queue_slice_0;
+  logic [`VMD_SLICE_W-1:0] queue_slice_1;
+  assign queue_slice_0 = job_slice[queue_slot[0+:`VMD_SLOT_W]*`VMD_SLICE_W+:`VMD_SLICE_W];
+  assign queue_slice_1 = job_slice[queue_slot[`VMD_SLOT_W+:`VMD_SLOT_W]*`VMD_SLICE_W+:`VMD_SLICE_W];
+  a_slice_stable_0 :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      queue_valid[0] && $past(queue_valid[0]) |-> $stable(queue_slice_0));
+  a_slice_stable_1 :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      queue_valid[1] && $past(queue_valid[1]) |-> $stable(queue_slice_1));
+
+  // The channel, data and item walks and the group commands stay inside the slice
+  a_chan_walk_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      chan_issue |-> chan_block_prb >= chan_slice_first && chan_block_prb < chan_slice_end);
+  a_data_walk_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      data_issue |-> data_block_prb >= data_slice_first && data_block_prb < data_slice_end &&
+                     data_prb_abs - data_prb_start >= data_slice_first &&
+                     data_prb_abs - data_prb_start < data_slice_end);
+  a_item_walk_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      item_push |-> item_data[`VMD_SEQ_F_BLOCK_PRB+:`VMD_PRB_W] >= item_slice_first &&
+                    {1'b0, item_data[`VMD_SEQ_F_BLOCK_PRB+:`VMD_PRB_W]} +
+                    {7'd0, item_data[`VMD_SEQ_F_PRBS+:3]} <= {1'b0, item_slice_end});
+  a_grp_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      grp_valid && !grp_job_end && !grp_drop |->
+      grp_prb_index >= slice_first(grp_slot) && {1'b0, grp_prb_index} < slice_end(grp_slot));
+
+  // Look-ahead: low from the cycle after a job is taken, and never high while the channel
+  // walk still has a request of an entry that has not failed
+  a_lookahead_start :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      job_start_valid && job_start_ready |=> !seq_lookahead);
+  a_lookahead_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      seq_lookahead |-> !(chan_active && !chan_failed));
+
+  // A group loaded for an entry whose job_fail was high is dropped
+  a_cancel_no_group :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      ($rose(dir_grp_valid) && !dir_grp_job_end |-> !fail_seen[dir_grp_slot] || dir_grp_drop) and
+      ($rose(it_grp_valid) |-> !fail_seen[it_grp_slot] || it_grp_drop));
 
   // Requests are at most 65,535 bytes and never empty
   a_data_len :
