@@ -37,6 +37,11 @@ def main():
     parser.add_argument("--tight", action="store_true",
                         help="pass_done in the cycle after each pass's last booked cycle; report "
                              "how soon a released H register is loaded again")
+    parser.add_argument("--slice", type=int, default=0,
+                        help="cut every job into slices of this many PRBs, rounded up to whole "
+                             "blocks; -1 for a random length per job")
+    parser.add_argument("--prbs", type=int, default=0, help="PRB_COUNT of every job")
+    parser.add_argument("--ant", type=int, default=0, help="ANTENNAS of every job")
     parser.add_argument("--abort-kind", type=int, default=-1,
                         help="abort mode: wait for a pass of this type in flight (5: FILTER and ITER)")
     args = parser.parse_args()
@@ -54,7 +59,8 @@ def main():
                                    f"+time={args.time}", f"+stale_x={int(args.stale_x)}",
                                    f"+handover={int(args.handover)}",
                                    f"+cost={int(args.cost)}", f"+covers={args.covers}",
-                                   f"+abort_kind={args.abort_kind}", f"+tight={int(args.tight)}"],
+                                   f"+abort_kind={args.abort_kind}", f"+tight={int(args.tight)}",
+                                   f"+slice={args.slice}", f"+prbs={args.prbs}", f"+ant={args.ant}"],
                            seed=seed)
         failed += code != 0
     if failed:

@@ -2,12 +2,13 @@
 
 `timescale 1ns / 1ps
 `include "vmd_defs.vh"
+`include "vmd_seq_item.vh"
 
 module tb_array_seq;
 
   localparam SB_DEPTH = 1024;
   localparam CREDIT_W = $clog2(SB_DEPTH + 1);
-  localparam MAX_JOBS = 64;
+  localparam MAX_JOBS = 320;
   localparam MAX_GROUPS = 273 * 14;
 
   // Iterative jobs: none, all, alternating from direct, alternating from iterative, random
@@ -29,6 +30,9 @@ module tb_array_seq;
 
   // DUT ports
   logic [`VMD_SLOTS*`VMD_DESC_W-1:0] job_desc;
+  logic [`VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice;
+  logic [`VMD_SLOT_W-1:0] fetch_hint_slot;
+  logic seq_lookahead;
   logic job_start_valid, job_start_ready;
   logic [`VMD_SLOT_W-1:0] job_start_slot;
   logic [`VMD_SLOTS-1:0] job_fail;
@@ -90,11 +94,14 @@ module tb_array_seq;
       .clk               (clk),
       .rst_n             (rst_n),
       .job_desc          (job_desc),
+      .job_slice         (job_slice),
       .job_start_valid   (job_start_valid),
       .job_start_ready   (job_start_ready),
       .job_start_slot    (job_start_slot),
       .job_fail          (job_fail),
       .fetch_hint        (fetch_hint),
+      .fetch_hint_slot   (fetch_hint_slot),
+      .seq_lookahead     (seq_lookahead),
       .abort             (abort),
       .flush             (flush),
       .seq_quiet         (seq_quiet),
@@ -190,6 +197,9 @@ module tb_array_seq;
   int cost;
   int tight;
   int abort_kind;
+  int slice_set;
+  int prbs_fixed;
+  int ant_fixed;
   int errors = 0;
   longint cycle = 0;
 
@@ -233,6 +243,24 @@ module tb_array_seq;
   int     i_est1        [MAX_JOBS] [$];
   int     i_weight      [MAX_JOBS] [$];
   bit     i_release     [MAX_JOBS] [$];
+  longint i_record      [MAX_JOBS] [$];
+
+  // Slices: each entry is a slice of its source job, which is the first entry of the job
+  int     j_first       [MAX_JOBS];
+  int     j_sprbs       [MAX_JOBS];
+  int     j_source      [MAX_JOBS];
+  int     j_slices      [MAX_JOBS];
+
+  // Whole-job expectations of every source job, and progress through them
+  longint w_data        [MAX_JOBS] [$];
+  longint w_chan        [MAX_JOBS] [$];
+  int     w_group       [MAX_JOBS] [$];
+  longint w_item        [MAX_JOBS] [$];
+  int     w_data_seen   [MAX_JOBS];
+  int     w_chan_seen   [MAX_JOBS];
+  int     w_group_seen  [MAX_JOBS];
+  int     w_item_seen   [MAX_JOBS];
+  int     items_seen    [MAX_JOBS];
 
   // Progress per job
   int     seen_data     [MAX_JOBS];
@@ -265,9 +293,13 @@ module tb_array_seq;
     i_est1[j].delete();
     i_weight[j].delete();
     i_release[j].delete();
+    i_record[j].delete();
     j_items[j] = 0;
-    j_blocks[j] = (j_prb_count[j] + bp - 1) / bp;
-    for (b = 0; b < j_blocks[j]; b++) begin
+    j_blocks[j] = 0;
+    for (b = 0; b < (j_prb_count[j] + bp - 1) / bp; b++) begin
+      // Only the blocks of the entry's slice
+      if (b * bp < j_first[j] || b * bp >= j_first[j] + j_sprbs[j]) continue;
+      j_blocks[j]++;
       n = (j_prb_count[j] - b * bp < bp) ? j_prb_count[j] - b * bp : bp;
       d = 0;
       prev_cfg = -1;
@@ -280,6 +312,9 @@ module tb_array_seq;
             i_est1[j].push_back(1);
             i_weight[j].push_back((j_time[j] == 1) ? j_cfg[j][s] : 0);
             i_release[j].push_back(0);
+            i_record[j].push_back(item_code(b * bp, n, s, d, (j_time[j] == 1) ? 0 : j_cfg[j][s],
+                                            (j_time[j] == 1) ? 1 : j_cfg[j][s],
+                                            (j_time[j] == 1) ? j_cfg[j][s] : 0, 0));
           end
           prev_cfg = j_cfg[j][s];
           for (p = 0; p < n; p++) begin
@@ -293,11 +328,84 @@ module tb_array_seq;
         end
       end
       i_release[j][i_release[j].size()-1] = 1;
+      i_record[j][i_record[j].size()-1] |= 1;
     end
     j_groups[j] = g_prb[j].size();
     for (b = 0; b < j_groups[j]; b++) begin
       g_item_last[j].push_back(b == j_groups[j] - 1 || g_item[j][b+1] != g_item[j][b]);
     end
+  endtask
+
+  // Item record fields that a slice keeps from the whole job, in one number
+  function automatic longint item_code(input int block_prb, input int prbs, input int symbol,
+                                       input int data_symbol, input int est0, input int est1,
+                                       input int weight, input bit release_flag);
+    return (longint'(block_prb) << 40) | (longint'(prbs) << 36) | (longint'(symbol) << 32) |
+           (longint'(data_symbol) << 28) | (longint'(est0) << 26) | (longint'(est1) << 24) |
+           (longint'(weight & 16'hFFFF) << 8) | longint'(release_flag);
+  endfunction
+
+  function automatic longint record_code(input logic [`VMD_SEQ_ITEM_W-1:0] item);
+    return item_code(item[`VMD_SEQ_F_BLOCK_PRB+:9], item[`VMD_SEQ_F_PRBS+:3], item[`VMD_SEQ_F_SYMBOL+:4],
+                     item[`VMD_SEQ_F_DATA_SYMBOL+:4], item[`VMD_SEQ_F_EST0+:2], item[`VMD_SEQ_F_EST1+:2],
+                     item[`VMD_SEQ_F_WEIGHT+:16], item[`VMD_SEQ_F_RELEASE]);
+  endfunction
+
+  function automatic int block_size(input int j);
+    return (j_block[j] == 2) ? 4 : (j_block[j] == 1) ? 2 : 1;
+  endfunction
+
+  // Cut the job at entry j into slices of whole blocks, each planned as its own entry, and keep
+  // the whole job's requests, groups and items to compare the slices against
+  task automatic split_job(input int j, output int count);
+    int bp, length, i, k, g, s;
+    bp = block_size(j);
+    j_first[j] = 0;
+    j_sprbs[j] = j_prb_count[j];
+    plan_job(j);
+    w_data[j].delete();
+    w_chan[j].delete();
+    w_group[j].delete();
+    w_item[j].delete();
+    for (g = 0; g < j_groups[j]; g++) begin
+      w_data[j].push_back(j_sample_base[j] + longint'(g_sym[j][g]) * j_stride[j] +
+                          longint'(j_prb_start[j] + g_prb[j][g]) * 12 * j_ant[j] * 4);
+      w_group[j].push_back(g_prb[j][g] * 16 + g_dsym[j][g]);
+    end
+    for (g = 0; g < j_blocks[j]; g++) begin
+      w_chan[j].push_back(j_channel_base[j] + longint'(g * j_est_count[j]) * j_ant[j] * 64);
+    end
+    foreach (i_record[j][g]) w_item[j].push_back(i_record[j][g]);
+    count = 1;
+    if (slice_set == 0) return;
+    length = (slice_set > 0) ? slice_set : 1 + $urandom % 8;
+    length = bp * ((length + bp - 1) / bp);
+    count = (j_prb_count[j] + length - 1) / length;
+    if (j + count > MAX_JOBS) $fatal(1, "more than %0d slices", MAX_JOBS);
+    for (i = 0; i < count; i++) begin
+      k = j + i;
+      if (i > 0) begin
+        j_ant[k] = j_ant[j];
+        j_layers[k] = j_layers[j];
+        j_prb_start[k] = j_prb_start[j];
+        j_prb_count[k] = j_prb_count[j];
+        j_mask[k] = j_mask[j];
+        j_block[k] = j_block[j];
+        j_time[k] = j_time[j];
+        j_est_count[k] = j_est_count[j];
+        for (s = 0; s < 14; s++) j_cfg[k][s] = j_cfg[j][s];
+        j_stride[k] = j_stride[j];
+        j_sample_base[k] = j_sample_base[j];
+        j_channel_base[k] = j_channel_base[j];
+        j_iter[k] = j_iter[j];
+        j_iters[k] = j_iters[j];
+      end
+      j_source[k] = j;
+      j_first[k] = i * length;
+      j_sprbs[k] = (j_prb_count[j] - i * length < length) ? j_prb_count[j] - i * length : length;
+      plan_job(k);
+    end
+    j_slices[j] = count;
   endtask
 
   task automatic make_job(input int j);
@@ -356,6 +464,14 @@ module tb_array_seq;
         j_block[j] = 0;
       end
       if (block_fixed >= 0) j_block[j] = block_fixed;
+      if (prbs_fixed > 0) begin
+        j_prb_count[j] = prbs_fixed;
+        j_prb_start[j] = j_prb_start[j] % (274 - j_prb_count[j]);
+      end
+      if (ant_fixed > 0) begin
+        j_ant[j] = ant_fixed;
+        if (j_layers[j] > j_ant[j]) j_layers[j] = j_ant[j];
+      end
       if (time_fixed >= 0) begin
         j_time[j] = time_fixed;
         j_est_count[j] = j_time[j] ? 2 : 1 + $urandom % 4;
@@ -371,6 +487,10 @@ module tb_array_seq;
     j_stride[j] = span + (($urandom % 2) ? 0 : $urandom % 5000);
     j_sample_base[j] = {$urandom, $urandom} >> ($urandom % 40);
     j_channel_base[j] = {$urandom, $urandom} >> ($urandom % 40);
+    j_source[j] = j;
+    j_first[j] = 0;
+    j_sprbs[j] = j_prb_count[j];
+    j_slices[j] = 1;
     plan_job(j);
   endtask
 
@@ -410,6 +530,16 @@ module tb_array_seq;
   int jobs_done = 0;
   int next_slot = 0;
   longint slot_free_at[3] = '{0, 0, 0};
+
+  // Slice of every entry, from the job it holds. It is driven outside the dispatch block
+  // because the order in which the simulator runs the blocks that draw random numbers
+  // decides each seed's case.
+  always_comb begin
+    for (int e = 0; e < 3; e++) begin
+      job_slice[e*`VMD_SLICE_W+:`VMD_SLICE_W] = (slot_job[e] < 0) ? '0 :
+          {9'(j_sprbs[slot_job[e]]), 9'(j_first[slot_job[e]])};
+    end
+  end
 
   function automatic int job_of(input logic [1:0] slot);
     if (slot > 2 || slot_job[slot] < 0) return 0;
@@ -491,6 +621,17 @@ module tb_array_seq;
                                data_req_addr, data_req_len, expect_addr, 12 * j_ant[j] * 4));
         end
       end
+      if (slice_set != 0 && mode == MODE_RANDOM) begin
+        int src;
+        src = j_source[j];
+        if (w_data_seen[src] >= w_data[src].size()) begin
+          fail_check($sformatf("job %0d: data request past the whole job's", src));
+        end else if (data_req_addr != w_data[src][w_data_seen[src]]) begin
+          fail_check($sformatf("job %0d slice at PRB %0d: data request %h, whole job's group %0d at %h", src,
+                               j_first[j], data_req_addr, w_data_seen[src], w_data[src][w_data_seen[src]]));
+        end
+        w_data_seen[src]++;
+      end
       if (job_failed[j] && data_shown_at > fail_cycle[j] + 1) begin
         fail_check($sformatf("job %0d: data request presented after its failure", j));
       end
@@ -508,11 +649,23 @@ module tb_array_seq;
       j = job_of(chan_req_slot);
       // One request per block covers its estimates 0 to EST_COUNT - 1
       len = j_est_count[j] * j_ant[j] * 64;
-      expect_addr = j_channel_base[j] + longint'(seen_chan[j] * j_est_count[j]) * j_ant[j] * 64;
+      expect_addr = j_channel_base[j] +
+          longint'((j_first[j] / block_size(j) + seen_chan[j]) * j_est_count[j]) * j_ant[j] * 64;
       if (seen_chan[j] >= j_blocks[j]) fail_check($sformatf("job %0d: extra channel request", j));
       else if (chan_req_addr != expect_addr || chan_req_len != len) begin
         fail_check($sformatf("job %0d block %0d: channel request %h/%0d, expected %h/%0d", j,
                              seen_chan[j], chan_req_addr, chan_req_len, expect_addr, len));
+      end
+      if (slice_set != 0 && mode == MODE_RANDOM) begin
+        int src;
+        src = j_source[j];
+        if (w_chan_seen[src] >= w_chan[src].size()) begin
+          fail_check($sformatf("job %0d: channel request past the whole job's", src));
+        end else if (chan_req_addr != w_chan[src][w_chan_seen[src]]) begin
+          fail_check($sformatf("job %0d slice at PRB %0d: channel request %h, whole job's block %0d at %h", src,
+                               j_first[j], chan_req_addr, w_chan_seen[src], w_chan[src][w_chan_seen[src]]));
+        end
+        w_chan_seen[src]++;
       end
       if (job_failed[j] && chan_shown_at > fail_cycle[j] + 1) begin
         fail_check($sformatf("job %0d: channel request presented after its failure", j));
@@ -1245,6 +1398,18 @@ module tb_array_seq;
                                  g_prb[j][g], g_dsym[j][g], g_first[j][g]));
           end
           if (grp_drop && !job_failed[j]) fail_check($sformatf("job %0d: group dropped", j));
+          if (slice_set != 0 && mode == MODE_RANDOM) begin
+            int src;
+            src = j_source[j];
+            if (w_group_seen[src] >= w_group[src].size()) begin
+              fail_check($sformatf("job %0d: group past the whole job's", src));
+            end else if (int'(grp_prb_index) * 16 + int'(grp_symbol_index) != w_group[src][w_group_seen[src]]) begin
+              fail_check($sformatf("job %0d slice at PRB %0d: group prb %0d dsym %0d, whole job's group %0d at %0d/%0d",
+                                   src, j_first[j], grp_prb_index, grp_symbol_index, w_group_seen[src],
+                                   w_group[src][w_group_seen[src]] / 16, w_group[src][w_group_seen[src]] % 16));
+            end
+            w_group_seen[src]++;
+          end
           if (grp_item_first && j_iter[j]) begin
             seen_firsts[j]++;
             if (iter_item_queue.size() == 0) fail_check("iterative item parameters not yet produced");
@@ -1287,6 +1452,82 @@ module tb_array_seq;
                j_items[slot_job[job_start_slot]], j_blocks[slot_job[job_start_slot]]);
   end
 
+  // Item records: the planned items of the entry in order, the slice's last one marked, then
+  // its end marker; in slice runs also the whole job's items across its slices
+  always @(posedge clk) begin
+    int j, k, src;
+    if (rst_n && !flush && dut.item_valid && dut.item_ready && (mode == MODE_RANDOM || mode == MODE_RATE)) begin
+      j = job_of(dut.item_data[`VMD_SEQ_F_SLOT+:`VMD_SLOT_W]);
+      k = items_seen[j];
+      if (dut.item_data[`VMD_SEQ_F_END]) begin
+        if (k != j_items[j]) fail_check($sformatf("job %0d: end marker after %0d of %0d item records", j, k, j_items[j]));
+      end else if (k >= j_items[j]) begin
+        fail_check($sformatf("job %0d: extra item record", j));
+      end else begin
+        if (record_code(dut.item_data) != i_record[j][k]) begin
+          fail_check($sformatf("job %0d item %0d: record %h, expected %h", j, k, record_code(dut.item_data),
+                               i_record[j][k]));
+        end
+        if (dut.item_data[`VMD_SEQ_F_JOB_LAST] != (k == j_items[j] - 1)) begin
+          fail_check($sformatf("job %0d item %0d: last-item flag %0d", j, k, dut.item_data[`VMD_SEQ_F_JOB_LAST]));
+        end
+        if (slice_set != 0) begin
+          src = j_source[j];
+          if (w_item_seen[src] >= w_item[src].size()) begin
+            fail_check($sformatf("job %0d: item record past the whole job's", src));
+          end else if (record_code(dut.item_data) != w_item[src][w_item_seen[src]]) begin
+            fail_check($sformatf("job %0d slice at PRB %0d: item record %h, whole job's item %0d is %h", src,
+                                 j_first[j], record_code(dut.item_data), w_item_seen[src],
+                                 w_item[src][w_item_seen[src]]));
+          end
+          w_item_seen[src]++;
+        end
+      end
+      items_seen[j]++;
+    end
+  end
+
+  // Look-ahead level: high only when every entry taken and not failed has issued its last
+  // channel request, and never low for long with none left to issue
+  bit     la_live     [3];
+  int     la_entry    [3];
+  bit     la_failed   [3];
+  int     la_accepted [MAX_JOBS];
+  int     la_low_idle = 0;
+  int     la_rises = 0;
+  bit     la_last = 1'b1;
+  always @(posedge clk) begin
+    int s, j, issued;
+    bit pending;
+    if (!rst_n || flush) begin
+      la_live = '{0, 0, 0};
+      la_low_idle = 0;
+    end else begin
+      pending = 0;
+      for (s = 0; s < 3; s++) begin
+        if (la_live[s] && !la_failed[s]) begin
+          j = la_entry[s];
+          issued = la_accepted[j] + ((chan_req_valid && chan_req_slot == s) ? 1 : 0);
+          if (issued < j_blocks[j]) pending = 1;
+        end
+      end
+      if (seq_lookahead && pending) fail_check("seq_lookahead high with channel requests left to issue");
+      la_low_idle = (!seq_lookahead && !pending) ? la_low_idle + 1 : 0;
+      if (la_low_idle > 2) fail_check("seq_lookahead low with no channel request left to issue");
+      if (seq_lookahead && !la_last) la_rises++;
+      la_last = seq_lookahead;
+      // Update after the check: the level follows these events by one cycle
+      for (s = 0; s < 3; s++) if (job_fail[s]) la_failed[s] = 1;
+      if (chan_req_valid && chan_req_ready) la_accepted[job_of(chan_req_slot)]++;
+      if (job_start_valid && job_start_ready) begin
+        la_live[job_start_slot] = 1;
+        la_failed[job_start_slot] = 0;
+        la_entry[job_start_slot] = slot_job[job_start_slot];
+      end
+      if (grp_valid && grp_ready && grp_job_end) la_live[grp_slot] = 0;
+    end
+  end
+
   // Fetch hints
   int hint_base = 0;
   always @(posedge clk) begin
@@ -1296,8 +1537,12 @@ module tb_array_seq;
       for (k = hint_base; k < next_job; k++) begin
         if (seen_hints[k] == 0) break;
       end
-      if (k < next_job) seen_hints[k]++;
-      else fail_check("fetch hint with no job waiting for one");
+      if (k < next_job) begin
+        seen_hints[k]++;
+        if (fetch_hint_slot > 2 || slot_job[fetch_hint_slot] != k) begin
+          fail_check($sformatf("job %0d: fetch hint names entry %0d", k, fetch_hint_slot));
+        end
+      end else fail_check("fetch hint with no job waiting for one");
     end
   end
 
@@ -1346,6 +1591,9 @@ module tb_array_seq;
     if (!$value$plusargs("cost=%d", cost)) cost = 0;
     if (!$value$plusargs("abort_kind=%d", abort_kind)) abort_kind = -1;
     if (!$value$plusargs("tight=%d", tight)) tight = 0;
+    if (!$value$plusargs("slice=%d", slice_set)) slice_set = 0;
+    if (!$value$plusargs("prbs=%d", prbs_fixed)) prbs_fixed = 0;
+    if (!$value$plusargs("ant=%d", ant_fixed)) ant_fixed = 0;
     if (mode == MODE_RATE || cost) stall_pct = 0;
     for (j = 0; j < MAX_JOBS; j++) begin
       est_first_at[j] = -1;
@@ -1353,7 +1601,19 @@ module tb_array_seq;
     end
     $display("array_seq: mode %0d, %0d jobs, %0d%% stalls, read latency %0d, iterative jobs %0d, ITERS %0d",
              mode, jobs_total, stall_pct, read_latency, iter_mode, iters_fixed);
-    for (j = 0; j < jobs_total; j++) make_job(j);
+    // Each job is one entry, or in slice runs one entry per slice
+    begin
+      int sources, entries, count;
+      sources = jobs_total;
+      entries = 0;
+      for (j = 0; j < sources; j++) begin
+        make_job(entries);
+        split_job(entries, count);
+        entries += count;
+      end
+      jobs_total = entries;
+      if (slice_set != 0) $display("array_seq: %0d jobs cut into %0d slices", sources, entries);
+    end
     abort = 1'b0;
     flush = 1'b0;
     job_desc = '0;
@@ -1436,6 +1696,20 @@ module tb_array_seq;
       if (!job_failed[j] && seen_data[j] != j_groups[j]) fail_check($sformatf("job %0d: data requests", j));
       if (!job_failed[j] && seen_chan[j] != j_blocks[j]) fail_check($sformatf("job %0d: channel requests", j));
     end
+    if (!seq_lookahead) fail_check("seq_lookahead low at the end");
+    if (slice_set != 0 && mode == MODE_RANDOM) begin
+      for (j = 0; j < jobs_total; j++) begin
+        if (j_source[j] != j) continue;
+        if (w_data_seen[j] != w_data[j].size() || w_chan_seen[j] != w_chan[j].size() ||
+            w_group_seen[j] != w_group[j].size() || w_item_seen[j] != w_item[j].size()) begin
+          fail_check($sformatf("job %0d: its slices gave %0d/%0d data requests, %0d/%0d channel requests, %0d/%0d groups, %0d/%0d items",
+                               j, w_data_seen[j], w_data[j].size(), w_chan_seen[j], w_chan[j].size(),
+                               w_group_seen[j], w_group[j].size(), w_item_seen[j], w_item[j].size()));
+        end
+      end
+      $display("array_seq: every job's slices gave the whole job's data and channel requests, groups and item records");
+    end
+    $display("array_seq: seq_lookahead rose %0d times", la_rises);
     report();
     if (mode == MODE_FAIL && dropped_requests == 0) fail_check("no failure met a request in the address pipeline");
     // Covers the run must reach, a bit mask over the checker's cover list
