@@ -13,6 +13,7 @@ module vmd_wr_axi #(
     input  wire                       rst_n,
     input  wire                       flush,
     input  wire                       abort,
+    input  wire [     `VMD_SLOTS-1:0] job_cancel,
     input  wire                       ports_ready,
     input  wire [                3:0] awcache,
     input  wire [                2:0] awprot,
@@ -46,6 +47,9 @@ module vmd_wr_axi #(
     // Data write responses, and the LLR bytes of every slot answered OKAY so far
     output reg                        wr_resp_valid,
     output reg  [    `VMD_SLOT_W-1:0] wr_resp_slot,
+    output reg                        wr_resp_err,
+    output reg  [                1:0] wr_resp_code,
+    output wire [`VMD_AXI_ADDR_W-1:0] wr_resp_addr,
     output wire [  `VMD_SLOTS*32-1:0] wr_llr_bytes,
     // AXI4 write channels
     output wire [  `VMD_AXI_ID_W-1:0] m_axi_awid,
@@ -161,8 +165,12 @@ module vmd_wr_axi #(
       (burst_reach > {1'b0, cur_bytes_reg}) ? cur_bytes_reg : burst_reach[UE_BYTES_W-1:0];
   wire [6:0] page_beat_sum = {1'b0, cur_page_beat_reg} + beats;
 
+  // Cancel flags of every slot index, none for the unused fourth
+  wire [3:0] cancel = {{(4 - `VMD_SLOTS) {1'b0}}, job_cancel};
+
   wire data_kind = (cur_kind_reg == KIND_LLR) || (cur_kind_reg == KIND_SINR);
-  wire drop = cur_valid_reg && data_kind && (abort || error_reg[cur_slot_reg]);
+  wire drop = cur_valid_reg && data_kind &&
+      (abort || error_reg[cur_slot_reg] || cancel[cur_slot_reg]);
   wire needs_marker =
       (cur_kind_reg == KIND_LLR) ? (cur_beat_reg < cur_stage_beats_reg) : (cur_beat_reg == 5'd0);
   wire aw_free = !m_axi_awvalid || m_axi_awready;
@@ -580,8 +588,15 @@ module vmd_wr_axi #(
   end
 
   always @(posedge clk) begin
-    if (b_data) wr_resp_slot <= b_slot;
+    if (b_data) begin
+      wr_resp_slot <= b_slot;
+      wr_resp_err  <= b_fail;
+      wr_resp_code <= m_axi_bresp;
+    end
   end
+
+  // The record's address arrives from the RAM in the cycle of wr_resp_valid
+  assign wr_resp_addr = b_addr;
 
   genvar gs;
   generate

@@ -16,6 +16,7 @@ module vmd_wr_engine #(
     input  wire                              abort,
     /* verilator lint_on SYMRSVDWORD */
     input  wire                              flush,
+    input  wire [            `VMD_SLOTS-1:0] job_cancel,
     output wire                              wr_quiet,
     // LLR words from the demapper
     input  wire                              llr_valid,
@@ -54,6 +55,9 @@ module vmd_wr_engine #(
     output wire [                      31:0] wr_job_llr_bytes,
     output wire                              wr_resp_valid,
     output wire [           `VMD_SLOT_W-1:0] wr_resp_slot,
+    output wire                              wr_resp_err,
+    output wire [                       1:0] wr_resp_code,
+    output wire [       `VMD_AXI_ADDR_W-1:0] wr_resp_addr,
     output wire [         `VMD_SLOTS*32-1:0] wr_llr_bytes,
     // AXI4 write master
     output wire [         `VMD_AXI_ID_W-1:0] m_axi_awid,
@@ -309,6 +313,7 @@ module vmd_wr_engine #(
       .rst_n            (rst_n),
       .flush            (flush),
       .abort            (abort),
+      .job_cancel       (job_cancel),
       .ports_ready      (ports_ready_reg),
       .awcache          (awcache),
       .awprot           (awprot),
@@ -336,6 +341,9 @@ module vmd_wr_engine #(
       .wr_job_llr_bytes (wr_job_llr_bytes),
       .wr_resp_valid    (wr_resp_valid),
       .wr_resp_slot     (wr_resp_slot),
+      .wr_resp_err      (wr_resp_err),
+      .wr_resp_code     (wr_resp_code),
+      .wr_resp_addr     (wr_resp_addr),
       .wr_llr_bytes     (wr_llr_bytes),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),

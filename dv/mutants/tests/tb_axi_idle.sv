@@ -59,6 +59,7 @@ module tb_axi_idle;
       .rst_n            (rst_n),
       .flush            (1'b0),
       .abort            (1'b0),
+      .job_cancel       ({`VMD_SLOTS{1'b0}}),
       .ports_ready      (1'b1),
       .awcache          (4'd3),
       .awprot           (3'd0),
