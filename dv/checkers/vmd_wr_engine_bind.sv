@@ -105,3 +105,18 @@ bind vmd_wr_axi vmd_wr_resp_checker #(
     .tag_count (u_resp.u_tag_fifo.count),
     .slot_count({outstanding_reg[3], outstanding_reg[2], outstanding_reg[1], outstanding_reg[0]})
 );
+
+bind vmd_wr_axi vmd_wr_cancel_checker u_wr_cancel_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .job_cancel   (job_cancel),
+    .burst_go     (burst_go),
+    .data_kind    (data_kind),
+    .cur_slot     (cur_slot_reg),
+    .b_data       (b_data),
+    .bresp        (m_axi_bresp),
+    .wr_resp_valid(wr_resp_valid),
+    .wr_resp_err  (wr_resp_err),
+    .wr_resp_code (wr_resp_code)
+);

@@ -145,3 +145,35 @@ module vmd_wr_resp_checker #(
   c_resp_full_pop: cover property (@(posedge clk) disable iff (!rst_n) total == DEPTH && pop);
 
 endmodule
+
+// Write master cancel and response report checker
+
+module vmd_wr_cancel_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic [2:0] job_cancel,
+    input logic       burst_go,
+    input logic       data_kind,
+    input logic [1:0] cur_slot,
+    input logic       b_data,
+    input logic [1:0] bresp,
+    input logic       wr_resp_valid,
+    input logic       wr_resp_err,
+    input logic [1:0] wr_resp_code
+);
+
+  // No data burst of a cancelled entry is loaded into AW
+  a_cancel_no_burst: assert property (@(posedge clk) disable iff (!rst_n || flush)
+      burst_go && data_kind |-> cur_slot > 2'd2 || !job_cancel[cur_slot]);
+
+  // Every data response is reported in the next cycle with its code
+  a_resp_report: assert property (@(posedge clk) disable iff (!rst_n || flush)
+      b_data |=> wr_resp_valid && wr_resp_code == $past(bresp) && wr_resp_err == $past(bresp[1]));
+  a_resp_reported: assert property (@(posedge clk) disable iff (!rst_n || flush)
+      wr_resp_valid |-> $past(b_data));
+
+  c_cancel_drop: cover property (@(posedge clk) disable iff (!rst_n || flush)
+      data_kind && cur_slot <= 2'd2 && job_cancel[cur_slot] && !burst_go);
+
+endmodule
