@@ -27,6 +27,11 @@ module tb_wr_engine;
     int              first_of_ue[16];
     int              ues;
     int              prb_count;
+    int              first;
+    int              prbs;  // 0 for the whole job
+    int              block;
+    int              part;
+    bit              cancel;
     int              symbols;
     longint unsigned llr_base[16];
     longint unsigned sinr_base;
@@ -46,6 +51,7 @@ module tb_wr_engine;
   logic [SLOTS*`VMD_DESC_W-1:0] job_desc = '0;
   logic        abort = 0;
   logic        flush = 0;
+  logic [2:0]  job_cancel = '0;
   wire         wr_quiet;
   logic        llr_valid = 0;
   wire         llr_ready;
@@ -77,6 +83,9 @@ module tb_wr_engine;
   wire [31:0]  wr_job_llr_bytes;
   wire         wr_resp_valid;
   wire [1:0]   wr_resp_slot;
+  wire         wr_resp_err;
+  wire [1:0]   wr_resp_code;
+  wire [63:0]  wr_resp_addr;
   wire [95:0]  wr_llr_bytes;
 
   wire [3:0]   awid;
@@ -116,6 +125,7 @@ module tb_wr_engine;
       .awprot           (3'h2),
       .abort            (abort),
       .flush            (flush),
+      .job_cancel       (job_cancel),
       .wr_quiet         (wr_quiet),
       .llr_valid        (llr_valid),
       .llr_ready        (llr_ready),
@@ -147,6 +157,9 @@ module tb_wr_engine;
       .wr_job_llr_bytes (wr_job_llr_bytes),
       .wr_resp_valid    (wr_resp_valid),
       .wr_resp_slot     (wr_resp_slot),
+      .wr_resp_err      (wr_resp_err),
+      .wr_resp_code     (wr_resp_code),
+      .wr_resp_addr     (wr_resp_addr),
       .wr_llr_bytes     (wr_llr_bytes),
       .m_axi_awid       (awid),
       .m_axi_awaddr     (awaddr),
@@ -256,11 +269,13 @@ module tb_wr_engine;
   int markers = 0;
   int max_outstanding = 0;
   int sinr_two_beats = 0;
+  int cancel_drops = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_stage.double_push_lane != 0) spill_writes++;
       if (dut.u_axi.marker_push) markers++;
+      if (dut.u_axi.drop_go && job_cancel[dut.u_axi.cur_slot_reg]) cancel_drops++;
       if (dut.u_axi.burst_go && !dut.u_axi.burst_last && dut.u_axi.beats != BURST_BEATS) page_splits++;
       if (dut.u_axi.burst_go && dut.u_axi.cur_kind_reg == 2'd1 && dut.u_axi.cur_total_reg == 2)
         sinr_two_beats++;
@@ -278,6 +293,15 @@ module tb_wr_engine;
     longint unsigned presented;
   } bus_burst_t;
 
+  typedef struct {
+    longint unsigned address;
+    logic [1:0]      code;
+  } resp_t;
+
+  resp_t           resp_expect[$];
+  longint unsigned inject_addr[int];
+  logic [1:0]      inject_resp[int];
+  int              resp_errors = 0;
   bus_burst_t      bus_aw[$];
   bus_burst_t      bus_b[$];
   logic [63:0]     bus_w[$];
@@ -335,6 +359,7 @@ module tb_wr_engine;
       end
       if (bvalid && bready && bus_b.size() != 0) begin
         burst = bus_b.pop_front();
+        if (burst.job >= 0) resp_expect.push_back('{address: burst.address, code: bresp});
         if (burst.job >= 0) begin
           if (bresp == `VMD_RESP_OKAY) begin
             okay_bytes[burst.job] = (okay_bytes.exists(burst.job) ? okay_bytes[burst.job] : 0) +
@@ -342,6 +367,36 @@ module tb_wr_engine;
           end else if (!fail_cycle.exists(burst.job)) begin
             fail_cycle[burst.job] = cycle;
           end
+        end
+      end
+    end
+  end
+
+  // Every data response is reported in order with its code and the burst's first byte, and
+  // the first error of a job names the burst of its injected beat
+  always @(posedge clk) begin : response_reports
+    resp_t           expect_resp;
+    int              job;
+    if (!rst_n || flush) begin
+      resp_expect.delete();
+    end else if (wr_resp_valid) begin
+      if (resp_expect.size() == 0) begin
+        fail("data response reported with none on the bus");
+      end else begin
+        expect_resp = resp_expect.pop_front();
+        if (wr_resp_err != expect_resp.code[1] || wr_resp_code != expect_resp.code ||
+            wr_resp_addr[63:6] != expect_resp.address[63:6])
+          fail($sformatf("response report err %0d code %0d at %h, the bus answered %0d for the burst at %h",
+                         wr_resp_err, wr_resp_code, wr_resp_addr, expect_resp.code, expect_resp.address));
+        job = job_of(wr_resp_addr);
+        if (wr_resp_err && inject_addr.exists(job)) begin
+          if (wr_resp_addr != inject_addr[job] || wr_resp_code != inject_resp[job])
+            fail($sformatf("job %0d: first response error %0d at %h, expected %0d at %h", job,
+                           wr_resp_code, wr_resp_addr, inject_resp[job], inject_addr[job]));
+          else
+            $display("job %0d: response error %0d reported at %h", job, wr_resp_code, wr_resp_addr);
+          inject_addr.delete(job);
+          resp_errors++;
         end
       end
     end
@@ -381,6 +436,11 @@ module tb_wr_engine;
     job.slot = slot;
     job.layers = rng.range(1, max_layers);
     job.prb_count = rng.range(1, max_prbs);
+    job.first = 0;
+    job.prbs = 0;
+    job.block = 1;
+    job.part = 0;
+    job.cancel = 0;
     job.symbols = rng.range(1, max_symbols);
     ue = 0;
     for (int l = 0; l < 16; l++) job.layers_of_ue[l] = 0;
@@ -401,6 +461,13 @@ module tb_wr_engine;
     job.sinr_base = window + 64'h7F0_0000 + rng.range(0, 4095);
     job.sinr_blocks.delete();
     for (int b = 0; b < job.prb_count; b++) if (rng.chance(50)) job.sinr_blocks.push_back(b);
+    if (max_prbs > 6) begin
+      // Blocks of 1, 2 or 4 PRBs, the last one short when PRB_COUNT is not a multiple
+      job.block = 1 << rng.range(0, 2);
+      job.sinr_blocks.delete();
+      for (int b = 0; b < (job.prb_count + job.block - 1) / job.block; b++)
+        if (rng.chance(50)) job.sinr_blocks.push_back(b);
+    end
     job.expect_bytes = 0;
     for (int u = 0; u < job.ues; u++)
       job.expect_bytes += RES * job.layers_of_ue[u] * job.qm_of_ue[u] * job.prb_count * job.symbols;
@@ -418,6 +485,11 @@ module tb_wr_engine;
     job.slot = slot;
     job.layers = 16;
     job.prb_count = prbs;
+    job.first = 0;
+    job.prbs = 0;
+    job.block = 1;
+    job.part = 0;
+    job.cancel = 0;
     job.symbols = 2;
     job.ues = ues;
     window = 64'h0000_0010_0000_0000 + 64'h0000_0000_0800_0000 * id;
@@ -528,7 +600,7 @@ module tb_wr_engine;
   task automatic send_llr(job_t job);
     logic [511:0] data;
     @(negedge clk);
-    for (int p = 0; p < job.prb_count; p++) begin
+    for (int p = job.first; p < ((job.prbs != 0) ? job.first + job.prbs : job.prb_count); p++) begin
       for (int d = 0; d < job.symbols; d++) begin
         for (int k = 0; k < RES; k++) begin
           int l = 0;
@@ -548,7 +620,7 @@ module tb_wr_engine;
         end
       end
     end
-    while (!sinr_done.exists(job.id)) @(negedge clk);
+    while (!sinr_done.exists(job.id * 64 + job.part)) @(negedge clk);
     send_word(job.slot, 0, 0, 0, 0, 1, '0, 0, 1);
   endtask
 
@@ -570,7 +642,7 @@ module tb_wr_engine;
       @(negedge clk);
       sinr_valid = 0;
     end
-    sinr_done[job.id] = 1;
+    sinr_done[job.id * 64 + job.part] = 1;
   endtask
 
   // Scheduler model: check job ends in order, then write the completion record
@@ -583,7 +655,14 @@ module tb_wr_engine;
         job = done_queue.pop_front();
         if (wr_job_done_slot != job.slot)
           fail($sformatf("job %0d ended on slot %0d, expected %0d", job.id, wr_job_done_slot, job.slot));
-        if (job.inject) begin
+        if (job.cancel) begin
+          if (wr_job_done_err) fail($sformatf("cancelled job %0d reports an error", job.id));
+          if (wr_job_llr_bytes >= job.expect_bytes)
+            fail($sformatf("cancelled job %0d reports all %0d LLR bytes", job.id, wr_job_llr_bytes));
+          if (wr_job_llr_bytes != (okay_bytes.exists(job.id) ? okay_bytes[job.id] : 0))
+            fail($sformatf("cancelled job %0d reports %0d LLR bytes, its OKAY bursts carried %0d", job.id,
+                           wr_job_llr_bytes, okay_bytes.exists(job.id) ? okay_bytes[job.id] : 0));
+        end else if (job.inject) begin
           if (!wr_job_done_err || wr_job_err_resp != job.fail_resp ||
               wr_job_err_addr != job.fail_addr)
             fail($sformatf("job %0d error report %0d %0d %h, expected 1 %0d %h", job.id,
@@ -640,7 +719,11 @@ module tb_wr_engine;
       while (slot_busy[jobs[i].slot]) @(posedge clk);
       slot_busy[jobs[i].slot] = 1;
       load_descriptor(jobs[i]);
-      expect_job(jobs[i]);
+      if (jobs[i].first == 0) expect_job(jobs[i]);
+      if (jobs[i].inject) begin
+        inject_addr[jobs[i].id] = jobs[i].fail_addr;
+        inject_resp[jobs[i].id] = jobs[i].fail_resp;
+      end
       done_queue.push_back(jobs[i]);
       fork
         send_sinr(jobs[i]);
@@ -969,6 +1052,104 @@ module tb_wr_engine;
                      MAX_OUTSTANDING));
   endtask
 
+  // Cut a job into slices of whole blocks, each an entry of its own on the next slot
+  function automatic void cut_job(job_t job, int length, ref job_t slices[$]);
+    int part = 0;
+    for (int first = 0; first < job.prb_count; first += length) begin
+      job_t slice = job;
+      slice.first = first;
+      slice.prbs = (job.prb_count - first < length) ? job.prb_count - first : length;
+      slice.part = part++;
+      slice.slot = slices.size() % SLOTS;
+      slice.sinr_blocks.delete();
+      foreach (job.sinr_blocks[i])
+        if (job.sinr_blocks[i] * job.block >= first && job.sinr_blocks[i] * job.block < first + slice.prbs)
+          slice.sinr_blocks.push_back(job.sinr_blocks[i]);
+      slice.expect_bytes = 0;
+      for (int u = 0; u < job.ues; u++)
+        slice.expect_bytes += RES * job.layers_of_ue[u] * job.qm_of_ue[u] * slice.prbs * job.symbols;
+      slices.push_back(slice);
+    end
+  endfunction
+
+  // Jobs run as slices: the LLR chunks and SINR records of every slice land where the whole
+  // job puts them, each slice ends with its own byte count, and memory ends up holding exactly
+  // the whole jobs' bytes. Blocks of 2 and 4 PRBs, slices of one to three blocks, short last
+  // blocks in the last slice.
+  task automatic test_slices();
+    job_t slices[$];
+    int   count = 0;
+    mem.set_backpressure(20);
+    for (int i = 0; i < 6; i++) begin
+      job_t job = random_job(i, 0, 16, 11, 2);
+      int   length;
+      job.block = (i % 2 == 0) ? 2 : 4;
+      if (i < 2) job.prb_count = 4 * job.block + job.block / 2 + 1 - (i == 0);
+      else job.prb_count = rng.range(job.block + 1, 11);
+      job.expect_bytes = 0;
+      for (int u = 0; u < job.ues; u++)
+        job.expect_bytes += RES * job.layers_of_ue[u] * job.qm_of_ue[u] * job.prb_count * job.symbols;
+      job.sinr_blocks.delete();
+      for (int b = 0; b < (job.prb_count + job.block - 1) / job.block; b++) job.sinr_blocks.push_back(b);
+      length = job.block * rng.range(1, 3);
+      count = slices.size();
+      cut_job(job, length, slices);
+      $display("job %0d: %0d PRBs in blocks of %0d, %0d slices of %0d PRBs, the last %0d", i,
+               job.prb_count, job.block, slices.size() - count, length, slices[$].prbs);
+    end
+    foreach (slices[i]) slices[i].slot = i % SLOTS;
+    run_jobs(slices);
+    wait_completed(slices.size(), 600000);
+    repeat (100) @(posedge clk);
+    check_memory(1);
+  endtask
+
+  // job_cancel of one entry while its words arrive: its bursts not yet loaded are dropped, the
+  // others are written, and it ends with the bytes answered OKAY. The entries on the other slots
+  // run to the end.
+  task automatic test_cancel();
+    job_t jobs[$];
+    job_t victim;
+    int   waited;
+    mem.set_backpressure(20);
+    mem.set_write_latency(200);
+    jobs.push_back(random_job(0, 0, 16, 4, 2));
+    victim = random_job(1, 1, 16, 6, 3);
+    victim.prb_count = 6;
+    victim.symbols = 3;
+    victim.expect_bytes = 0;
+    for (int u = 0; u < victim.ues; u++)
+      victim.expect_bytes += RES * victim.layers_of_ue[u] * victim.qm_of_ue[u] * 6 * 3;
+    victim.cancel = 1;
+    partial_job[victim.id] = 1;
+    jobs.push_back(victim);
+    jobs.push_back(random_job(2, 2, 16, 4, 2));
+    jobs.push_back(random_job(3, 0, 16, 4, 2));
+    fork
+      begin
+        waited = 0;
+        while (!(okay_bytes.exists(victim.id) && okay_bytes[victim.id] > 0) && waited < 200000) begin
+          @(negedge clk);
+          waited++;
+        end
+        job_cancel[victim.slot] = 1'b1;
+        fail_cycle[victim.id] = cycle;
+        $display("job %0d: cancel at cycle %0d with %0d LLR bytes answered OKAY", victim.id, cycle,
+                 okay_bytes.exists(victim.id) ? okay_bytes[victim.id] : 0);
+        while (!(wr_job_done_valid && wr_job_done_slot == victim.slot)) @(negedge clk);
+        job_cancel[victim.slot] = 1'b0;
+      end
+    join_none
+    run_jobs(jobs);
+    wait_completed(4, 600000);
+    repeat (100) @(posedge clk);
+    check_memory(1);
+    if (!fail_cycle.exists(victim.id)) fail("the cancel was never raised");
+    if (cancel_drops == 0) fail("the cancel dropped no burst");
+    $display("cancel: %0d chunks dropped, %0d of %0d LLR bytes of job %0d written", cancel_drops,
+             okay_bytes.exists(victim.id) ? okay_bytes[victim.id] : 0, victim.expect_bytes, victim.id);
+  endtask
+
   task automatic test_reset();
     job_t jobs[$];
     mem.set_backpressure(10);
@@ -1027,6 +1208,8 @@ module tb_wr_engine;
       "error_mid": test_error_mid();
       "reset": test_reset();
       "limit": test_limit();
+      "slices": test_slices();
+      "cancel": test_cancel();
       default: fail({"unknown test ", test_name});
     endcase
     if (mem.protocol_errors != 0) fail($sformatf("%0d AXI protocol errors", mem.protocol_errors));
@@ -1037,6 +1220,8 @@ module tb_wr_engine;
         fail("random run missed a spill write, a 4 KB split or a two-beat SINR record");
     end
     if (test_name == "errors" && markers == 0) fail("error run dropped no chunk");
+    if ((test_name == "errors" || test_name == "error_mid") && resp_errors == 0)
+      fail("no response error was reported");
     if (errors == 0) begin
       $display("PASS: wr_engine %s seed %0d", test_name, seed);
       $finish;
