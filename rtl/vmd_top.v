@@ -129,6 +129,9 @@ module vmd_top #(
   wire [                    `VMD_SLOT_W-1:0] job_start_slot;
   wire [                     `VMD_SLOTS-1:0] job_fail;
   wire                                       fetch_hint;
+  wire [        `VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice;
+  wire [                    `VMD_SLOT_W-1:0] fetch_hint_slot;
+  wire                                       seq_lookahead;
   wire                                       abort_req;
   wire                                       abort_flush_next;
   wire                                       flush;
@@ -357,6 +360,9 @@ module vmd_top #(
   wire [                               31:0] wr_job_llr_bytes;
   wire                                       wr_resp_valid;
   wire [                    `VMD_SLOT_W-1:0] wr_resp_slot;
+  wire                                       wr_resp_err;
+  wire [                                1:0] wr_resp_code;
+  wire [                `VMD_AXI_ADDR_W-1:0] wr_resp_addr;
   wire [                  `VMD_SLOTS*32-1:0] wr_llr_bytes;
 
   // Unit handshake outputs before the reset gate
@@ -595,17 +601,36 @@ module vmd_top #(
       .sb_count       (sb_count)
   );
 
+  // Whole jobs until the scheduler slices them: every entry is one slice from PRB 0
+  genvar gs;
+  generate
+    for (gs = 0; gs < `VMD_SLOTS; gs = gs + 1) begin : g_whole_job
+      // Only PRB_COUNT of the descriptor is needed
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`VMD_DESC_W-1:0] entry_desc = job_desc[gs*`VMD_DESC_W+:`VMD_DESC_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign job_slice[gs*`VMD_SLICE_W+:`VMD_SLICE_W] = {
+        entry_desc[`VMD_D_PRB_COUNT], {`VMD_PRB_W{1'b0}}
+      };
+    end
+  endgenerate
+
+  wire unused_slice_ports = ^{fetch_hint_slot, seq_lookahead, wr_resp_err, wr_resp_code, wr_resp_addr};
+
   vmd_array_seq #(
       .SB_DEPTH(SB_DEPTH)
   ) u_array_seq (
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .job_desc          (job_desc),
+      .job_slice         (job_slice),
       .job_start_valid   (job_start_valid),
       .job_start_ready   (job_start_ready),
       .job_start_slot    (job_start_slot),
       .job_fail          (job_fail),
       .fetch_hint        (fetch_hint),
+      .fetch_hint_slot   (fetch_hint_slot),
+      .seq_lookahead     (seq_lookahead),
       .abort             (abort_req),
       .flush             (flush),
       .seq_quiet         (seq_quiet),
@@ -1005,6 +1030,7 @@ module vmd_top #(
       .awprot           (axi_attr[`VMD_ATTR_AWPROT]),
       .abort            (abort_req),
       .flush            (flush),
+      .job_cancel       ({`VMD_SLOTS{1'b0}}),
       .wr_quiet         (wr_quiet),
       .llr_valid        (llr_valid),
       .llr_ready        (llr_ready),
@@ -1036,6 +1062,9 @@ module vmd_top #(
       .wr_job_llr_bytes (wr_job_llr_bytes),
       .wr_resp_valid    (wr_resp_valid),
       .wr_resp_slot     (wr_resp_slot),
+      .wr_resp_err      (wr_resp_err),
+      .wr_resp_code     (wr_resp_code),
+      .wr_resp_addr     (wr_resp_addr),
       .wr_llr_bytes     (wr_llr_bytes),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
