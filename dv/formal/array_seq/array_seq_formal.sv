@@ -133,6 +133,8 @@ module array_seq_formal #(
   logic [1:0] job_taken;
   logic [1:0] failed;
   logic job_start_valid, job_start_ready, fetch_hint, seq_quiet;
+  logic [1:0] fetch_hint_slot;
+  logic seq_lookahead;
   logic [`VMD_SLOTS-1:0] job_fail;
   logic chan_req_valid, data_req_valid;
   logic [63:0] chan_req_addr, data_req_addr;
@@ -173,11 +175,15 @@ module array_seq_formal #(
       .clk                (clk),
       .rst_n              (rst_n),
       .job_desc           ({`VMD_DESC_W'(0), desc[1], desc[0]}),
+      // One slice per job, from PRB 0 over the job's PRBs
+      .job_slice          ({`VMD_SLICE_W'(0), 7'd0, prb_count[1], 9'd0, 7'd0, prb_count[0], 9'd0}),
       .job_start_valid    (job_start_valid),
       .job_start_ready    (job_start_ready),
       .job_start_slot     (start_slot),
       .job_fail           (job_fail),
       .fetch_hint         (fetch_hint),
+      .fetch_hint_slot    (fetch_hint_slot),
+      .seq_lookahead      (seq_lookahead),
       .abort              (1'b0),
       .flush              (1'b0),
       .seq_quiet          (seq_quiet),
