@@ -427,6 +427,47 @@ reads outstanding), 41 to 42 percent at 3,500 and 86 to 87 percent at
 before the abort completes ABORTED as well, so each case has three jobs
 of its kind after the first.
 
+Slices in the sequencer and the write engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top level ties every entry's ``job_slice`` to one slice from PRB 0
+over the job's PRBs, so slices are run in the unit testbenches only. The
+sequencer's testbench cuts each job with ``--slice L`` into slices of
+``L`` PRBs rounded up to whole blocks (``-1`` draws a length of 1 to 8 per
+job), and each slice becomes an entry with the job's descriptor. Every
+slice is checked against the job's walk restricted to its blocks, and in
+random runs the data and channel requests, group commands and item
+records of the slices, taken in order, must equal the whole job's. The
+write engine's testbench sends each slice's LLR words and SINR records
+with the job's PRB and block indices, and memory must end up holding
+exactly the whole jobs' bytes.
+
+============================== ==========================================================
+Test                           Covers
+============================== ==========================================================
+array_seq_slice_block2         2-PRB blocks, slices of 4 PRBs
+array_seq_slice_block4         4-PRB blocks, slices of 8 PRBs
+array_seq_slice_short_block2   9 PRBs in 2-PRB blocks: slices of 4, 4 and 1 PRB, the last
+                               one a short block
+array_seq_slice_short_block4   10 PRBs in 4-PRB blocks: slices of 4, 4 and 2 PRBs
+array_seq_slice_interp         Interpolated channel, slices of one or two blocks
+array_seq_slice_packed         24 antennas, a random slice length per job
+array_seq_slice_iter           Direct and iterative jobs, a random slice length per job
+array_seq_slice_fail           Read errors of single slices at random times
+array_seq_slice_abort          Abort with slices in flight, then the remaining slices
+wr_slices                      Six jobs of 2- or 4-PRB blocks in slices of one to three
+                               blocks, two of them with a short last block
+wr_cancel                      ``job_cancel`` of one entry once its first bytes are
+                               answered OKAY: its later bursts are dropped, none is
+                               presented after the cancel, and it ends with the bytes
+                               answered OKAY. Writes are answered 200 cycles after WLAST
+============================== ==========================================================
+
+Every write engine run also compares each ``wr_resp_valid`` report with
+the bus response of its burst, and wr_errors and wr_error_mid require the
+first failing response of a job to name its code and the first byte of
+its burst.
+
 Reduced builds
 ~~~~~~~~~~~~~~
 
@@ -921,9 +962,14 @@ Sequencer                  ``vmd_array_seq_checker``: handshakes held, requests 
                            passes with their samples (``a_re_samples``), ITER passes with
                            their operand and count (``a_iter_operand``, ``a_iter_count``),
                            final ITER passes in group order (``a_final_order``), job end
-                           (``a_job_ends``). The walk order of the groups and the completion
-                           bound have no concurrent form; the unit testbench compares every
-                           group with the model
+                           (``a_job_ends``), slices taken whole and stable
+                           (``a_slice_shape``, ``a_slice_stable_0`` and ``_1``), walks and
+                           group commands inside the slice (``a_chan_walk_inside`` to
+                           ``a_grp_inside``), the look-ahead level (``a_lookahead_start``,
+                           ``a_lookahead_walk``) and groups dropped after ``job_fail``
+                           (``a_cancel_no_group``). The walk order of the groups and the
+                           completion bound have no concurrent form; the unit testbench
+                           compares every group with the model
 Scheduler                  ``vmd_job_sched_checker``: one record per job (``a_one_record``),
                            its index and order (``a_record_index``, ``a_record_order``),
                            completed never above consumed (``a_completed_le_consumed``).
