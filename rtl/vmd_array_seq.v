@@ -140,6 +140,7 @@ module vmd_array_seq #(
   reg                        chan_started_reg;
   reg  [          PRB_W-1:0] chan_block_reg;
   reg  [          PRB_W-1:0] chan_block_prb_reg;
+  reg  [          PRB_W-1:0] chan_end_prb_reg;
   reg  [`VMD_AXI_ADDR_W-1:0] chan_addr_reg;
   reg  [ `VMD_REQ_LEN_W-1:0] chan_len_reg;
   reg                        chan_product_reg;
@@ -236,7 +237,7 @@ module vmd_array_seq #(
   assign chan_failed = queue_fail[chan_index_reg];
   assign chan_starting = chan_product_reg || chan_sum_reg;
   assign chan_from_base = chan_slice_first == {PRB_W{1'b0}};
-  assign chan_last_block = (chan_slice_end - chan_block_prb_reg) <= {6'd0, chan_block_prbs};
+  assign chan_last_block = (chan_end_prb_reg - chan_block_prb_reg) <= {6'd0, chan_block_prbs};
   assign chan_issue      = chan_active && chan_started_reg && !chan_failed && !abort &&
                            (block_slots_free_reg != 2'd0) && (!chan_req_valid || chan_req_ready);
   assign chan_walk_end   = (chan_issue && chan_last_block) ||
@@ -255,6 +256,7 @@ module vmd_array_seq #(
       chan_started_reg     <= 1'b0;
       chan_block_reg       <= {PRB_W{1'b0}};
       chan_block_prb_reg   <= {PRB_W{1'b0}};
+      chan_end_prb_reg     <= {PRB_W{1'b0}};
       chan_addr_reg        <= {`VMD_AXI_ADDR_W{1'b0}};
       chan_len_reg         <= {`VMD_REQ_LEN_W{1'b0}};
       chan_product_reg     <= 1'b0;
@@ -285,6 +287,7 @@ module vmd_array_seq #(
         chan_started_reg     <= chan_from_base;
         chan_block_reg       <= {PRB_W{1'b0}};
         chan_block_prb_reg   <= chan_slice_first;
+        chan_end_prb_reg     <= chan_slice_end;
         chan_first_block_reg <= chan_first_block;
         chan_addr_reg        <= chan_base;
         chan_len_reg         <= {3'd0, chan_antennas, 6'd0} * {13'd0, chan_est_count};

@@ -39,6 +39,7 @@ module vmd_seq_data_req #(
   reg                                         hinted_reg;
   reg  [                           SYM_W-1:0] symbol_reg;
   reg  [                           PRB_W-1:0] block_prb_reg;
+  reg  [                           PRB_W-1:0] end_prb_reg;
   reg  [                                 1:0] prb_offset_reg;
   reg  [                           PRB_W-1:0] prb_abs_reg;
   reg  [                       2*GROUP_W-1:0] count_reg;
@@ -154,7 +155,7 @@ module vmd_seq_data_req #(
   assign group_bytes = {10'd0, antennas, 4'd0} + {9'd0, antennas, 5'd0};
 
   // Position within the block
-  assign block_prbs_left = slice_end - block_prb_reg;
+  assign block_prbs_left = end_prb_reg - block_prb_reg;
   assign prbs_in_block = (block_prbs_left < {6'd0, block_prbs}) ? block_prbs_left[2:0] : block_prbs;
   assign last_prb_of_block = ({1'b0, prb_offset_reg} + 3'd1) >= prbs_in_block;
   assign last_block = block_prbs_left <= {6'd0, block_prbs};
@@ -185,6 +186,7 @@ module vmd_seq_data_req #(
       hinted_reg      <= 1'b0;
       symbol_reg      <= {SYM_W{1'b0}};
       block_prb_reg   <= {PRB_W{1'b0}};
+      end_prb_reg     <= {PRB_W{1'b0}};
       prb_offset_reg  <= 2'd0;
       prb_abs_reg     <= {PRB_W{1'b0}};
       count_reg       <= {2 * GROUP_W{1'b0}};
@@ -206,6 +208,7 @@ module vmd_seq_data_req #(
         hinted_reg     <= 1'b0;
         symbol_reg     <= first_symbol;
         block_prb_reg  <= slice_first;
+        end_prb_reg    <= slice_end;
         prb_offset_reg <= 2'd0;
         prb_abs_reg    <= prb_start + slice_first;
       end

@@ -33,6 +33,7 @@ module vmd_seq_items #(
   reg  [                           SYM_W-1:0] data_symbol_reg;
   reg  [                           PRB_W-1:0] block_reg;
   reg  [                           PRB_W-1:0] block_prb_reg;
+  reg  [                           PRB_W-1:0] end_prb_reg;
   reg  [                         GROUP_W-1:0] group_reg;
   reg                                         open_reg;
   reg  [                           SYM_W-1:0] open_symbol_reg;
@@ -128,7 +129,7 @@ module vmd_seq_items #(
   assign cfg_next = symbol_cfg[next_symbol*`VMD_D_SYMBOL_CFG_W+:`VMD_D_SYMBOL_CFG_W];
 
   // Block extent
-  assign block_prbs_left = slice_end - block_prb_reg;
+  assign block_prbs_left = end_prb_reg - block_prb_reg;
   assign prbs_in_block = (block_prbs_left < {6'd0, block_prbs}) ? block_prbs_left[2:0] : block_prbs;
   assign last_block = block_prbs_left <= {6'd0, block_prbs};
 
@@ -164,6 +165,7 @@ module vmd_seq_items #(
       data_symbol_reg      <= {SYM_W{1'b0}};
       block_reg            <= {PRB_W{1'b0}};
       block_prb_reg        <= {PRB_W{1'b0}};
+      end_prb_reg          <= {PRB_W{1'b0}};
       group_reg            <= {GROUP_W{1'b0}};
       open_reg             <= 1'b0;
       open_symbol_reg      <= {SYM_W{1'b0}};
@@ -180,6 +182,7 @@ module vmd_seq_items #(
         data_symbol_reg <= {SYM_W{1'b0}};
         block_reg       <= {PRB_W{1'b0}};
         block_prb_reg   <= slice_first;
+        end_prb_reg     <= slice_end;
         group_reg       <= {GROUP_W{1'b0}};
         open_reg        <= 1'b0;
       end
