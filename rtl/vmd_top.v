@@ -134,7 +134,6 @@ module vmd_top #(
   wire [        `VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice;
   wire [                     `VMD_SLOTS-1:0] job_cancel;
   wire                                       fetch_hint;
-  wire [        `VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice;
   wire [                    `VMD_SLOT_W-1:0] fetch_hint_slot;
   wire                                       seq_lookahead;
   wire                                       abort_req;
@@ -475,7 +474,7 @@ module vmd_top #(
       .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod),
       .cpl_cons              (cpl_cons),
-      .slice_prbs            ({CONTEXTS * `VMD_CTX_SLICE_PRBS_W{1'b0}}),
+      .slice_prbs            (slice_prbs),
       .weight                (weight),
       .sched_idle            (sched_idle),
       .sched_busy            (sched_busy),
@@ -511,9 +510,9 @@ module vmd_top #(
       .job_start_slot        (job_start_slot),
       .job_fail              (job_fail),
       .job_cancel            (job_cancel),
-      .seq_lookahead         (1'b1),
+      .seq_lookahead         (seq_lookahead),
       .fetch_hint            (fetch_hint),
-      .fetch_hint_slot       ({`VMD_SLOT_W{1'b0}}),
+      .fetch_hint_slot       (fetch_hint_slot),
       .pivot_valid           (pivot_valid),
       .pivot_slot            (pivot_slot),
       .wr_job_done_valid     (wr_job_done_valid),
@@ -524,9 +523,9 @@ module vmd_top #(
       .wr_job_llr_bytes      (wr_job_llr_bytes),
       .wr_resp_valid         (wr_resp_valid),
       .wr_resp_slot          (wr_resp_slot),
-      .wr_resp_err           (1'b0),
-      .wr_resp_code          (2'b00),
-      .wr_resp_addr          ({`VMD_AXI_ADDR_W{1'b0}}),
+      .wr_resp_err           (wr_resp_err),
+      .wr_resp_code          (wr_resp_code),
+      .wr_resp_addr          (wr_resp_addr),
       .wr_llr_bytes          (wr_llr_bytes),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
@@ -543,7 +542,6 @@ module vmd_top #(
       .flush                 (flush)
   );
 
-  wire unused_slices = ^{job_slice, job_cancel, slice_prbs};
 
   vmd_rd_engine #(
       .BURST_BEATS    (BURST_BEATS),
@@ -625,21 +623,6 @@ module vmd_top #(
       .sb_count       (sb_count)
   );
 
-  // Whole jobs until the scheduler slices them: every entry is one slice from PRB 0
-  genvar gs;
-  generate
-    for (gs = 0; gs < `VMD_SLOTS; gs = gs + 1) begin : g_whole_job
-      // Only PRB_COUNT of the descriptor is needed
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [`VMD_DESC_W-1:0] entry_desc = job_desc[gs*`VMD_DESC_W+:`VMD_DESC_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign job_slice[gs*`VMD_SLICE_W+:`VMD_SLICE_W] = {
-        entry_desc[`VMD_D_PRB_COUNT], {`VMD_PRB_W{1'b0}}
-      };
-    end
-  endgenerate
-
-  wire unused_slice_ports = ^{fetch_hint_slot, seq_lookahead, wr_resp_err, wr_resp_code, wr_resp_addr};
 
   vmd_array_seq #(
       .SB_DEPTH(SB_DEPTH)
@@ -1054,7 +1037,7 @@ module vmd_top #(
       .awprot           (axi_attr[`VMD_ATTR_AWPROT]),
       .abort            (abort_req),
       .flush            (flush),
-      .job_cancel       ({`VMD_SLOTS{1'b0}}),
+      .job_cancel       (job_cancel),
       .wr_quiet         (wr_quiet),
       .llr_valid        (llr_valid),
       .llr_ready        (llr_ready),
