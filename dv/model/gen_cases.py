@@ -14,6 +14,9 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 
 
 def load(name, unsupported=()):
+    if name.startswith("ctx_sweep:"):
+        fields = name.split(":")
+        return casegen.ctx_sweep_case(int(fields[1]), int(fields[2]) if len(fields) > 2 else None)
     if name.startswith("sweep:"):
         fields = name.split(":")
         return casegen.sweep_case(int(fields[1]), int(fields[2]) if len(fields) > 2 else None)
@@ -30,7 +33,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("names", nargs="+", help="case file name in dv/tests/cases, random:<seed>[:<jobs>], built:<seed>[:<jobs>] "
                         "for a random slot that draws only features the build supports, or "
-                        "sweep:<seed>[:<jobs>] for jobs drawn across the whole parameter range")
+                        "sweep:<seed>[:<jobs>] for jobs drawn across the whole parameter range, or "
+                        "ctx_sweep:<seed>[:<jobs>] for such jobs over several contexts")
     parser.add_argument("--unsupported", default=None,
                         help="comma-separated features the build rejects, replacing each case's list")
     parser.add_argument("--out", default=os.path.join(os.environ.get("VMD_BUILD", os.path.join(ROOT, "build")), "cases"))

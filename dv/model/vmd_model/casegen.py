@@ -8,6 +8,13 @@ A case definition is a text file of lines:
     job key=value ...               one descriptor, keys as in JOB_DEFAULTS
     random <jobs>                   that many jobs drawn from the seed
     sweep <jobs>                    that many jobs drawn across the whole range
+    context <c> key=value ...       rings and slicing of context c, keys as in
+                                    contexts.CONTEXT_DEFAULTS
+    fault <kind> key=value ...      a read or write error, keys as in FAULT_DEFAULTS
+    abort key=value ...             an abort of one context, keys as in ABORT_DEFAULTS
+
+A case with a context line, or with a job of ctx above 0, runs every
+context on its own rings (see contexts.py).
 
 A name of the form random:<seed> or random:<seed>:<jobs> draws a mixed
 slot from the seed instead.
@@ -19,6 +26,7 @@ import os
 import numpy as np
 
 from . import channel as ch
+from . import contexts as cx
 from . import job as jb
 from .descriptor import pack
 from .memory import Memory
@@ -29,8 +37,12 @@ JOB_DEFAULTS = {
     "prb_start": 0, "prb_count": 1, "mask": "0x3ffb", "block": 1, "time": "hold",
     "est": 1, "cfg": "", "whiten": 0, "noise": "flat", "snr": 30.0, "channel": "rayleigh",
     "level": 0.0, "fullscale": 0, "unaligned": 0, "invalid": "", "tag": -1,
-    "power": "", "variance": 0.0,
+    "power": "", "variance": 0.0, "ctx": 0, "phase": 0, "slot": -1,
 }
+
+FAULT_DEFAULTS = {"ctx": 0, "job": 0, "prb": 0, "ue": 0, "symbol": 0, "offset": 0, "resp": 2}
+ABORT_DEFAULTS = {"ctx": 0, "cycle": -1, "records": -1, "write_back": -1, "fetch": -1, "job": 0,
+                  "slice": -1}
 
 BLOCK_CODE = {1: 0, 2: 1, 4: 2}
 MOD_CODE = {"qpsk": 1, "16qam": 2, "64qam": 3, "256qam": 4, "1": 1, "2": 2, "3": 3, "4": 4}
@@ -54,7 +66,8 @@ class Allocator:
 
 
 def parse_case(path):
-    case = {"seed": 1, "setup": [], "unsupported": ["iterative"], "jobs": []}
+    case = {"seed": 1, "setup": [], "unsupported": ["iterative"], "jobs": [], "contexts": {},
+            "faults": [], "aborts": []}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.split("#")[0].strip()
@@ -71,6 +84,16 @@ def parse_case(path):
                 case["jobs"] += random_case(case["seed"], int(rest))["jobs"]
             elif key == "sweep":
                 case["jobs"] += sweep_case(case["seed"], int(rest))["jobs"]
+            elif key == "context":
+                number, _, fields = rest.partition(" ")
+                case["contexts"][int(number)] = cx.parse_fields(fields, cx.CONTEXT_DEFAULTS)
+            elif key == "fault":
+                kind, _, fields = rest.partition(" ")
+                fault = cx.parse_fields(fields, FAULT_DEFAULTS)
+                fault["kind"] = kind
+                case["faults"].append(fault)
+            elif key == "abort":
+                case["aborts"].append(abort_event(cx.parse_fields(rest, ABORT_DEFAULTS)))
             elif key == "job":
                 params = dict(JOB_DEFAULTS)
                 for token in rest.split():
@@ -82,6 +105,20 @@ def parse_case(path):
             else:
                 raise SystemExit(f"{path}:{number}: cannot parse '{line}'")
     return case
+
+
+def abort_event(fields):
+    """One abort from its keys: at a cycle, after records of its context, at the first write
+    burst of a slice of another context's job, or at the descriptor read of a job."""
+    for event in ("cycle", "records", "write_back", "fetch"):
+        if fields[event] >= 0:
+            return {"ctx": fields["ctx"], "event": event, "value": fields[event],
+                    "job": fields["job"], "slice": fields["slice"]}
+    raise SystemExit(f"abort of context {fields['ctx']} names no event")
+
+
+def is_contexts(case):
+    return bool(case.get("contexts")) or any(int(p["ctx"]) for p in case["jobs"])
 
 
 def _draw_ue_sizes(rng, layers):
@@ -190,6 +227,59 @@ def sweep_case(seed, jobs=None):
         if rng.random() < 0.1:
             params["invalid"] = str(rng.choice(INVALID_FIELDS))
         case["jobs"].append(params)
+    return case
+
+
+def ctx_sweep_case(seed, jobs=None):
+    """Jobs of the whole range over two to four contexts, with slicing, faults and an abort."""
+    rng = np.random.default_rng([seed, 0xC7A5])
+    count = int(rng.integers(2, 5))
+    jobs = jobs or int(rng.integers(5, 11))
+    case = sweep_case(seed, jobs)
+    case.update({"contexts": {}, "faults": [], "aborts": [], "drop_faults": True})
+    held = int(rng.integers(0, count))
+    for c in range(count):
+        setup = dict(cx.CONTEXT_DEFAULTS)
+        setup.update({"slice": int(rng.choice([0, 1, 2, 3, 4, 5, 8, 16])),
+                      "weight": int(rng.integers(1, 4)),
+                      "doorbell": int(rng.choice([0, 0, int(rng.integers(1, 4000))])),
+                      "ring_start": int(rng.integers(0, 4))})
+        if rng.random() < 0.5:
+            setup["cpl_log2"] = int(rng.integers(1, 3))
+        if c == held:
+            setup["hold"] = int(rng.integers(300, 3000))
+        case["contexts"][c] = setup
+
+    # Spread the jobs over the contexts, some of them long enough for several slices
+    per_context = [0] * count
+    for params in case["jobs"]:
+        c = int(rng.integers(0, count))
+        params["ctx"] = c
+        params["job_index"] = per_context[c]
+        per_context[c] += 1
+        if rng.random() < 0.3:
+            params["prb_count"] = int(rng.integers(8, 25))
+            params["prb_start"] = int(rng.integers(0, 274 - params["prb_count"]))
+    for c in range(count):
+        setup = case["contexts"][c]
+        needed = max(1, math.ceil(math.log2(per_context[c] + 1 + setup["ring_start"])))
+        setup["desc_log2"] = needed
+
+    # Place read and write errors on valid jobs, and one abort at a record
+    for params in case["jobs"]:
+        if params["invalid"] or rng.random() > 0.25:
+            continue
+        case["faults"].append({
+            "kind": str(rng.choice(["data", "chan", "llr", "sinr"])), "ctx": params["ctx"],
+            "job": params["job_index"], "prb": int(rng.integers(0, int(params["prb_count"]))),
+            "ue": 0, "symbol": 0, "offset": 0, "resp": int(rng.choice([2, 3]))})
+    if rng.random() < 0.6:
+        c = int(rng.integers(0, count))
+        case["aborts"].append({"ctx": c, "event": "records",
+                               "value": int(rng.integers(0, per_context[c] + 1)), "job": 0,
+                               "slice": -1})
+    for params in case["jobs"]:
+        del params["job_index"]
     return case
 
 
@@ -464,6 +554,12 @@ def break_field(desc, field):
 
 def generate(case, folder, log=print):
     """Write one case folder; return the list of job results."""
+    if is_contexts(case):
+        for params in case["jobs"]:
+            params["describe"] = describe(params)
+        case.setdefault("faults", [])
+        case.setdefault("aborts", [])
+        return cx.generate(case, folder, build_job, Allocator, log)
     rng = np.random.default_rng([case["seed"], 0xCA5E])
     os.makedirs(folder, exist_ok=True)
     memory = Memory()
