@@ -14,7 +14,7 @@ BUILD_VARIANTS := rtl/vmd_top.f rtl/vmd_top_pe16.f
 export VMD_BUILD := $(abspath $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang elab test long formal mutants \
-        accuracy convergence throughput rate-table coverage synth pnr gate model clean
+        accuracy convergence throughput contexts rate-table coverage synth pnr gate model clean
 
 all: ci
 
@@ -69,6 +69,10 @@ convergence:
 
 throughput:
 	$(PYTHON) dv/run_tests.py long -k throughput -j $(JOBS)
+
+# Slot span and start latency of four contexts, and one context's span against release 1.0
+contexts:
+	$(PYTHON) dv/run_tests.py long -k top_ctx_throughput,top_ctx_start_latency,top_ctx_single_span -j $(JOBS) --timeout 3600
 
 # Rows of the rate table measured at the top level, outside CI
 rate-table:

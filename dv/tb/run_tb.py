@@ -46,10 +46,11 @@ def generate_case(name, out, unsupported):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["selftest", "case", "regs", "reset-alone"])
+    parser.add_argument("mode", choices=["selftest", "case", "contexts", "ctx-regs", "regs", "reset-alone"])
     parser.add_argument("case", nargs="?", default="",
                         help="case name in dv/tests/cases, random:<seed>[:<jobs>], "
-                        "built:<seed>[:<jobs>] or sweep:<seed>[:<jobs>]")
+                        "built:<seed>[:<jobs>], sweep:<seed>[:<jobs>] or, for contexts, "
+                        "ctx_sweep:<seed>[:<jobs>]")
     parser.add_argument("--as-built", action="store_true",
                         help="expect UNSUPPORTED for the features of BUILD_UNSUPPORTED")
     parser.add_argument("--build", choices=sorted(VARIANTS), default="",
@@ -86,6 +87,11 @@ def main():
                         help="use a smaller completion ring than the case's")
     parser.add_argument("--cpl-hold", type=int, default=0,
                         help="cycles to keep the completion ring full after each record")
+    parser.add_argument("--contexts", type=int, default=4, help="contexts of the build (ctx-regs)")
+    parser.add_argument("--span-reference", type=int, default=0,
+                        help="span of a reference run in cycles, compared with this run's")
+    parser.add_argument("--span-tenths", type=int, default=5,
+                        help="allowed distance from --span-reference in tenths of a percent")
     parser.add_argument("--dump", action="store_true", help="write the final memory image")
     parser.add_argument("--est-dump", default="",
                         help="write every estimate that the demapper reads to this file")
@@ -111,7 +117,22 @@ def main():
     if not os.path.exists(os.path.join(simlib.ROOT, "rtl", "vmd_top.f")):
         print("FAIL: rtl/vmd_top.f not found")
         return 1
-    if args.mode == "case":
+    if args.mode == "contexts":
+        if not args.case:
+            print("FAIL: no case named")
+            return 1
+        plusargs += ["+test=contexts",
+                     f"+case={generate_case(args.case, os.path.join(out, 'cases'), '')}"]
+        if args.reset_traffic:
+            plusargs.append("+reset_kind=traffic")
+        for channel in ("ar", "r", "aw", "w", "b"):
+            percent = getattr(args, f"{channel}_stall")
+            if percent >= 0:
+                plusargs.append(f"+{channel}_stall={percent}")
+            run = getattr(args, f"{channel}_stall_run")
+            if run > 0:
+                plusargs.append(f"+{channel}_stall_run={run}")
+    elif args.mode == "case":
         if not args.case:
             print("FAIL: no case named")
             return 1
@@ -137,6 +158,8 @@ def main():
             plusargs.append(f"+filter_iter_window={args.filter_iter_window}")
         if args.check_partial:
             plusargs.append("+check_partial")
+        if args.span_reference:
+            plusargs += [f"+span_reference={args.span_reference}", f"+span_tenths={args.span_tenths}"]
         for channel in ("ar", "r", "aw", "w", "b"):
             percent = getattr(args, f"{channel}_stall")
             if percent >= 0:
@@ -154,6 +177,8 @@ def main():
                 plusargs.append(f"+inject_ue={int(fields[4])}")
     elif args.mode == "regs":
         plusargs.append("+test=regs")
+    elif args.mode == "ctx-regs":
+        plusargs += ["+test=ctx_regs", f"+contexts={args.contexts}"]
     else:
         plusargs.append("+test=reset")
 

@@ -41,6 +41,12 @@ const Offset offsets[] = {
     {"ID_VALUE", VMD_ID_VALUE},
     {"VERSION_VALUE", VMD_VERSION_VALUE},
     {"ATTR_RESET", VMD_ATTR_RESET},
+#ifdef VMD_CTX_VERSION_VALUE
+    {"SLICE_PRBS", VMD_REG_SLICE_PRBS},
+    {"WEIGHT", VMD_REG_WEIGHT},
+    {"CTX_VERSION_VALUE", VMD_CTX_VERSION_VALUE},
+    {"CTX_PAGE_BYTES", VMD_CTX_PAGE_BYTES},
+#endif
 };
 
 }  // namespace

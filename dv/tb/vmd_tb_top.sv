@@ -97,7 +97,11 @@ module vmd_tb_top;
   logic [  1:0] m_axi_bresp;
   logic         m_axi_bvalid;
   logic         m_axi_bready;
+  logic [  3:0] irq_lines;
   logic         irq;
+
+  // Take context 0's line for the tests of one context
+  assign irq = irq_lines[0];
 
   always #1 clk = ~clk;
 
@@ -163,7 +167,7 @@ module vmd_tb_top;
       .m_axi_bresp   (m_axi_bresp),
       .m_axi_bvalid  (m_axi_bvalid),
       .m_axi_bready  (m_axi_bready),
-      .irq           (irq)
+      .irq           (irq_lines)
   );
 
   vmd_axi_mem mem (
@@ -309,7 +313,8 @@ module vmd_tb_top;
   property quiet_in_reset;
     @(posedge clk) !(rst_n && reset_sampled) |->
         !(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid ||
-          m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready || irq);
+          m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready ||
+          irq_lines != 0);
   endproperty
   assert property (quiet_in_reset)
   else fail("a port is not quiet in reset or in the release cycle");
@@ -412,6 +417,9 @@ module vmd_tb_top;
   int              abort_at_filter = -1;
   int              filter_iter_window = -1;
   bit              check_partial = 0;
+  int              contexts_built = 4;
+  longint unsigned span_reference = 0;
+  int              span_tenths = 0;
   beat_t           collected[$];
   int              backpressure = 0;
   string           stall_channels[5] = '{"ar", "r", "aw", "w", "b"};
@@ -1128,6 +1136,19 @@ module vmd_tb_top;
                read_beats, write_bursts, write_beats);
     end
 
+    // Compare the span with a reference run of the same case
+    if (span_reference != 0) begin
+      longint unsigned span;
+      span = last_response_cycle - doorbell_cycle;
+      $display("case: span %0d cycles against the reference %0d, %0.3f percent apart", span,
+               span_reference, 100.0 * (real'(span) - real'(span_reference)) /
+               real'(span_reference));
+      check(span * 1000 <= span_reference * (1000 + span_tenths) &&
+                span * 1000 >= span_reference * (1000 - span_tenths),
+            $sformatf("span %0d cycles more than %0d.%0d percent from %0d", span, span_tenths / 10,
+                      span_tenths % 10, span_reference));
+    end
+
     // Jobs that all fail validation read their descriptors and nothing else
     if (inject_kind == "" && !aborting && !resumed_abort) begin
       int invalid;
@@ -1288,6 +1309,1134 @@ module vmd_tb_top;
     check_reset_values();
   endtask
 
+  // Contexts: rings, jobs, slices, faults and aborts from ctx_setup.txt
+  localparam int MAX_CONTEXTS = 4;
+  localparam int ST_OK = 0;
+  localparam int ST_READ_ERROR = 2;
+  localparam int ST_WRITE_ERROR = 3;
+  localparam int PAGE_BYTES = 12'h100;
+
+  bit              ctx_mode = 0;
+  bit              ctx_used          [MAX_CONTEXTS];
+  longint unsigned ctx_desc_base     [MAX_CONTEXTS];
+  longint unsigned ctx_cpl_base      [MAX_CONTEXTS];
+  int              ctx_desc_log2     [MAX_CONTEXTS];
+  int              ctx_cpl_log2      [MAX_CONTEXTS];
+  int              ctx_ring_start    [MAX_CONTEXTS];
+  int              ctx_jobs          [MAX_CONTEXTS];
+  int              ctx_slice         [MAX_CONTEXTS];
+  int              ctx_weight        [MAX_CONTEXTS];
+  int              ctx_doorbell      [MAX_CONTEXTS];
+  int              ctx_hold          [MAX_CONTEXTS];
+  int              ctx_late_slice    [MAX_CONTEXTS];
+  int              ctx_step          [MAX_CONTEXTS];
+  int              ctx_posted        [MAX_CONTEXTS];
+  int              ctx_records       [MAX_CONTEXTS];
+  int              ctx_expected      [MAX_CONTEXTS];
+  bit              ctx_aborted       [MAX_CONTEXTS];
+  bit              ctx_abort_done    [MAX_CONTEXTS];
+  bit              ctx_halted        [MAX_CONTEXTS];
+  int              ctx_halt_job      [MAX_CONTEXTS];
+  int              ctx_halt_cause    [MAX_CONTEXTS];
+  bit              ctx_done          [MAX_CONTEXTS];
+  bit              ctx_irq_seen      [MAX_CONTEXTS];
+  bit              ctx_irq_stray     [MAX_CONTEXTS];
+  beat_t           ctx_collected     [MAX_CONTEXTS]                                 [$];
+  int              ctx_job_of        [MAX_CONTEXTS]                                 [int];
+
+  // Jobs in case order
+  int              job_ctx           [$];
+  int              job_index         [$];
+  int              job_entry         [$];
+  int              job_cpl_entry     [$];
+  logic            [31:0]            job_tag[$];
+  int              job_status        [$];
+  int              job_detail        [$];
+  int              job_phase         [$];
+  int              job_slot          [$];
+  int              job_slices        [$];
+  longint unsigned job_sample_base   [$];
+  longint unsigned job_sample_bytes  [$];
+  longint unsigned job_channel_base  [$];
+  longint unsigned job_channel_bytes [$];
+  longint unsigned job_doorbell      [int];
+  longint unsigned job_desc_read     [int];
+  longint unsigned job_first_sample  [int];
+  longint unsigned job_last_data     [int];
+  longint unsigned job_record_issue  [int];
+  int              job_fault         [int];
+  job_mode_t       ctx_job_mode      [int];
+
+  // Slices and the bytes each writes
+  int              range_job         [$];
+  int              range_slice       [$];
+  longint unsigned range_base        [$];
+  longint unsigned range_length      [$];
+  int              slice_first       [int]                                          [int];
+  int              slice_count       [int]                                          [int];
+
+  // Output regions with their jobs, -1 for a completion ring
+  string           ctx_region_kind   [$];
+  longint unsigned ctx_region_base   [$];
+  longint unsigned ctx_region_length [$];
+  int              ctx_region_owner  [$];
+
+  // Faults and aborts
+  int              fault_job         [$];
+  string           fault_kind        [$];
+  longint unsigned fault_address     [$];
+  int              fault_resp        [$];
+  int              fault_slice       [$];
+  int              abort_ctx         [$];
+  string           abort_event       [$];
+  int              abort_value       [$];
+  int              abort_job         [$];
+  int              abort_slice       [$];
+  bit              abort_fired       [$];
+  bit              abort_armed       [int];
+
+  // Limits of the rate cases
+  int              latency_ctx = -1;
+  longint unsigned latency_limit = 0;
+  longint unsigned slot_limit = 0;
+  int              slot_ratio_tenths = 0;
+  int              ref_slot = -1;
+  longint unsigned slot_first[int];
+  longint unsigned slot_last[int];
+  longint unsigned ctx_start_cycle = 0;
+  int              ctx_write_owner[$];
+  bit              ctx_write_data[$];
+  int              ctx_repeats = 0;
+  bit              ctx_aw_seen[string];
+  bit              axil_busy = 0;
+
+  task automatic read_ctx_setup(string path);
+    int              file;
+    string           line;
+    string           key;
+    string           kind;
+    string           word[16];
+    longint unsigned value[16];
+    int              c;
+
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      line = hex_image::trim(line);
+      if (line.len() == 0 || line[0] == "#") continue;
+      void'($sscanf(line, "%s", key));
+      case (key)
+        "region": begin
+          if ($sscanf(line, "%s %s %h %d %d", key, kind, value[0], value[1], value[2]) != 5)
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+          ctx_region_kind.push_back(kind);
+          ctx_region_base.push_back(value[0]);
+          ctx_region_length.push_back(value[1]);
+          ctx_region_owner.push_back(int'(value[2]));
+        end
+        "context": begin
+          if ($sscanf(
+                  line,
+                  "%s %d %s %h %s %d %s %h %s %d %s %d %s %d %s %d %s %d %s %d %s %d %s %d %s %d",
+                  key, c, word[0], value[0], word[1], value[1], word[2], value[2], word[3],
+                  value[3], word[4], value[4], word[5], value[5], word[6], value[6], word[7],
+                  value[7], word[8], value[8], word[9], value[9], word[10], value[10], word[11],
+                  value[11]
+              ) != 26 || c < 0 || c >= MAX_CONTEXTS) begin
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+            continue;
+          end
+          ctx_used[c] = 1;
+          ctx_desc_base[c] = value[0];
+          ctx_desc_log2[c] = value[1];
+          ctx_cpl_base[c] = value[2];
+          ctx_cpl_log2[c] = value[3];
+          ctx_ring_start[c] = value[4];
+          ctx_jobs[c] = value[5];
+          ctx_slice[c] = value[6];
+          ctx_weight[c] = value[7];
+          ctx_doorbell[c] = value[8];
+          ctx_hold[c] = value[9];
+          ctx_late_slice[c] = int'(value[10]);
+          ctx_step[c] = value[11];
+        end
+        "job": begin
+          if ($sscanf(
+                  line,
+                  "%s %d %s %d %s %d %s %d %s %d %s %h %s %d %s %d %s %d %s %d %s %d",
+                  key, value[0], word[0], value[1], word[1], value[2], word[2], value[3],
+                  word[3], value[4], word[4], value[5], word[5], value[6], word[6], value[7],
+                  word[7], value[8], word[8], value[9], word[9], value[10]
+              ) != 22 || value[0] != job_ctx.size()) begin
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+            continue;
+          end
+          job_ctx.push_back(value[1]);
+          job_index.push_back(value[2]);
+          job_entry.push_back(value[3]);
+          job_cpl_entry.push_back(value[4]);
+          job_tag.push_back(value[5]);
+          job_status.push_back(value[6]);
+          job_detail.push_back(value[7]);
+          job_phase.push_back(value[8]);
+          job_slot.push_back(int'(value[9]));
+          job_slices.push_back(value[10]);
+          job_sample_base.push_back(0);
+          job_sample_bytes.push_back(0);
+          job_channel_base.push_back(0);
+          job_channel_bytes.push_back(0);
+          ctx_job_of[value[1]][value[2]] = value[0];
+        end
+        "slice": begin
+          if ($sscanf(line, "%s %d %d %d %d", key, value[0], value[1], value[2], value[3]) != 5)
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+          slice_first[value[0]][value[1]] = value[2];
+          slice_count[value[0]][value[1]] = value[3];
+        end
+        "range": begin
+          if ($sscanf(line, "%s %d %d %h %d", key, value[0], value[1], value[2], value[3]) != 5)
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+          range_job.push_back(value[0]);
+          range_slice.push_back(value[1]);
+          range_base.push_back(value[2]);
+          range_length.push_back(value[3]);
+        end
+        "input": begin
+          if ($sscanf(
+                  line, "%s %d %h %d %h %d", key, value[0], value[1], value[2], value[3], value[4]
+              ) != 6 || value[0] >= job_ctx.size())
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+          else begin
+            job_sample_base[value[0]] = value[1];
+            job_sample_bytes[value[0]] = value[2];
+            job_channel_base[value[0]] = value[3];
+            job_channel_bytes[value[0]] = value[4];
+          end
+        end
+        "fault": begin
+          if ($sscanf(line, "%s %d %s %h %d %d", key, value[0], kind, value[1], value[2],
+                      value[3]) != 6)
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+          fault_job.push_back(value[0]);
+          fault_kind.push_back(kind);
+          fault_address.push_back(value[1]);
+          fault_resp.push_back(value[2]);
+          fault_slice.push_back(int'(value[3]));
+          job_fault[value[0]] = fault_job.size() - 1;
+        end
+        "abort": begin
+          if ($sscanf(line, "%s %d %s %d %d %d", key, value[0], kind, value[1], value[2],
+                      value[3]) != 6)
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+          abort_ctx.push_back(value[0]);
+          abort_event.push_back(kind);
+          abort_value.push_back(value[1]);
+          abort_job.push_back(int'(value[2]));
+          abort_slice.push_back(int'(value[3]));
+          abort_fired.push_back(0);
+        end
+        default: begin
+          if ($sscanf(line, "%s %d %d", key, value[0], value[1]) < 2) begin
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+            continue;
+          end
+          case (key)
+            "rd_latency": mem.set_read_latency(value[0]);
+            "wr_latency": mem.set_write_latency(value[0]);
+            "watchdog": watchdog = value[0];
+            "slot_limit": slot_limit = value[0];
+            "slot_ratio_tenths": slot_ratio_tenths = value[0];
+            "ref_slot": ref_slot = value[0];
+            "latency_limit": begin
+              latency_ctx   = value[0];
+              latency_limit = value[1];
+            end
+            default: fail($sformatf("%s: unknown key in '%s'", path, line));
+          endcase
+        end
+      endcase
+    end
+    $fclose(file);
+  endtask
+
+  // One register access at a time from the threads of the contexts
+  task automatic ctx_access(bit write, int c, string name, inout logic [31:0] data,
+                            input bit quiet = 0);
+    logic [1:0] resp;
+    while (axil_busy) @(posedge clk);
+    axil_busy = 1;
+    if (write) axil.write(offset(name) + PAGE_BYTES * c, data, 4'hF, resp);
+    else axil.read(offset(name) + PAGE_BYTES * c, data, resp);
+    axil_busy = 0;
+    if (!quiet)
+      check(!axil.lost && resp == OKAY, $sformatf("%s of context %0d's %s answered %0d",
+                                                  write ? "write" : "read", c, name, resp));
+  endtask
+
+  task automatic ctx_write(int c, string name, logic [31:0] value);
+    logic [31:0] data;
+    data = value;
+    ctx_access(1, c, name, data);
+  endtask
+
+  task automatic ctx_read(int c, string name, output logic [31:0] data);
+    ctx_access(0, c, name, data);
+  endtask
+
+  task automatic ctx_expect(int c, string name, logic [31:0] value);
+    logic [31:0] data;
+    ctx_read(c, name, data);
+    check(data == value, $sformatf("context %0d's %s reads %h, expected %h", c, name, data,
+                                   value));
+  endtask
+
+  // Output region, job and slice of an address
+  function automatic int ctx_region_of(longint unsigned address);
+    foreach (ctx_region_kind[r])
+      if (address + 64 > ctx_region_base[r] &&
+          address < ctx_region_base[r] + ctx_region_length[r])
+        return r;
+    return -1;
+  endfunction
+
+  function automatic int slice_of_write(int job, longint unsigned address);
+    foreach (range_job[i])
+      if (range_job[i] == job && address + 64 > range_base[i] &&
+          address < range_base[i] + range_length[i])
+        return range_slice[i];
+    return -1;
+  endfunction
+
+  function automatic int desc_job_of(longint unsigned address);
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      longint unsigned entry;
+      if (!ctx_used[c] || address < ctx_desc_base[c] ||
+          address >= ctx_desc_base[c] + (longint'(512) << ctx_desc_log2[c]))
+        continue;
+      entry = (address - ctx_desc_base[c]) / 512;
+      foreach (job_ctx[g]) if (job_ctx[g] == c && job_entry[g] == entry) return g;
+    end
+    return -1;
+  endfunction
+
+  function automatic int sample_job_of(longint unsigned address);
+    foreach (job_ctx[g])
+      if (job_sample_bytes[g] != 0 && address + 64 > job_sample_base[g] &&
+          address < job_sample_base[g] + job_sample_bytes[g])
+        return g;
+    return -1;
+  endfunction
+
+  function automatic int cpl_job_of(int r, longint unsigned address);
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      int entry;
+      if (!ctx_used[c] || ctx_region_base[r] != ctx_cpl_base[c]) continue;
+      entry = (address - ctx_cpl_base[c]) / 64;
+      foreach (job_ctx[g])
+        if (job_ctx[g] == c && job_cpl_entry[g] == entry && !job_record_issue.exists(g)) return g;
+    end
+    return -1;
+  endfunction
+
+  // Watch the master: descriptor reads, first sample reads, write-backs and responses
+  always @(posedge clk) begin
+    if (ctx_mode && rst_n) begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        int g;
+        g = desc_job_of(m_axi_araddr);
+        if (g >= 0) begin
+          job_desc_read[g] = cycle;
+          foreach (abort_ctx[a])
+            if (!abort_fired[a] && abort_event[a] == "fetch" && abort_job[a] == g)
+              abort_armed[a] = 1;
+          if (job_slot[g] >= 0 && !slot_first.exists(job_slot[g])) slot_first[job_slot[g]] = cycle;
+        end else begin
+          g = sample_job_of(m_axi_araddr);
+          if (g >= 0 && !job_first_sample.exists(g)) job_first_sample[g] = cycle;
+        end
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        int r;
+        int g;
+        r = ctx_region_of(m_axi_awaddr);
+        g = -1;
+        if (r >= 0 && ctx_region_owner[r] >= 0) begin
+          g = ctx_region_owner[r];
+          begin
+            string burst;
+            burst = $sformatf("%0d %0d %h %0d", g, slice_of_write(g, m_axi_awaddr), m_axi_awaddr,
+                              m_axi_awlen);
+            if (ctx_aw_seen.exists(burst)) ctx_repeats++;
+            ctx_aw_seen[burst] = 1;
+          end
+          foreach (abort_ctx[a])
+            if (!abort_fired[a] && abort_event[a] == "write_back" && abort_job[a] == g &&
+                slice_of_write(g, m_axi_awaddr) ==
+                    (abort_slice[a] < 0 ? job_slices[g] - 1 : abort_slice[a]))
+              abort_armed[a] = 1;
+        end else if (r >= 0) begin
+          g = cpl_job_of(r, m_axi_awaddr);
+          if (g >= 0) job_record_issue[g] = cycle;
+        end
+        ctx_write_owner.push_back(g);
+        ctx_write_data.push_back(r >= 0 && ctx_region_owner[r] >= 0);
+      end
+      if (m_axi_bvalid && m_axi_bready && ctx_write_owner.size() != 0) begin
+        int g;
+        g = ctx_write_owner.pop_front();
+        if (ctx_write_data.pop_front() && g >= 0) job_last_data[g] = cycle;
+        if (g >= 0 && job_slot[g] >= 0) slot_last[job_slot[g]] = cycle;
+      end
+      for (int c = 0; c < MAX_CONTEXTS; c++) begin
+        if (irq_lines[c] && !ctx_used[c]) ctx_irq_stray[c] = 1;
+        if (irq_lines[c]) ctx_irq_seen[c] = 1;
+      end
+    end
+  end
+
+  // Program one context's page
+  task automatic ctx_program(int c);
+    ctx_write(c, "DESC_BASE_LO", ctx_desc_base[c][31:0]);
+    ctx_write(c, "DESC_BASE_HI", ctx_desc_base[c][63:32]);
+    ctx_write(c, "DESC_SIZE", ctx_desc_log2[c]);
+    ctx_write(c, "CPL_BASE_LO", ctx_cpl_base[c][31:0]);
+    ctx_write(c, "CPL_BASE_HI", ctx_cpl_base[c][63:32]);
+    ctx_write(c, "CPL_SIZE", ctx_cpl_log2[c]);
+    if (ctx_ring_start[c] != 0) begin
+      ctx_write(c, "DESC_CONS", ctx_ring_start[c] & ((1 << ctx_desc_log2[c]) - 1));
+      ctx_write(c, "DESC_PROD", ctx_ring_start[c] & ((1 << ctx_desc_log2[c]) - 1));
+      ctx_write(c, "CPL_PROD", ctx_ring_start[c] & ((1 << ctx_cpl_log2[c]) - 1));
+      ctx_write(c, "CPL_CONS", ctx_ring_start[c] & ((1 << ctx_cpl_log2[c]) - 1));
+    end
+
+    // Leave SLICE_PRBS and WEIGHT at reset unless the case sets them
+    if (ctx_slice[c] != 0) ctx_write(c, "SLICE_PRBS", ctx_slice[c]);
+    if (ctx_weight[c] != 1) ctx_write(c, "WEIGHT", ctx_weight[c]);
+    ctx_write(c, "IRQ_ENABLE", IRQ_ALL);
+    ctx_write(c, "CTRL", CTRL_ENABLE);
+  endtask
+
+  // Ring the doorbell for jobs up to count of one context
+  task automatic ctx_post(int c, int count);
+    for (int k = ctx_posted[c]; k < count; k++) job_doorbell[ctx_job_of[c][k]] = cycle;
+    ctx_posted[c] = count;
+    ctx_write(c, "DESC_PROD", (ctx_ring_start[c] + count) & ((1 << ctx_desc_log2[c]) - 1));
+    $display("ctx: context %0d doorbell for %0d jobs at cycle %0d", c, count,
+             cycle - ctx_start_cycle);
+  endtask
+
+  function automatic int ctx_phase_jobs(int c, int phase);
+    int count;
+    count = 0;
+    foreach (job_ctx[g]) if (job_ctx[g] == c && job_phase[g] <= phase) count++;
+    return count;
+  endfunction
+
+  function automatic bit phase_done(int phase);
+    for (int c = 0; c < MAX_CONTEXTS; c++)
+      if (ctx_used[c] && !ctx_done[c] && ctx_records[c] < ctx_phase_jobs(c, phase)) return 0;
+    return 1;
+  endfunction
+
+  // Post a context's jobs: all at its doorbell cycle, or one at a time
+  task automatic ctx_poster(int c);
+    int first;
+    while (cycle < ctx_start_cycle + ctx_doorbell[c]) @(posedge clk);
+    first = ctx_phase_jobs(c, 0);
+    if (ctx_step[c] == 0) begin
+      if (first > 0) ctx_post(c, first);
+    end else begin
+      for (int k = 0; k < first; k++) begin
+        if (k > 0) begin
+          while (ctx_records[c] < k && !ctx_done[c]) @(posedge clk);
+          clocks((k % 8) * ctx_step[c]);
+        end
+        if (ctx_aborted[c] || ctx_halted[c]) return;
+        ctx_post(c, k + 1);
+      end
+    end
+    if (ctx_jobs[c] == first) return;
+
+    // Later jobs wait for every earlier job of every context
+    while (!phase_done(0)) @(posedge clk);
+    if (ctx_aborted[c] || ctx_halted[c]) return;
+    if (ctx_late_slice[c] >= 0) ctx_write(c, "SLICE_PRBS", ctx_late_slice[c]);
+    ctx_post(c, ctx_jobs[c]);
+  endtask
+
+  // Serve one context's completion ring until its jobs are done
+  task automatic ctx_collector(int c);
+    logic [31:0] status;
+    logic [31:0] produced;
+    logic [31:0] control;
+    logic [31:0] consumed;
+    int          taken;
+    int          mask;
+
+    mask = (1 << ctx_cpl_log2[c]) - 1;
+    taken = ctx_ring_start[c] & mask;
+    ctx_expected[c] = ctx_jobs[c];
+    while (!ctx_done[c]) begin
+      for (int waited = 0; waited < 2000 && !irq_lines[c]; waited++) @(posedge clk);
+      ctx_read(c, "IRQ_STATUS", status);
+      if (status != 0) ctx_write(c, "IRQ_STATUS", status);
+      ctx_read(c, "CPL_PROD", produced);
+      if (produced != taken) begin
+        check(ctx_irq_seen[c], $sformatf("context %0d's records written without its irq", c));
+        while (taken != produced) begin
+          ctx_collected[c].push_back(mem.image.get_beat((ctx_cpl_base[c] >> 6) + taken));
+          taken = (taken + 1) & mask;
+        end
+        ctx_records[c] = ctx_collected[c].size();
+        $display("ctx: context %0d has %0d records at cycle %0d", c, ctx_records[c],
+                 cycle - ctx_start_cycle);
+
+        // Keep the ring full for a while so that the context must wait
+        if (ctx_hold[c] != 0) clocks(ctx_hold[c]);
+        ctx_write(c, "CPL_CONS", produced);
+      end
+      ctx_irq_seen[c] = 0;
+      if (status & IRQ_FATAL) begin
+        ctx_halted[c] = 1;
+        ctx_read(c, "STATUS", consumed);
+        $display("ctx: context %0d halted with STATUS %h at cycle %0d", c, consumed,
+                 cycle - ctx_start_cycle);
+      end
+      if (status & IRQ_ABORT_DONE) begin
+        ctx_abort_done[c] = 1;
+        control = CTRL_ABORT;
+        for (int waited = 0; waited < 100 && (control & CTRL_ABORT); waited++)
+          ctx_read(c, "CTRL", control);
+        check(control == 0, $sformatf("context %0d's CTRL %h after ABORT_DONE", c, control));
+      end
+      if (ctx_aborted[c] && ctx_abort_done[c]) begin
+        ctx_read(c, "DESC_CONS", consumed);
+        ctx_expected[c] = (consumed - ctx_ring_start[c]) & ((1 << ctx_desc_log2[c]) - 1);
+      end
+      if (ctx_halted[c] && ctx_halt_job[c] >= 0) ctx_expected[c] = ctx_halt_job[c];
+      ctx_done[c] = ctx_records[c] >= ctx_expected[c] && (!ctx_aborted[c] || ctx_abort_done[c]) &&
+                    (ctx_halt_job[c] < 0 || ctx_halted[c]);
+      if (ctx_records[c] > ctx_expected[c]) begin
+        fail($sformatf("context %0d has %0d records, expected %0d", c, ctx_records[c],
+                       ctx_expected[c]));
+        ctx_done[c] = 1;
+      end
+    end
+    $display("ctx: context %0d done with %0d records at cycle %0d", c, ctx_records[c],
+             cycle - ctx_start_cycle);
+  endtask
+
+  // Write CTRL.ABORT of a context when its event comes
+  task automatic ctx_aborter(int a);
+    int c;
+    c = abort_ctx[a];
+    case (abort_event[a])
+      "cycle": while (cycle < ctx_start_cycle + abort_value[a]) @(posedge clk);
+      "records": while (ctx_records[c] < abort_value[a] && !ctx_done[c]) @(posedge clk);
+      "write_back", "fetch": while (!abort_armed.exists(a) && !phase_done(1)) @(posedge clk);
+      default: fail($sformatf("unknown abort event %s", abort_event[a]));
+    endcase
+    if (ctx_done[c] || ctx_halted[c] ||
+        ((abort_event[a] == "write_back" || abort_event[a] == "fetch") && !abort_armed.exists(a)))
+    begin
+      $display("ctx: abort %0d of context %0d not written, its event did not come in time", a, c);
+      return;
+    end
+    ctx_aborted[c] = 1;
+    abort_fired[a] = 1;
+    $display("ctx: abort of context %0d on %s %0d at cycle %0d, %0d reads outstanding", c,
+             abort_event[a], abort_value[a], cycle - ctx_start_cycle, mem.reads_outstanding);
+    ctx_write(c, "CTRL", CTRL_ABORT);
+  endtask
+
+  // Bytes of a job's LLR regions answered OKAY
+  function automatic longint unsigned ctx_answered(int g);
+    longint unsigned answered;
+    answered = 0;
+    foreach (ctx_region_kind[r]) begin
+      if (ctx_region_kind[r] != "llr" || ctx_region_owner[r] != g) continue;
+      for (longint unsigned a = ctx_region_base[r]; a < ctx_region_base[r] + ctx_region_length[r];
+           a++)
+        if (mem.byte_written(a) && !mem.byte_failed(a)) answered++;
+    end
+    return answered;
+  endfunction
+
+  function automatic longint unsigned record_field(beat_t record, int byte_offset, int bytes);
+    longint unsigned value;
+    value = 0;
+    for (int b = 0; b < bytes; b++) value |= longint'(record[8*(byte_offset+b)+:8]) << (8 * b);
+    return value;
+  endfunction
+
+  // Check one context's records, job by job
+  task automatic ctx_check_records(int c, output int written_faults);
+    written_faults = 0;
+    foreach (ctx_collected[c][k]) begin
+      beat_t           record;
+      int              g;
+      int              status;
+      int              f;
+      longint unsigned cycles;
+      longint unsigned lowest;
+      longint unsigned highest;
+
+      record = ctx_collected[c][k];
+      if (!ctx_job_of[c].exists(k)) begin
+        fail($sformatf("context %0d record %0d has no job", c, k));
+        continue;
+      end
+      g = ctx_job_of[c][k];
+      status = record[39:32];
+      f = job_fault.exists(g) ? job_fault[g] : -1;
+      check(record[31:0] == job_tag[g] && record_field(record, 8, 2) == job_entry[g],
+            $sformatf("context %0d record %0d: tag %h index %0d, expected tag %h index %0d", c, k,
+                      record[31:0], record_field(record, 8, 2), job_tag[g], job_entry[g]));
+
+      // Status: the model's, the fault's, or ABORTED when the context aborted
+      if (f >= 0 && (fault_kind[f] == "data" || fault_kind[f] == "chan" ||
+                     fault_kind[f] == "llr" || fault_kind[f] == "sinr") && status != ST_ABORTED) begin
+        int stream;
+        longint unsigned error_address;
+        written_faults++;
+        stream = fault_kind[f] == "data" ? 2 : fault_kind[f] == "chan" ? 1 : 3;
+        ctx_job_mode[g] = JOB_RELAXED;
+        error_address = record_field(record, 16, 8);
+        check(status == (stream == 3 ? ST_WRITE_ERROR : ST_READ_ERROR) &&
+                  record[47:40] == (stream << 2 | fault_resp[f]),
+              $sformatf("job %0d (context %0d record %0d) status %0d detail %h after a %s fault",
+                        g, c, k, status, record[47:40], fault_kind[f]));
+        if (stream == 3)
+          check(mem.byte_failed(error_address) &&
+                    error_address + 64 * BURST_BEATS > fault_address[f] &&
+                    error_address <= fault_address[f] &&
+                    (fault_resp.size() > 1 || error_address == mem.first_failed_write),
+                $sformatf("job %0d error address %h for a fault at %h, first failing byte %h", g,
+                          error_address, fault_address[f], mem.first_failed_write));
+        else
+          check(error_address == (fault_address[f] & ~64'h3F),
+                $sformatf("job %0d error address %h for a fault at %h", g, error_address,
+                          fault_address[f]));
+      end else if (status == ST_ABORTED && job_status[g] != ST_ABORTED) begin
+        check(ctx_aborted[c], $sformatf("job %0d of context %0d ABORTED without an abort", g, c));
+        ctx_job_mode[g] = JOB_RELAXED;
+        check(record[47:40] == 0 && record_field(record, 16, 8) == 0,
+              $sformatf("ABORTED job %0d has detail %h and error address %h", g, record[47:40],
+                        record_field(record, 16, 8)));
+      end else begin
+        check(status == job_status[g], $sformatf(
+              "job %0d (context %0d record %0d) status %0d, expected %0d", g, c, k, status,
+              job_status[g]));
+        ctx_job_mode[g] = JOB_EXACT;
+        for (int b = 0; b < 64; b++) begin
+          byte unsigned wanted;
+          if (b >= CYCLES_BYTE && b < CYCLES_BYTE + 4) continue;
+          wanted = expected.get_byte(ctx_cpl_base[c] + 64 * job_cpl_entry[g] + b);
+          if (record[8*b+:8] != wanted) begin
+            fail($sformatf("job %0d record byte %0d reads %h, expected %h", g, b, record[8*b+:8],
+                           wanted));
+            break;
+          end
+        end
+      end
+      if (ctx_job_mode[g] == JOB_RELAXED) begin
+        longint unsigned answered;
+        answered = ctx_answered(g);
+        check(record_field(record, 24, 4) == answered,
+              $sformatf("job %0d LLR_BYTES %0d, %0d bytes answered OKAY", g,
+                        record_field(record, 24, 4), answered));
+      end
+
+      // CYCLES runs from the fetch request to the last data response or the record
+      cycles = record_field(record, CYCLES_BYTE, 4);
+      highest = job_record_issue.exists(g) && job_doorbell.exists(g) ?
+          job_record_issue[g] - job_doorbell[g] : 64'hFFFF_FFFF;
+      lowest = job_last_data.exists(g) && job_desc_read.exists(g) &&
+          job_last_data[g] > job_desc_read[g] ? job_last_data[g] - job_desc_read[g] - 1 : 1;
+      $display("ctx: job %0d context %0d record %0d status %0d, %0d cycles (bounds %0d to %0d)",
+               g, c, k, status, cycles, lowest, highest);
+      check(cycles >= lowest && cycles <= highest,
+            $sformatf("CYCLES %0d of job %0d outside %0d to %0d", cycles, g, lowest, highest));
+    end
+  endtask
+
+  // Compare every region of every job, and the bytes outside
+  task automatic ctx_compare_outputs();
+    beat_mask_t allowed[longint unsigned];
+    int         mismatches;
+    int         reported;
+    int         stray;
+    int         outside;
+    longint     checked;
+
+    mismatches = 0;
+    reported = 0;
+    stray = 0;
+    outside = 0;
+    checked = 0;
+    foreach (ctx_region_kind[r]) begin
+      int        g;
+      job_mode_t mode;
+      g = ctx_region_owner[r];
+      mode = g >= 0 && ctx_job_mode.exists(g) ? ctx_job_mode[g] : JOB_ABSENT;
+      for (longint unsigned a = ctx_region_base[r]; a < ctx_region_base[r] + ctx_region_length[r];
+           a++) begin
+        if (!allowed.exists(a >> 6)) allowed[a>>6] = '0;
+        allowed[a>>6][a[5:0]] = 1;
+        if (g < 0) continue;
+        if (mode == JOB_ABSENT) begin
+          if (mem.byte_written(a)) stray++;
+          continue;
+        end
+        if (mode != JOB_EXACT && !mem.byte_written(a)) continue;
+        checked++;
+        if (mem.image.get_byte(a) != expected.get_byte(a)) begin
+          mismatches++;
+          if (reported < 20) begin
+            reported++;
+            $display("FAIL: %s byte %h of job %0d reads %h, expected %h", ctx_region_kind[r], a, g,
+                     mem.image.get_byte(a), expected.get_byte(a));
+          end
+        end
+      end
+    end
+    check(mismatches == 0, $sformatf("%0d of %0d region bytes differ", mismatches, checked));
+    check(stray == 0, $sformatf("%0d bytes written for jobs with no record", stray));
+    foreach (mem.written[index]) begin
+      beat_mask_t extra;
+      extra = mem.written[index] & ~(allowed.exists(index) ? allowed[index] : '0);
+      if (extra != 0) begin
+        outside++;
+        if (outside <= 10)
+          $display("FAIL: bytes written outside the regions in beat %h, mask %h", index << 6,
+                   extra);
+      end
+    end
+    check(outside == 0, $sformatf("%0d beats written outside the regions", outside));
+    check(mem.protocol_errors == 0, $sformatf("%0d AXI4 protocol errors", mem.protocol_errors));
+  endtask
+
+  // A faulted job's slices: earlier ones whole, later ones untouched after a read error
+  task automatic ctx_check_slices();
+    foreach (fault_job[f]) begin
+      int g;
+      int missing;
+      int late;
+      g = fault_job[f];
+      if (fault_slice[f] < 0 || !ctx_job_mode.exists(g) || ctx_job_mode[g] != JOB_RELAXED ||
+          ctx_aborted[job_ctx[g]])
+        continue;
+      missing = 0;
+      late = 0;
+      foreach (range_job[i]) begin
+        if (range_job[i] != g) continue;
+        for (longint unsigned a = range_base[i]; a < range_base[i] + range_length[i]; a++) begin
+          if (range_slice[i] < fault_slice[f] && !mem.byte_written(a)) missing++;
+          if (range_slice[i] > fault_slice[f] && mem.byte_written(a)) late++;
+        end
+      end
+      $display({"ctx: job %0d %s fault in slice %0d of %0d: %0d bytes of earlier slices ",
+                "missing, %0d bytes of later slices written"}, g, fault_kind[f], fault_slice[f],
+               job_slices[g], missing, late);
+      check(missing == 0, $sformatf("job %0d: %0d bytes of slices before the failing one unwritten",
+                                    g, missing));
+      if (fault_kind[f] == "data" || fault_kind[f] == "chan")
+        check(late == 0, $sformatf("job %0d: %0d bytes of cancelled slices written", g, late));
+    end
+  endtask
+
+  // Counters, last record and status of one page
+  task automatic ctx_check_page(int c);
+    int          by_status[5];
+    longint      pivots;
+    beat_t       last;
+    logic [31:0] status;
+    logic [31:0] consumed;
+    int          mask;
+
+    foreach (by_status[i]) by_status[i] = 0;
+    pivots = 0;
+    foreach (ctx_collected[c][k]) begin
+      last = ctx_collected[c][k];
+      if (last[39:32] < 5) by_status[last[39:32]]++;
+      pivots += record_field(last, 12, 4);
+    end
+    ctx_expect(c, "CNT_JOBS", ctx_collected[c].size());
+    ctx_expect(c, "CNT_DESC_INV", by_status[1]);
+    ctx_expect(c, "CNT_READ_ERR", by_status[2]);
+    ctx_expect(c, "CNT_WRITE_ERR", by_status[3]);
+    ctx_expect(c, "CNT_ABORTED", by_status[4]);
+    ctx_expect(c, "CNT_PIVOT", pivots);
+    if (ctx_collected[c].size() > 0) begin
+      ctx_expect(c, "LAST_TAG", last[31:0]);
+      ctx_expect(c, "LAST_STATUS", {15'b0, last[48], last[47:40], last[39:32]});
+    end
+    mask = (1 << ctx_desc_log2[c]) - 1;
+    ctx_expect(c, "CPL_PROD", (ctx_ring_start[c] + ctx_collected[c].size()) &
+               ((1 << ctx_cpl_log2[c]) - 1));
+    ctx_read(c, "STATUS", status);
+    ctx_read(c, "DESC_CONS", consumed);
+    if (ctx_halt_job[c] >= 0) begin
+      int g;
+      g = ctx_job_of[c][ctx_halt_job[c]];
+      check(status[3] == 1 && status[5:4] == ctx_halt_cause[c] &&
+                status[31:16] == (ctx_halt_cause[c] == 1 ? job_entry[g] : job_cpl_entry[g]),
+            $sformatf("context %0d's STATUS %h after its fatal error on job %0d", c, status,
+                      ctx_halt_job[c]));
+      ctx_expect(c, "CTRL", 0);
+      if (ctx_halt_cause[c] == 1)
+        check(consumed == job_entry[g], $sformatf("context %0d's DESC_CONS %0d, expected %0d", c,
+                                                  consumed, job_entry[g]));
+    end else if (ctx_aborted[c]) begin
+      check((status & (STATUS_BUSY | STATUS_ABORT_DONE | STATUS_HALTED)) == STATUS_ABORT_DONE,
+            $sformatf("context %0d's STATUS %h after its abort", c, status));
+      ctx_expect(c, "CTRL", 0);
+    end else begin
+      check(status == STATUS_IDLE, $sformatf("context %0d's STATUS %h at the end", c, status));
+      check(consumed == ((ctx_ring_start[c] + ctx_jobs[c]) & mask),
+            $sformatf("context %0d's DESC_CONS %0d at the end", c, consumed));
+    end
+  endtask
+
+  // Reset and program every context, arm the faults
+  task automatic ctx_start();
+    int beats;
+    mem.image.clear();
+    mem.clear_written();
+    beats = mem.load({case_dir, "/memory.hex"});
+    check(beats > 0, "memory image loaded");
+    foreach (fault_job[f]) begin
+      if (fault_kind[f] == "data" || fault_kind[f] == "chan" || fault_kind[f] == "desc")
+        mem.inject_rresp(fault_address[f], fault_resp[f]);
+      else mem.inject_bresp(fault_address[f], fault_resp[f]);
+      $display("ctx: %s fault %0d on job %0d (context %0d job %0d) slice %0d at %h", fault_kind[f],
+               fault_resp[f], fault_job[f], job_ctx[fault_job[f]], job_index[fault_job[f]],
+               fault_slice[f], fault_address[f]);
+    end
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      ctx_posted[c] = 0;
+      ctx_records[c] = 0;
+      ctx_aborted[c] = 0;
+      ctx_abort_done[c] = 0;
+      ctx_halted[c] = 0;
+      ctx_done[c] = !ctx_used[c];
+      ctx_irq_seen[c] = 0;
+      ctx_collected[c].delete();
+      if (ctx_used[c]) ctx_program(c);
+    end
+    job_doorbell.delete();
+    job_desc_read.delete();
+    job_first_sample.delete();
+    job_last_data.delete();
+    job_record_issue.delete();
+    slot_first.delete();
+    slot_last.delete();
+    ctx_write_owner.delete();
+    ctx_write_data.delete();
+    ctx_aw_seen.delete();
+    abort_armed.delete();
+    foreach (abort_fired[a]) abort_fired[a] = 0;
+    ctx_repeats = 0;
+    ctx_start_cycle = cycle;
+  endtask
+
+  // Several contexts from the generator's folder
+  task automatic run_contexts(bit reset_in_traffic);
+    int written_faults;
+    int contexts;
+
+    read_ctx_setup({case_dir, "/ctx_setup.txt"});
+    check(expected.load({case_dir, "/expect.hex"}) >= 0, "expected image loaded");
+    mem.set_backpressure(backpressure);
+    foreach (stall_channels[i]) begin
+      int percent;
+      if ($value$plusargs({stall_channels[i], "_stall=%d"}, percent))
+        mem.set_channel_stall(stall_channels[i], percent);
+      if ($value$plusargs({stall_channels[i], "_stall_run=%d"}, percent))
+        mem.set_stall_run(stall_channels[i], percent);
+    end
+    contexts = 0;
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      ctx_halt_job[c]   = -1;
+      ctx_halt_cause[c] = 0;
+      if (ctx_used[c]) contexts++;
+    end
+    foreach (fault_job[f])
+      if (fault_kind[f] == "desc" || fault_kind[f] == "cpl") begin
+        ctx_halt_job[job_ctx[fault_job[f]]] = job_index[fault_job[f]];
+        ctx_halt_cause[job_ctx[fault_job[f]]] = fault_kind[f] == "desc" ? 1 : 2;
+      end
+    $display("ctx: %s, %0d contexts, %0d jobs, %0d faults, %0d aborts, backpressure %0d",
+             case_dir, contexts, job_ctx.size(), fault_job.size(), abort_ctx.size(), backpressure);
+    for (int c = 0; c < MAX_CONTEXTS; c++)
+      if (ctx_used[c])
+        $display("ctx: context %0d: %0d jobs, SLICE_PRBS %0d, WEIGHT %0d, rings of %0d and %0d, %s",
+                 c, ctx_jobs[c], ctx_slice[c], ctx_weight[c], 1 << ctx_desc_log2[c],
+                 1 << ctx_cpl_log2[c], ctx_hold[c] ? $sformatf("held %0d cycles", ctx_hold[c]) :
+                 "served at once");
+
+    reset_block(rng.range(8, 40));
+    ctx_mode = 1;
+    ctx_start();
+
+    // Reset in mid-traffic, read page 2 in the first cycle after it, then run again
+    if (reset_in_traffic) begin
+      fork
+        begin
+          for (int c = 0; c < MAX_CONTEXTS; c++)
+            if (ctx_used[c]) begin
+              automatic int context_number = c;
+              fork
+                ctx_poster(context_number);
+              join_none
+            end
+          clocks(rng.range(500, 4000));
+          while (axil_busy) @(posedge clk);
+          disable fork;
+        end
+      join
+      $display("ctx: reset in mid-traffic at cycle %0d, %0d reads outstanding",
+               cycle - ctx_start_cycle, mem.reads_outstanding);
+      ctx_reset_page_read(2);
+      for (int c = 0; c < MAX_CONTEXTS; c++) if (ctx_used[c]) ctx_expect(c, "CTRL", 0);
+      ctx_start();
+    end
+
+    fork
+      begin
+        for (int c = 0; c < MAX_CONTEXTS; c++)
+          if (ctx_used[c]) begin
+            automatic int context_number = c;
+            fork
+              ctx_poster(context_number);
+              ctx_collector(context_number);
+            join_none
+          end
+        foreach (abort_ctx[a]) begin
+          automatic int abort_number = a;
+          fork
+            ctx_aborter(abort_number);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    clocks(1000);
+
+    // Check every page, record and byte
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      if (!ctx_used[c]) begin
+        check(!ctx_irq_stray[c], $sformatf("irq line %0d of an unused context rose", c));
+        continue;
+      end
+      ctx_check_records(c, written_faults);
+      ctx_check_page(c);
+    end
+    foreach (job_ctx[g]) begin
+      int c;
+      c = job_ctx[g];
+      if (ctx_job_mode.exists(g)) continue;
+      ctx_job_mode[g] = JOB_ABSENT;
+
+      // Jobs stopped by a completion write error have no record and correct bytes
+      if (ctx_halt_cause[c] == 2 && job_index[g] >= ctx_halt_job[c] &&
+          job_index[g] < ((ctx_halt_job[c] + 2 < ctx_jobs[c]) ? ctx_halt_job[c] + 2 : ctx_jobs[c]))
+        ctx_job_mode[g] = JOB_UNCHECKED;
+    end
+    ctx_compare_outputs();
+    ctx_check_slices();
+    ctx_report_rates();
+    $display("ctx: %0d write bursts repeated an earlier burst of their slice", ctx_repeats);
+  endtask
+
+  // Reset, then read a page in the first cycle after the release
+  task automatic ctx_reset_page_read(int page);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    rst_n <= 0;
+    clocks(rng.range(8, 40));
+    axil.max_delay = 0;
+    fork
+      axil.read(offset("STATUS") + PAGE_BYTES * page, data, resp);
+      begin
+        clocks(1);
+        rst_n <= 1;
+      end
+    join
+    axil.max_delay = 3;
+    attr_expected  = vmd_header_value("ATTR_RESET");
+    check(!axil.lost && resp == OKAY && data == STATUS_IDLE,
+          $sformatf("page %0d STATUS read in the first cycle after reset gave %h, response %0d",
+                    page, data, resp));
+  endtask
+
+  // Slot spans and start latencies of the rate cases
+  task automatic ctx_report_rates();
+    foreach (slot_first[s]) begin
+      longint unsigned span;
+      if (!slot_last.exists(s)) continue;
+      span = slot_last[s] - slot_first[s];
+      $display("ctx: slot %0d spans %0d cycles from its first descriptor fetch to its last write response",
+               s, span);
+      if (slot_limit != 0 && s != ref_slot)
+        check(span <= slot_limit, $sformatf("slot %0d spans %0d cycles, above %0d", s, span,
+                                             slot_limit));
+      if (slot_ratio_tenths != 0 && s != ref_slot && slot_last.exists(ref_slot)) begin
+        longint unsigned reference;
+        reference = slot_last[ref_slot] - slot_first[ref_slot];
+        $display("ctx: slot %0d takes %0.2f percent more than slot %0d", s,
+                 100.0 * (real'(span) - real'(reference)) / real'(reference), ref_slot);
+        check(span * 1000 <= reference * (1000 + slot_ratio_tenths),
+              $sformatf("slot %0d spans %0d cycles, more than %0d.%0d percent above %0d", s, span,
+                        slot_ratio_tenths / 10, slot_ratio_tenths % 10, reference));
+      end
+    end
+    if (latency_ctx >= 0)
+      foreach (job_ctx[g]) begin
+        if (job_ctx[g] != latency_ctx) continue;
+        if (!job_first_sample.exists(g) || !job_doorbell.exists(g)) begin
+          fail($sformatf("job %0d has no doorbell or no sample read", g));
+          continue;
+        end
+        $display("ctx: job %0d of context %0d starts %0d cycles after its doorbell", g,
+                 latency_ctx, job_first_sample[g] - job_doorbell[g]);
+        check(job_first_sample[g] - job_doorbell[g] <= latency_limit,
+              $sformatf("job %0d starts %0d cycles after its doorbell, above %0d", g,
+                        job_first_sample[g] - job_doorbell[g], latency_limit));
+      end
+  endtask
+
+  // Per-page registers and their reset values
+  string ctx_reset_names[] = '{
+      "CTRL", "STATUS", "DESC_BASE_LO", "DESC_BASE_HI", "DESC_SIZE", "DESC_PROD", "DESC_CONS",
+      "CPL_BASE_LO", "CPL_BASE_HI", "CPL_SIZE", "CPL_PROD", "CPL_CONS", "IRQ_STATUS",
+      "IRQ_ENABLE", "LAST_TAG", "LAST_STATUS", "CNT_JOBS", "CNT_DESC_INV", "CNT_READ_ERR",
+      "CNT_WRITE_ERR", "CNT_ABORTED", "CNT_PIVOT", "CNT_CLEAR"
+  };
+  int ctx_reset_values[] = '{0, STATUS_IDLE, 0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                             0, 0, 0};
+
+  // Register pages of several contexts
+  task automatic run_ctx_registers(int contexts);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [11:0] unmapped[$];
+
+    reset_block(rng.range(8, 40));
+    $display("ctx regs: %0d pages, reset values", contexts);
+    expect_register("ID", vmd_header_value("ID_VALUE"));
+    expect_register("VERSION", vmd_header_value("CTX_VERSION_VALUE"));
+    check(vmd_header_value("CTX_PAGE_BYTES") == PAGE_BYTES, "page size of the header");
+    for (int c = 0; c < contexts; c++) begin
+      foreach (ctx_reset_names[i]) ctx_expect(c, ctx_reset_names[i], ctx_reset_values[i]);
+      ctx_expect(c, "SLICE_PRBS", 0);
+      ctx_expect(c, "WEIGHT", 1);
+    end
+
+    $display("ctx regs: write every page, read every page back");
+    for (int c = 0; c < contexts; c++) begin
+      ctx_write(c, "DESC_BASE_LO", 32'h1000_0000 * (c + 1) + 32'h0123_45FF);
+      ctx_write(c, "DESC_BASE_HI", 32'hA000_0000 + c);
+      ctx_write(c, "CPL_BASE_LO", 32'h0000_1000 * (c + 1));
+      ctx_write(c, "DESC_SIZE", c + 2);
+      ctx_write(c, "CPL_SIZE", c + 3);
+      ctx_write(c, "DESC_PROD", 32'h1_0001 + c);
+      ctx_write(c, "IRQ_ENABLE", 32'hFFFF_FFF0 | (1 << c));
+      ctx_write(c, "SLICE_PRBS", 32'hFFFF_FE00 | (16 + c));
+      ctx_write(c, "WEIGHT", c + 2);
+    end
+    for (int c = 0; c < contexts; c++) begin
+      ctx_expect(c, "DESC_BASE_LO", (32'h1000_0000 * (c + 1) + 32'h0123_45FF) & 32'hFFFF_FFC0);
+      ctx_expect(c, "DESC_BASE_HI", 32'hA000_0000 + c);
+      ctx_expect(c, "CPL_BASE_LO", 32'h0000_1000 * (c + 1));
+      ctx_expect(c, "DESC_SIZE", c + 2);
+      ctx_expect(c, "CPL_SIZE", c + 3);
+      ctx_expect(c, "DESC_PROD", (1 + c) & ((1 << (c + 2)) - 1));
+      ctx_expect(c, "IRQ_ENABLE", 1 << c);
+      ctx_expect(c, "SLICE_PRBS", 16 + c);
+      ctx_expect(c, "WEIGHT", c + 2);
+    end
+
+    $display("ctx regs: strobes, field widths and a WEIGHT of 0");
+    for (int c = 0; c < contexts; c++) begin
+      logic [31:0] value;
+      value = 32'hAABB_CCDD;
+      axil.write(offset("DESC_BASE_HI") + PAGE_BYTES * c, value, 4'b0101, resp);
+      check(resp == OKAY, $sformatf("strobed write to context %0d answered %0d", c, resp));
+      ctx_expect(c, "DESC_BASE_HI", 32'hA0BB_00DD);
+      ctx_write(c, "SLICE_PRBS", 32'hFFFF_FFFF);
+      ctx_expect(c, "SLICE_PRBS", 32'h1FF);
+      ctx_write(c, "WEIGHT", 0);
+      ctx_expect(c, "WEIGHT", c + 2);
+      ctx_write(c, "WEIGHT", 32'hFFFF_FFFF);
+      ctx_expect(c, "WEIGHT", 15);
+      ctx_write(c, "SLICE_PRBS", 0);
+      ctx_write(c, "WEIGHT", 1);
+      ctx_write(c, "DESC_PROD", 0);
+    end
+
+    $display("ctx regs: global registers in page 0 only, unmapped offsets and pages");
+    for (int c = 1; c < contexts; c++) begin
+      unmapped.push_back(PAGE_BYTES * c + offset("ID"));
+      unmapped.push_back(PAGE_BYTES * c + offset("VERSION"));
+      unmapped.push_back(PAGE_BYTES * c + offset("AXI_ATTR"));
+    end
+    for (int c = 0; c < contexts; c++) begin
+      unmapped.push_back(PAGE_BYTES * c + 12'h070);
+      unmapped.push_back(PAGE_BYTES * c + 12'h0A4);
+      unmapped.push_back(PAGE_BYTES * c + 12'h0FC);
+    end
+    if (contexts < 16) unmapped.push_back(PAGE_BYTES * contexts);
+    unmapped.push_back(12'hFFC);
+    foreach (unmapped[i]) begin
+      axil.read(unmapped[i], data, resp);
+      check(resp == SLVERR && data == 0,
+            $sformatf("read of unmapped %h gave %h, %0d", unmapped[i], data, resp));
+      axil.write(unmapped[i], 32'hFFFF_FFFF, 4'hF, resp);
+      check(resp == SLVERR, $sformatf("write of unmapped %h answered %0d", unmapped[i], resp));
+    end
+    expect_register("AXI_ATTR", vmd_header_value("ATTR_RESET"));
+
+    $display("ctx regs: ring registers locked per context, abort while idle per context");
+    for (int c = 0; c < contexts; c++) begin
+      ctx_write(c, "IRQ_ENABLE", IRQ_ALL);
+      ctx_write(c, "CTRL", CTRL_ENABLE);
+      ctx_read(c, "DESC_BASE_LO", data);
+      ctx_write(c, "DESC_BASE_LO", 32'h4000);
+      ctx_expect(c, "DESC_BASE_LO", data);
+      if (c + 1 < contexts) begin
+        ctx_write(c + 1, "DESC_BASE_LO", 32'h8000);
+        ctx_expect(c + 1, "DESC_BASE_LO", 32'h8000);
+      end
+      clocks(20);
+      check(irq_lines == 0, $sformatf("irq lines %b with no cause", irq_lines));
+      ctx_write(c, "CTRL", CTRL_ABORT);
+      clocks(20);
+      ctx_expect(c, "CTRL", 0);
+      ctx_read(c, "STATUS", data);
+      check((data & STATUS_ABORT_DONE) != 0, $sformatf(
+            "context %0d's STATUS %h after an abort while idle", c, data));
+      ctx_expect(c, "IRQ_STATUS", IRQ_ABORT_DONE);
+      check(irq_lines == 4'(1 << c), $sformatf("irq lines %b after context %0d's abort", irq_lines,
+                                                c));
+      for (int other = 0; other < contexts; other++)
+        if (other != c) ctx_expect(other, "IRQ_STATUS", 0);
+      ctx_write(c, "IRQ_STATUS", IRQ_ABORT_DONE);
+      clocks(4);
+      check(irq_lines == 0, $sformatf("irq lines %b after the clear", irq_lines));
+      ctx_write(c, "CTRL", CTRL_ENABLE);
+      ctx_read(c, "STATUS", data);
+      check((data & STATUS_ABORT_DONE) == 0, "ENABLE clears STATUS.ABORT_DONE");
+      ctx_write(c, "CTRL", 0);
+      ctx_expect(c, "CNT_JOBS", 0);
+    end
+  endtask
+
   initial begin
     string test;
     string reset_kind;
@@ -1315,6 +2464,9 @@ module vmd_tb_top;
     void'($value$plusargs("abort_at_filter=%d", abort_at_filter));
     void'($value$plusargs("filter_iter_window=%d", filter_iter_window));
     void'($value$plusargs("inject_ue=%d", inject_ue));
+    void'($value$plusargs("contexts=%d", contexts_built));
+    void'($value$plusargs("span_reference=%d", span_reference));
+    void'($value$plusargs("span_tenths=%d", span_tenths));
     check_partial = $test$plusargs("check_partial");
     rng = new(seed);
     mem.reseed(seed + 1000);
@@ -1333,6 +2485,8 @@ module vmd_tb_top;
 
     case (test)
       "case":  run_case(reset_kind == "traffic", abort_outstanding);
+      "contexts": run_contexts(reset_kind == "traffic");
+      "ctx_regs": run_ctx_registers(contexts_built);
       "regs":  run_registers();
       "reset": begin
         if (reset_kind == "traffic") run_case(1, 0);
