@@ -202,7 +202,7 @@ tb_selftest                 Hex load of ``dv/tests/cases/tb_selftest/memory.hex`
                             the first cycle after reset, 300 random accesses with strobes and
                             SLVERR offsets, an access cut off by reset
 tb_selftest_backpressure    The same at 30 percent stalls on every channel, seed 2
-tb_regs_header              Every value of ``sw/vmd_regs.h`` against ``rtl/vmd_defs.vh`` (243
+tb_regs_header              Every value of ``sw/vmd_regs.h`` against ``rtl/vmd_defs.vh`` (256
                             values), names without a counterpart on either side, and a
                             compile of the header with its layout assertions
 =========================== ====================================================================
@@ -450,7 +450,7 @@ top_pe16_over  ``pe16_over``, as built      24 and 64 antennas, and iterative mo
 Before the antenna rule, a 24 x 2 QPSK job of one PRB on the 16-PE build
 completed with status OK and 4 of its 140 region bytes (its SINR record)
 different from the model.
-=======
+
 Abort on a FILTER pass and full queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -513,6 +513,233 @@ response FIFO), ten of them fill: the SINR report's item queue and the
 write engine's SINR command FIFO no longer do, and the response tag
 queue of 128 never does. On the coverage build the three abort tests took 7
 to 8 seconds each and top_fifo_fill 31 seconds.
+
+Component-carrier contexts (planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below are planned with the RTL of contexts and do not exist
+yet. The transaction model stays a model of one job: each job's regions
+and record are compared with the model's image of that job run alone, so
+a sliced, interleaved or replayed job must produce exactly the model's
+bytes.
+
+A case for several contexts names the context of every job, each
+context's SLICE_PRBS and WEIGHT, and the cycle of each context's doorbell
+(all at once by default). The case generator gives every context its own
+descriptor ring and completion ring in the one memory image. The
+testbench programs every page, writes each DESC_PROD at its cycle and
+serves each context on its own: it waits for that context's ``irq``
+line, reads and clears that page's IRQ_STATUS, copies the new records
+out of that ring and advances that page's CPL_CONS. An option holds one
+context's completion ring full for a number of cycles after each of its
+records, and another gives each context its own ring sizes, so that ring
+back-pressure meets running contexts. The testbench then checks per
+context that the records arrived once each, in descriptor order, with
+DESC_INDEX of that ring, that the page's counters, LAST_TAG and
+LAST_STATUS match them, and that the line of an unused context never
+rose. For aborts and injected errors the three-way check of "Outcomes
+that depend on timing" applies per job. A job of a context that was not
+aborted and had no error is checked byte for byte whether or not its
+slices ran again. The slices of a job that were cancelled after a read
+error must have written no byte (the memory's write record).
+
+The slot span of a multi-context slot runs from the first descriptor
+fetch of its jobs to the last write response of its jobs. The start
+latency is read by a bound monitor, from the DESC_PROD write of context 1
+to the acceptance of the first array pass of its first slice.
+
+=============================== ======================================= ==============================================
+Test                            Case and options                        Checks
+=============================== ======================================= ==============================================
+top_ctx_regs                    ``regs --contexts``                     Every page: reset values, VERSION 0x00020000,
+                                                                        RW read-back with strobes, ID, VERSION and
+                                                                        AXI_ATTR unmapped outside page 0, offsets
+                                                                        0x070 to 0x0FF and pages from CONTEXTS
+                                                                        unmapped, SLICE_PRBS and WEIGHT (a WEIGHT of
+                                                                        0 ignored), ring registers locked per
+                                                                        context, abort while idle per context, each
+                                                                        ``irq`` line against its page
+top_ctx_two                     ``tb_ctx_two --backpressure 20``        Two contexts interleaved at SLICE_PRBS 4 and
+                                                                        16: direct and iterative jobs, 16 to 64
+                                                                        antennas, 1 to 16 layers, 1-, 2- and 4-PRB
+                                                                        blocks, all modulations
+top_ctx_four                    ``tb_ctx_four --backpressure 20``       Four contexts with WEIGHT 1 to 3 and the same
+                                                                        mix
+top_ctx_short                   ``tb_ctx_short``                        Jobs shorter than a slice, of exactly one
+                                                                        slice and of one PRB, beside a context at
+                                                                        SLICE_PRBS 0
+top_ctx_block_edges             ``tb_ctx_blocks``                       Slices ending on 2- and 4-PRB block
+                                                                        boundaries, SLICE_PRBS rounded up to whole
+                                                                        blocks (5 at 4-PRB blocks, 1 at 2-PRB
+                                                                        blocks), a short last block as a slice of its
+                                                                        own, jobs ending at PRB 272
+top_ctx_sweep_1 to _4           ``ctx_sweep:<seed>``, 10 to 30 percent  Jobs drawn across the range over two to four
+                                stalls                                  contexts with random SLICE_PRBS and WEIGHT,
+                                                                        an abort of one context at a random record,
+                                                                        injected read and write errors, one
+                                                                        completion ring held full at random and small
+                                                                        rings elsewhere
+top_ctx_back_to_back            ``tb_ctx_b2b``                          Review row 39: back-to-back sliced jobs in
+                                                                        one context, every record equal to the model
+top_ctx_abort_replay_next       ``tb_ctx_b2b --abort-ctx 1              Review row 39: an abort of context 1 while
+                                --abort-at-cycle N``                    context 0's slice computes and its next job
+                                                                        is loaded; context 0's jobs byte for byte
+top_ctx_cpl_full                ``tb_ctx_cpl_full --cpl-hold-ctx 0``    Review row 40: context 0's ring held full
+                                                                        while it takes a read error, an invalid
+                                                                        descriptor and an abort; context 1's
+                                                                        records keep arriving meanwhile
+top_ctx_error_next_read         ``tb_ctx_errors --inject data:1:N``     Review row 41: SLVERR in a slice whose
+                                                                        successor is loaded; the job's record, no
+                                                                        byte of its later slices written
+top_ctx_error_next_write        ``tb_ctx_errors --inject llr:1:N:2``    Review row 41: a write error in such a
+                                                                        slice; exact ERROR_ADDR and LLR_BYTES, every
+                                                                        written byte equal to the model
+top_ctx_start_latency           ``tb_ctx_latency``                      Review row 42: context 1 posted at eight
+(contexts)                                                              points of a slice period while context 0 runs
+                                                                        273 PRBs at 64 x 16, SLICE_PRBS 16, WEIGHT 1;
+                                                                        the worst start latency at most 13,300
+                                                                        cycles
+top_ctx_abort_drain_finish      ``tb_ctx_drain --abort-ctx 0``          Review row 43: an abort of context 0 timed
+                                                                        while context 1's last slice is in
+                                                                        write-back; that record written once, with
+                                                                        the model's LLR_BYTES
+top_ctx_reset_traffic           ``tb_ctx_four --reset-traffic``         Reset 500 to 4,000 cycles after the
+                                                                        doorbells with three contexts busy, a read of
+                                                                        page 2's STATUS in the first cycle after
+                                                                        reset, then the whole case again
+top_ctx_throughput              ``tb_ctx_throughput``                   Four contexts of 68 PRBs, 64 x 16, 256QAM,
+(contexts)                                                              13 data symbols, direct, 1-PRB blocks,
+                                                                        SLICE_PRBS 16, WEIGHT 1, posted together, for
+                                                                        two back-to-back slots: each slot's span at
+                                                                        most 245,760 cycles and within 2 percent of
+                                                                        the span of one 272-PRB job run alone in the
+                                                                        same test
+=============================== ======================================= ==============================================
+
+top_regs reads 0x068 and 0x100 as unmapped offsets and VERSION from the
+header's ``VMD_VERSION_VALUE``, so it changes with the RTL of contexts:
+0x068 and 0x100 become registers, another unmapped offset such as 0x070
+takes their place, and ``VMD_VERSION_VALUE`` takes the value of
+``VMD_CTX_VERSION_VALUE``.
+
+``make contexts`` will run top_ctx_throughput, top_ctx_start_latency and
+top_throughput, which checks that one context at SLICE_PRBS 0 keeps the
+slot figures of release 1.0. The scheduler's proofs of contexts
+(job_sched_ctx_order, job_sched_ctx_bound and job_sched_ctx_reach) exist
+and are described under formal proofs. A cover of a cancelled slice is
+still planned for job_sched_ctx_reach.
+
+Register pages
+~~~~~~~~~~~~~~
+
+The register file's part of the contexts exists and is tested in its unit
+testbench (``dv/units/regs``). One script builds the testbench twice, with
+one context (the map of interface version 1.0) and with four
+(``run_regs.py --contexts 4``). Its model of the pages is written from the
+register tables of the interface. In every mode it checks every read and
+every response, and in every cycle every output to the scheduler and
+every ``irq`` line. The scheduler side is driven per context, with at
+most one record event in a cycle.
+
+=================== ======== ==================================================
+Test                Contexts Checks
+=================== ======== =========================================================
+regs_random         1        Random accesses with strobes against the model, unmapped
+                             offsets, events of the scheduler side, eight resets in
+                             mid-traffic and every channel's transfer in the first
+                             cycle after each, on 8 seeds
+regs_pages          4        A read of page 3's STATUS in the first cycle after reset;
+                             every word of the 4 KB space at reset (value, OKAY or
+                             SLVERR); per page the access type of every register with
+                             strobes, SIZE and WEIGHT writes of 0 ignored, ID,
+                             VERSION, AXI_ATTR and offsets 0x070 to 0x0FC unmapped
+                             outside their place; ENABLE and BUSY locking the ring
+                             registers of their own context only; abort of each
+                             context while the others stay enabled; each ``irq``
+                             line against its page's causes and enables; two
+                             contexts halting in one cycle; 40 records and
+                             descriptor counts spread over the contexts, counters,
+                             LAST_TAG and LAST_STATUS per page, CNT_CLEAR of one
+                             page; page 0 unchanged by writes and events of the
+                             others; a reset with a write, a read and events in
+                             flight, then the reset sweep again
+regs_pages_random   4        regs_random across pages 0 to 15, page 0 half of the
+                             time, on 8 seeds
+=================== ======== =========================================================
+
+In the run of this branch every test passed. regs_pages checked 2,677
+reads and 547 writes. regs_pages_random checked 251,159 reads and 261,633
+writes over its 8 seeds, and each seed reached every collision that
+regs_random counts (at least 24 counter clears against an increment and
+35 W1C writes against an event) and, with several contexts, WEIGHT
+writes of 0, global offsets outside page 0, two contexts halting in one
+cycle and events of one context beside a write to another. The bound
+checkers ``vmd_regs_checker`` and ``vmd_regs_page_checker`` (see the
+microarchitecture) ran in every one of these runs. Four faults planted by
+hand in a copy of the RTL (writes reaching two pages, a WEIGHT write of 0
+taken, the ``irq`` lines swapped between contexts, ID, VERSION and
+AXI_ATTR mapped in every page) each made regs_pages and
+regs_pages_random fail. The lint, slang and elaboration of ``vmd_regs``
+at four contexts run in the ``lint`` and ``elab`` suites
+(``lint-verilator-regs``, ``lint-slang-regs``, ``elab-regs``), and
+``regs_comb_paths`` elaborates it at four contexts. top_ctx_regs waits
+for a top level of four contexts.
+
+Scheduler unit tests of contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests exist. ``tb_job_sched`` is built again with two and four
+contexts (``run_job_sched.py --contexts N``). In those builds the
+testbench models the register file of every context, the descriptor read
+port, the sequencer and the write engine, and checks each record against
+its own reference of the rules of the interface chapter: the slicing
+formula and slice order, descriptor order within a context, the WEIGHT
+turn (fed the scheduler's vector of contexts with a slice ready), the
+completion reservation at every descriptor request, the first error of a
+job with its address, the end or replay of every slice at a flush, and
+LLR_BYTES, PIVOT_BLOCKS, DESC_INDEX and, for OK jobs, CYCLES within one
+cycle. The sequencer model writes only for its oldest slice, so after a
+read error the cancelled slices must have written no byte. Every context
+gets its own ring sizes (4 to 16 entries), SLICE_PRBS (0 to 12) and WEIGHT
+(1 to 4), drawn from the seed, and jobs of 1 to 40 PRBs with 1-, 2- and
+4-PRB blocks.
+
+============================== ========================================================
+Test                           Checks
+============================== ========================================================
+job_sched_ctx2_normal,         Interleaved rings with invalid descriptors; every record
+job_sched_ctx4_normal          against the reference, 8 seeds each
+job_sched_ctx2_slices,         SLICE_PRBS 1 to 7 with jobs of up to 24 PRBs: jobs shorter
+job_sched_ctx4_slices          than a slice, settings off the block grid, slices ending
+                               on 2- and 4-PRB block edges, short last blocks
+job_sched_ctx_turns            Four contexts, WEIGHT 1 to 6, every pick against the
+                               turn rule
+job_sched_ctx2_reserve,        Context 0's one-entry completion ring held full for 3,000
+job_sched_ctx4_reserve         cycles after each OK record, with read errors, invalid
+                               descriptors and aborts; the other contexts' records
+                               must keep landing meanwhile (18 to 70 per run)
+job_sched_ctx2_cancel,         Read and write errors in slices with successors loaded:
+job_sched_ctx4_cancel          status, DETAIL, ERROR_ADDR, LLR_BYTES, every later entry
+                               of the job cancelled within four cycles of the report
+job_sched_ctx2_replay,         Twelve aborts of random contexts with errors; slices of
+job_sched_ctx4_replay          the other contexts replayed, records once and in order
+job_sched_ctx2_drain_finish,   Ten aborts, each timed while another context's last slice
+job_sched_ctx4_drain_finish    is in write-back and a slice of the aborted one computes
+job_sched_ctx4_reset           Three resets 500 to 4,000 cycles into traffic, requests
+                               low through reset and in the release cycle, a fresh run
+============================== ========================================================
+
+The one-context scenarios (job_sched_normal to job_sched_reset) run the
+scheduler with the paged register file built with one context, its
+SLICE_PRBS and WEIGHT outputs (0 and 1) wired to the scheduler. The two-
+and four-context builds keep the testbench's model of the register file,
+because the real pages would move every ring pointer and CTRL write of the
+model onto the AXI4-Lite port and change the timing the scenarios rely on. Two deliberate faults were
+tried by hand on a copy of the working tree and reverted: a turn that keeps
+one slice too many (caught by job_sched_ctx_turns) and cancellation
+switched off (caught by job_sched_ctx2_cancel). The context tests do not
+cover descriptor read errors, failed record writes or WEIGHT and
+SLICE_PRBS written while a context runs.
 
 Cover points
 ------------
@@ -815,7 +1042,8 @@ CPU is the time that SymbiYosys reports for the task's solvers
 on this branch, two tasks at a time, on the shared machine at a load
 average of about 33 on 8 cores. Such load inflates CPU time as well as
 wall-clock time, which was 1.1 to 1.5 times the CPU time. The read
-engine's tasks were not rerun.
+engine's tasks were not rerun, and the scheduler's tasks have no CPU
+figure yet on the scheduler of contexts.
 
 ============================== ================== ======= ===== ======== ===========================================
 Test                           Engine             Depth   CPU s Limit s  Shows
@@ -844,15 +1072,28 @@ array_seq_formal_pair_reach    cover, yices       27      48    1500     The sam
 array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
                                pdr                                       under free timing, unbounded; does not
                                                                          close (known failure)
-job_sched_proof                k-induction,       length  2     600      Two jobs: every record names the next
-                               yices              2                      consumed ring entry, once, and a failed
-                                                                         record write resolves the jobs in flight
-                                                                         without records, in every reachable state
-job_sched_order                BMC, bitwuzla      90      350   1800     The same to depth 90, and every consumed
-                                                                         job gets its record within 64 cycles of
-                                                                         progress, 40 without an abort
-job_sched_reach                cover, bitwuzla    64      799   1800     Two completions, abort, fatal halt, drain
+job_sched_proof                unbounded, abc     \-      \-    600      One context at SLICE_PRBS 0 and WEIGHT 1,
+                               pdr                                       two jobs: every record names the next
+                                                                         consumed ring entry, once; a failed record
+                                                                         write resolves the jobs in flight
+job_sched_order                BMC, abc bmc3      40      \-    1800     The same under free timing
+job_sched_bound                BMC, abc bmc3      60      \-    1800     The same with every unit answering at once:
+                                                                         every consumed job gets its record within
+                                                                         40 cycles of progress, 32 without an abort
+job_sched_reach                cover, bitwuzla    64      \-    1800     Two completions, abort, fatal halt, drain
                                                                          after a failed record write
+job_sched_ctx_order            BMC, abc bmc3      36      \-    1800     Two contexts of two jobs each, one-block
+                                                                         slices, context 0's ring of one record read
+                                                                         only when the environment chooses: per
+                                                                         context, records once and in ring order
+job_sched_ctx_bound            BMC, abc bmc3      72      \-    2400     The same with every unit answering at once:
+                                                                         every consumed job of either context gets
+                                                                         its record within 56 cycles of progress, 44
+                                                                         without an abort, whatever context 0's
+                                                                         software does
+job_sched_ctx_reach            cover, bitwuzla    90      \-    1800     Both contexts complete, context 1 writes a
+                                                                         record while context 0's ring is full, a
+                                                                         flush with a replay
 rd_engine_formal_bound         unbounded, abc     \-      \-    900      Beats in flight at most MAX_OUTSTANDING x
                                pdr                                       BURST_BEATS, bursts at most twice
                                                                          MAX_OUTSTANDING
@@ -884,17 +1125,40 @@ descriptor onto a word multiplexer before the solver sees it, because
 the shift over all three descriptors otherwise becomes a 12,288-bit
 barrel shifter at every step.
 
-The scheduler's unbounded proof closes by k-induction because its harness
-states how the scheduler's state relates to its own counters: the slots
-from the head to the alloc pointer are held and those up to the dispatch
-pointer dispatched, in the states and with the passed flags that each
-region allows, the held jobs carry consecutive ring indices that end at
-the last consumed entry, their number equals the consumed jobs less the
-completed ones (with the record in its response phase and the descriptor
-whose count is one cycle late), the record being built holds the head's
-index, and the abort, fetch and check pipeline states agree with each
-other. The time bounds are left out of the unbounded task, so
-``job_sched_order`` checks them, with the same rules, to depth 90.
+The scheduler harness (``dv/formal/job_sched``) drives the scheduler of
+contexts. The descriptor check is replaced by a free verdict with its
+five-cycle latency, and the descriptor store's RAM by free read data,
+because that data only reaches ``job_desc``, which the proof does not
+read. With one context, SLICE_PRBS and WEIGHT are tied to 0 and 1 as the
+register file gives them, so each job is one slice. Two contexts get
+SLICE_PRBS 1 (one-block slices), WEIGHT of 1 to 15 drawn at reset, and jobs
+of 1 or 2 PRBs. Context 0's completion ring then holds one record and its
+software reads it only when a free input says so, while context 1 reads its
+records at once. The read engine, sequencer, write engine and completion
+port are free within a patience of three cycles, so errors, aborts and
+failed record writes come at any time. The bound tasks have every unit
+answer in the cycle it is asked. The release harness's k-induction
+invariants name the release scheduler's slot ring, dispatch pointer and
+abort states, which the scheduler of contexts no longer has, so none of
+them was carried over. ``job_sched_proof`` runs abc pdr on the order
+rules without invariants instead.
+
+In trials on the loaded machine, job_sched_order passed to depth 40 in
+90 s, job_sched_bound to depth 60 in 1,042 s and job_sched_ctx_order to
+depth 36 in 185 s. A first bound task with a calm bound of 24 cycles
+failed at step 41 on an ordinary job, whose record follows its last
+descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
+work, retire and record), which set the bounds above. job_sched_reach
+reached its four covers by step 41 in 125 s. job_sched_proof reached
+frame 39 of abc pdr in about 14 minutes without converging.
+job_sched_ctx_bound failed at step 61 after 1,776 s: a job of context 0
+waited more than 44 cycles for its record while context 1 took slice
+errors and halted, which is not analysed yet. job_sched_ctx_reach had
+reached five of its seven covers by step 58 when the trial was stopped
+(both contexts completing and the flush with a replay were still open).
+The three are listed as known failures. Under free timing each step of the order
+tasks takes about twice as long as the one before past step 40, which is
+why their depths stop there.
 
 The sequencer's unbounded proof does not close. On one job, abc pdr ran
 40 minutes (about 8 minutes of CPU on the loaded machine) without a
@@ -924,17 +1188,12 @@ Sequencer                  ``vmd_array_seq_checker``: handshakes held, requests 
                            (``a_job_ends``). The walk order of the groups and the completion
                            bound have no concurrent form; the unit testbench compares every
                            group with the model
-Scheduler                  ``vmd_job_sched_checker``: one record per job (``a_one_record``),
-                           its index and order (``a_record_index``, ``a_record_order``),
-                           completed never above consumed (``a_completed_le_consumed``).
-                           The invariants of the unbounded proof that concern the
-                           scheduler alone: dispatched and waiting entries
-                           (``a_dispatched``, ``a_waiting``), consecutive indices
-                           (``a_index_next``, ``a_fetch_index_next``), held entries against
-                           the counts (``a_held_count``), the record's head and index
-                           (``a_record_head``, ``a_record_index_held``), the fetch slot and
-                           check pipeline, and the abort states (``a_abort_state`` to
-                           ``a_kill``). The record time bound has no concurrent form
+Scheduler                  ``vmd_job_sched_checker``: per context one record per counted
+                           descriptor and in ring order (``a_completed_le_consumed``,
+                           ``a_record_order``), records only when ready and never into a
+                           full ring (``a_record_ready``, ``a_cpl_reserved``), the slice,
+                           cancel and replay rules listed in the microarchitecture's
+                           contexts chapter. The record time bound has no concurrent form
 Read engine                ``vmd_rd_engine_checker``: beats owed and last flags
                            (``a_beat_owed``, ``a_beat_last``, ``a_beat_slot``), quiet only
                            when complete (``a_quiet_complete``), the beat bound

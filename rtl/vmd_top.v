@@ -85,6 +85,9 @@ module vmd_top #(
 
   localparam SB_COUNT_W = $clog2(SB_DEPTH + 1);
 
+  // One context until the units behind the scheduler take slices
+  localparam CONTEXTS = 1;
+
   // Descriptor features of this build: iterative mode needs all 64 PEs, and
   // the descriptor check rejects it as UNSUPPORTED in smaller builds
   localparam [4:0] FEATURES = (PE_COUNT >= 64) ? 5'b11111 : 5'b11110;
@@ -97,30 +100,32 @@ module vmd_top #(
   // Reset
   wire                                       rst_sync_n;
 
-  // Registers and scheduler
-  wire                                       ctrl_enable;
-  wire                                       ctrl_abort;
-  wire [                `VMD_AXI_ADDR_W-1:0] desc_base;
-  wire [               `VMD_RING_LOG2_W-1:0] desc_size;
-  wire [                `VMD_RING_IDX_W-1:0] desc_prod;
-  wire [                `VMD_RING_IDX_W-1:0] desc_cons;
-  wire [                `VMD_AXI_ADDR_W-1:0] cpl_base;
-  wire [               `VMD_RING_LOG2_W-1:0] cpl_size;
-  wire [                `VMD_RING_IDX_W-1:0] cpl_prod;
-  wire [                `VMD_RING_IDX_W-1:0] cpl_cons;
+  // Registers and scheduler, context c at index c
+  wire [                       CONTEXTS-1:0] ctrl_enable;
+  wire [                       CONTEXTS-1:0] ctrl_abort;
+  wire [       CONTEXTS*`VMD_AXI_ADDR_W-1:0] desc_base;
+  wire [      CONTEXTS*`VMD_RING_LOG2_W-1:0] desc_size;
+  wire [       CONTEXTS*`VMD_RING_IDX_W-1:0] desc_prod;
+  wire [       CONTEXTS*`VMD_RING_IDX_W-1:0] desc_cons;
+  wire [       CONTEXTS*`VMD_AXI_ADDR_W-1:0] cpl_base;
+  wire [      CONTEXTS*`VMD_RING_LOG2_W-1:0] cpl_size;
+  wire [       CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_prod;
+  wire [       CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_cons;
+  wire [ CONTEXTS*`VMD_CTX_SLICE_PRBS_W-1:0] slice_prbs;
+  wire [     CONTEXTS*`VMD_CTX_WEIGHT_W-1:0] weight;
   wire [                               31:0] axi_attr;
-  wire                                       sched_idle;
-  wire                                       sched_busy;
-  wire                                       desc_cons_inc;
-  wire                                       cpl_event_valid;
+  wire [                       CONTEXTS-1:0] sched_idle;
+  wire [                       CONTEXTS-1:0] sched_busy;
+  wire [                       CONTEXTS-1:0] desc_cons_inc;
+  wire [                       CONTEXTS-1:0] cpl_event_valid;
   wire [                               31:0] cpl_event_tag;
   wire [                  `VMD_STATUS_W-1:0] cpl_event_status;
   wire [                   `VMD_FIELD_W-1:0] cpl_event_detail;
   wire [                               31:0] cpl_event_pivot_blocks;
-  wire                                       abort_done;
-  wire                                       fatal_valid;
-  wire [                   `VMD_FATAL_W-1:0] fatal_cause;
-  wire [                `VMD_RING_IDX_W-1:0] fatal_index;
+  wire [                       CONTEXTS-1:0] abort_done;
+  wire [                       CONTEXTS-1:0] fatal_valid;
+  wire [          CONTEXTS*`VMD_FATAL_W-1:0] fatal_cause;
+  wire [       CONTEXTS*`VMD_RING_IDX_W-1:0] fatal_index;
 
   // Job table and control
   wire [         `VMD_SLOTS*`VMD_DESC_W-1:0] job_desc;
@@ -128,6 +133,8 @@ module vmd_top #(
   wire                                       job_start_ready;
   wire [                    `VMD_SLOT_W-1:0] job_start_slot;
   wire [                     `VMD_SLOTS-1:0] job_fail;
+  wire [        `VMD_SLOTS*`VMD_SLICE_W-1:0] job_slice;
+  wire [                     `VMD_SLOTS-1:0] job_cancel;
   wire                                       fetch_hint;
   wire                                       abort_req;
   wire                                       abort_flush_next;
@@ -392,7 +399,9 @@ module vmd_top #(
   assign m_axi_bready   = m_axi_bready_unit & rst_sync_n;
   assign irq            = irq_unit & rst_sync_n;
 
-  vmd_regs u_regs (
+  vmd_regs #(
+      .CONTEXTS(CONTEXTS)
+  ) u_regs (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .s_axil_awaddr         (s_axil_awaddr),
@@ -425,6 +434,8 @@ module vmd_top #(
       .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod),
       .cpl_cons              (cpl_cons),
+      .slice_prbs            (slice_prbs),
+      .weight                (weight),
       .axi_attr              (axi_attr),
       .sched_idle            (sched_idle),
       .sched_busy            (sched_busy),
@@ -440,9 +451,11 @@ module vmd_top #(
       .fatal_index           (fatal_index)
   );
 
+  // Whole jobs: the units behind the scheduler take no slice yet
   vmd_job_sched #(
       .FEATURES    (FEATURES),
-      .MAX_ANTENNAS(MAX_ANTENNAS)
+      .MAX_ANTENNAS(MAX_ANTENNAS),
+      .CONTEXTS    (CONTEXTS)
   ) u_job_sched (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -456,6 +469,8 @@ module vmd_top #(
       .cpl_size              (cpl_size),
       .cpl_prod              (cpl_prod),
       .cpl_cons              (cpl_cons),
+      .slice_prbs            (slice_prbs),
+      .weight                (weight),
       .sched_idle            (sched_idle),
       .sched_busy            (sched_busy),
       .desc_cons_inc         (desc_cons_inc),
@@ -484,11 +499,15 @@ module vmd_top #(
       .rd_err_resp           (rd_err_resp),
       .rd_err_addr           (rd_err_addr),
       .job_desc              (job_desc),
+      .job_slice             (job_slice),
       .job_start_valid       (job_start_valid),
       .job_start_ready       (job_start_ready),
       .job_start_slot        (job_start_slot),
       .job_fail              (job_fail),
+      .job_cancel            (job_cancel),
+      .seq_lookahead         (1'b1),
       .fetch_hint            (fetch_hint),
+      .fetch_hint_slot       ({`VMD_SLOT_W{1'b0}}),
       .pivot_valid           (pivot_valid),
       .pivot_slot            (pivot_slot),
       .wr_job_done_valid     (wr_job_done_valid),
@@ -499,6 +518,9 @@ module vmd_top #(
       .wr_job_llr_bytes      (wr_job_llr_bytes),
       .wr_resp_valid         (wr_resp_valid),
       .wr_resp_slot          (wr_resp_slot),
+      .wr_resp_err           (1'b0),
+      .wr_resp_code          (2'b00),
+      .wr_resp_addr          ({`VMD_AXI_ADDR_W{1'b0}}),
       .wr_llr_bytes          (wr_llr_bytes),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
@@ -514,6 +536,8 @@ module vmd_top #(
       .wr_quiet              (wr_quiet),
       .flush                 (flush)
   );
+
+  wire unused_slices = ^{job_slice, job_cancel};
 
   vmd_rd_engine #(
       .BURST_BEATS    (BURST_BEATS),
