@@ -514,51 +514,119 @@ write engine's SINR command FIFO no longer do, and the response tag
 queue of 128 never does. On the coverage build the three abort tests took 7
 to 8 seconds each and top_fifo_fill 31 seconds.
 
-Component-carrier contexts (planned)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Component-carrier contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests below are planned with the RTL of contexts and do not exist
-yet. The transaction model stays a model of one job: each job's regions
-and record are compared with the model's image of that job run alone, so
-a sliced, interleaved or replayed job must produce exactly the model's
-bytes.
+The transaction model stays a model of one job: each job's regions and
+record are compared with the model's image of that job run alone, so a
+sliced, interleaved or replayed job must produce exactly the model's
+bytes. ``dv/model/vmd_model/contexts.py`` adds what the contexts need
+around it: every context's descriptor and completion rings in the one
+memory image, the slices of every job (the interface's rule, rounded up to
+whole channel blocks), the bytes that each slice writes, and the address
+and slice of every injected fault. It writes them to ``ctx_setup.txt`` in
+the case folder.
 
-A case for several contexts names the context of every job, each
-context's SLICE_PRBS and WEIGHT, and the cycle of each context's doorbell
-(all at once by default). The case generator gives every context its own
-descriptor ring and completion ring in the one memory image. The
-testbench programs every page, writes each DESC_PROD at its cycle and
-serves each context on its own: it waits for that context's ``irq``
-line, reads and clears that page's IRQ_STATUS, copies the new records
-out of that ring and advances that page's CPL_CONS. An option holds one
-context's completion ring full for a number of cycles after each of its
-records, and another gives each context its own ring sizes, so that ring
-back-pressure meets running contexts. The testbench then checks per
-context that the records arrived once each, in descriptor order, with
-DESC_INDEX of that ring, that the page's counters, LAST_TAG and
-LAST_STATUS match them, and that the line of an unused context never
-rose. For aborts and injected errors the three-way check of "Outcomes
-that depend on timing" applies per job. A job of a context that was not
-aborted and had no error is checked byte for byte whether or not its
-slices ran again. The slices of a job that were cancelled after a read
-error must have written no byte (the memory's write record).
+A case of several contexts has one ``context`` line per context and a
+``ctx`` key on every job:
 
-The slot span of a multi-context slot runs from the first descriptor
-fetch of its jobs to the last write response of its jobs. The start
-latency is read by a bound monitor, from the DESC_PROD write of context 1
-to the acceptance of the first array pass of its first slice.
+=================== ========================================================
+Line or key         Meaning
+=================== ========================================================
+``context C``       ``slice`` (SLICE_PRBS), ``weight``, ``desc_log2``,
+                    ``cpl_log2``, ``ring_start``, ``doorbell`` (cycles after
+                    the first doorbell), ``hold`` (cycles the completion
+                    ring stays full after each batch of records), ``step``
+                    (post one job at a time, job ``k`` at ``(k mod 8) x
+                    step`` cycles after the record of job ``k - 1``) and
+                    ``late_slice`` (SLICE_PRBS written before the jobs of
+                    ``phase=1``)
+job ``ctx``         Context of the job; its index in that context follows
+                    the order of the file
+job ``phase``       1 posts the job only when every job of phase 0 of every
+                    context has its record
+job ``slot``        Groups jobs for the slot span
+``fault KIND``      ``ctx``, ``job``, ``prb``, ``ue``, ``symbol``,
+                    ``resp``: a read error on a sample beat (``data``) or
+                    channel beat (``chan``) of job PRB ``prb``, a write error
+                    on an LLR or SINR beat that only the slice of ``prb``
+                    writes (``llr``, ``sinr``), or ``desc`` and ``cpl``
+``abort``           ``ctx`` and one event: ``cycle``, ``records`` (of its
+                    own context), ``write_back=C job=J slice=S`` (the first
+                    write burst of that slice of job J of context C, last
+                    slice for -1) or ``fetch=C job=J`` (the descriptor read
+                    of that job)
+=================== ========================================================
+
+``ctx_sweep:<seed>`` draws the jobs of ``sweep:<seed>`` over two to four
+contexts, with a random SLICE_PRBS (0 to 16), WEIGHT (1 to 3), doorbell
+cycle and ring start per context, some jobs of 8 to 24 PRBs, one
+completion ring held full for 300 to 3,000 cycles, some rings of one or
+three usable entries, a read or write error on a quarter of the valid
+jobs and, in most seeds, an abort of one context at a record count.
+
+The testbench (``run_tb.py contexts``) programs every page, leaves
+SLICE_PRBS and WEIGHT at their reset values unless the case sets them,
+posts each context's jobs from a thread of its own and serves each
+context from another: it waits for that context's ``irq`` line, reads and
+clears that page's IRQ_STATUS, copies the new records out of that ring and
+advances that page's CPL_CONS. The threads share the AXI4-Lite master one
+access at a time. At the end it checks per context that the records
+arrived once each, in descriptor order, with the TAG and DESC_INDEX of
+that ring, that the page's counters, LAST_TAG, LAST_STATUS, CPL_PROD,
+DESC_CONS and STATUS match them, and that the line of an unused context
+never rose.
+
+The outcomes that the interface leaves free are accepted per job:
+
+=========================== ===================================================
+Job                         Check
+=========================== ===================================================
+Own status, no fault        Every byte of its regions and every byte of its
+                            record except CYCLES
+Injected read or write      STATUS, DETAIL, ERROR_ADDR (the failing beat, or
+error                       for a write the first byte of the first failing
+                            burst, exact when the case has one fault), LLR_BYTES
+                            equal to the LLR bytes answered OKAY, every written
+                            byte equal to the model, every byte of the earlier
+                            slices written and, after a read error, no byte
+                            of the later slices written
+ABORTED (aborted context    DETAIL and ERROR_ADDR zero, LLR_BYTES equal to the
+only)                       bytes answered OKAY, every written byte equal to
+                            the model
+No record                   No byte written, except the jobs stopped by a
+                            completion write error, which are not compared
+=========================== ===================================================
+
+CYCLES must lie between the last data write response of the job less its
+last descriptor read (less one cycle) and the issue of its record less the
+cycle before its doorbell write. A record of a job with no data writes
+only needs a nonzero CYCLES below the upper bound.
+
+The slot span of a multi-context slot runs from the first descriptor read
+of its jobs to the last write response of its jobs, records included. The
+start latency runs from the cycle before the DESC_PROD write to the first
+sample read of the job. This is the port-side view of "computing": the
+testbench does not look inside the block for the first array pass of a
+context, and a slice reads its first samples when it starts, after the
+channel look-ahead of two blocks.
 
 =============================== ======================================= ==============================================
 Test                            Case and options                        Checks
 =============================== ======================================= ==============================================
-top_ctx_regs                    ``regs --contexts``                     Every page: reset values, VERSION 0x00020000,
-                                                                        RW read-back with strobes, ID, VERSION and
-                                                                        AXI_ATTR unmapped outside page 0, offsets
-                                                                        0x070 to 0x0FF and pages from CONTEXTS
-                                                                        unmapped, SLICE_PRBS and WEIGHT (a WEIGHT of
-                                                                        0 ignored), ring registers locked per
-                                                                        context, abort while idle per context, each
-                                                                        ``irq`` line against its page
+top_ctx_one                     ``tb_ctx_one --backpressure 10``        One context through the contexts testbench:
+                                                                        whole jobs, a read error, an invalid
+                                                                        descriptor, a held ring of three entries
+top_ctx_regs                    ``ctx-regs --contexts 4``               Every page: reset values, VERSION from
+                                                                        ``VMD_CTX_VERSION_VALUE``, read-back of every
+                                                                        page after writes to all, strobes, field
+                                                                        widths, SLICE_PRBS and WEIGHT (a WEIGHT of 0
+                                                                        ignored), ID, VERSION and AXI_ATTR unmapped
+                                                                        outside page 0, offsets 0x070, 0x0A4 and
+                                                                        0x0FC of each page and the page after the
+                                                                        last unmapped, ring registers locked per
+                                                                        context, abort while idle per context with
+                                                                        exactly that context's ``irq`` line high
 top_ctx_two                     ``tb_ctx_two --backpressure 20``        Two contexts interleaved at SLICE_PRBS 4 and
                                                                         16: direct and iterative jobs, 16 to 64
                                                                         antennas, 1 to 16 layers, 1-, 2- and 4-PRB
@@ -568,66 +636,70 @@ top_ctx_four                    ``tb_ctx_four --backpressure 20``       Four con
 top_ctx_short                   ``tb_ctx_short``                        Jobs shorter than a slice, of exactly one
                                                                         slice and of one PRB, beside a context at
                                                                         SLICE_PRBS 0
-top_ctx_block_edges             ``tb_ctx_blocks``                       Slices ending on 2- and 4-PRB block
+top_ctx_block_edges             ``tb_ctx_blocks --backpressure 10``     Slices ending on 2- and 4-PRB block
                                                                         boundaries, SLICE_PRBS rounded up to whole
-                                                                        blocks (5 at 4-PRB blocks, 1 at 2-PRB
+                                                                        blocks (3 and 1 at 2-PRB blocks, 5 at 4-PRB
                                                                         blocks), a short last block as a slice of its
                                                                         own, jobs ending at PRB 272
-top_ctx_sweep_1 to _4           ``ctx_sweep:<seed>``, 10 to 30 percent  Jobs drawn across the range over two to four
-                                stalls                                  contexts with random SLICE_PRBS and WEIGHT,
-                                                                        an abort of one context at a random record,
-                                                                        injected read and write errors, one
-                                                                        completion ring held full at random and small
-                                                                        rings elsewhere
-top_ctx_back_to_back            ``tb_ctx_b2b``                          Review row 39: back-to-back sliced jobs in
+top_ctx_sweep_1 to _4           ``ctx_sweep:1`` to ``4``, 10 to 30      As drawn by ``ctx_sweep``
+                                percent stalls
+top_ctx_back_to_back            ``tb_ctx_b2b --backpressure 10``        Review row 39: back-to-back sliced jobs in
                                                                         one context, every record equal to the model
-top_ctx_abort_replay_next       ``tb_ctx_b2b --abort-ctx 1              Review row 39: an abort of context 1 while
-                                --abort-at-cycle N``                    context 0's slice computes and its next job
-                                                                        is loaded; context 0's jobs byte for byte
-top_ctx_cpl_full                ``tb_ctx_cpl_full --cpl-hold-ctx 0``    Review row 40: context 0's ring held full
-                                                                        while it takes a read error, an invalid
-                                                                        descriptor and an abort; context 1's
-                                                                        records keep arriving meanwhile
-top_ctx_error_next_read         ``tb_ctx_errors --inject data:1:N``     Review row 41: SLVERR in a slice whose
-                                                                        successor is loaded; the job's record, no
-                                                                        byte of its later slices written
-top_ctx_error_next_write        ``tb_ctx_errors --inject llr:1:N:2``    Review row 41: a write error in such a
-                                                                        slice; exact ERROR_ADDR and LLR_BYTES, every
-                                                                        written byte equal to the model
-top_ctx_start_latency           ``tb_ctx_latency``                      Review row 42: context 1 posted at eight
-(contexts)                                                              points of a slice period while context 0 runs
-                                                                        273 PRBs at 64 x 16, SLICE_PRBS 16, WEIGHT 1;
-                                                                        the worst start latency at most 13,300
+top_ctx_abort_replay_next       ``tb_ctx_b2b_abort --backpressure 10``  Review row 39: an abort of context 1 at the
+                                                                        descriptor read of context 0's second job,
+                                                                        so while context 0's last slice of the first
+                                                                        job computes; context 0's jobs byte for byte
+top_ctx_cpl_full                ``tb_ctx_cpl_full``                     Review row 40: context 0's ring of one usable
+                                                                        entry held full for 4,000 cycles after each
+                                                                        record while it takes a read error, an
+                                                                        invalid descriptor and an abort; context 1
+                                                                        runs eight jobs meanwhile
+top_ctx_error_next_read         ``tb_ctx_err_read``                     Review row 41: a sample read error in the last
+                                                                        block of slice 1 and a channel read error in
+                                                                        the first block of slice 2, each job's
+                                                                        record, earlier slices whole, later slices
+                                                                        untouched
+top_ctx_error_next_write        ``tb_ctx_err_write``                    Review row 41: a write error late in slice 1;
+                                                                        exact ERROR_ADDR and LLR_BYTES, every written
+                                                                        byte equal to the model
+top_ctx_abort_drain_finish      ``tb_ctx_drain``                        Review row 43: an abort of context 0 at the
+                                                                        first write burst of context 1's last slice;
+                                                                        context 1's record written once, equal to the
+                                                                        model
+top_ctx_reset_traffic           ``tb_ctx_four --reset-traffic``         Reset 500 to 4,000 cycles after the first
+                                                                        doorbell, a read of page 2's STATUS in the
+                                                                        first cycle after reset, then the whole case
+                                                                        again
+top_ctx_start_latency           ``tb_ctx_latency``                      Review row 42: context 0 runs 273 PRBs at
+(long)                                                                  64 x 16, SLICE_PRBS 16, WEIGHT 1, and context
+                                                                        1 posts eight jobs of 4 PRBs one at a time,
+                                                                        1,444 cycles further into a slice period each
+                                                                        time; every start latency at most 13,300
                                                                         cycles
-top_ctx_abort_drain_finish      ``tb_ctx_drain --abort-ctx 0``          Review row 43: an abort of context 0 timed
-                                                                        while context 1's last slice is in
-                                                                        write-back; that record written once, with
-                                                                        the model's LLR_BYTES
-top_ctx_reset_traffic           ``tb_ctx_four --reset-traffic``         Reset 500 to 4,000 cycles after the
-                                                                        doorbells with three contexts busy, a read of
-                                                                        page 2's STATUS in the first cycle after
-                                                                        reset, then the whole case again
-top_ctx_throughput              ``tb_ctx_throughput``                   Four contexts of 68 PRBs, 64 x 16, 256QAM,
-(contexts)                                                              13 data symbols, direct, 1-PRB blocks,
+top_ctx_throughput (long)       ``tb_ctx_throughput``                   Four contexts of 68 PRBs, 64 x 16, 256QAM,
+                                                                        13 data symbols, direct, 1-PRB blocks,
                                                                         SLICE_PRBS 16, WEIGHT 1, posted together, for
                                                                         two back-to-back slots: each slot's span at
                                                                         most 245,760 cycles and within 2 percent of
-                                                                        the span of one 272-PRB job run alone in the
-                                                                        same test
+                                                                        the span of one 272-PRB job that context 0
+                                                                        runs alone at SLICE_PRBS 0 afterwards
+top_ctx_single_span (long)      ``tb_throughput --span-reference        top_throughput's case with one context at
+                                407848``                                SLICE_PRBS 0: the span within 0.5 percent of
+                                                                        407,848 cycles, its span on the RTL of
+                                                                        interface version 1.0 (commit 70923f3)
 =============================== ======================================= ==============================================
+
+``make contexts`` runs top_ctx_throughput, top_ctx_start_latency and
+top_ctx_single_span. The scheduler's proofs of contexts
+(job_sched_ctx_order, job_sched_ctx_bound and job_sched_ctx_reach) are
+described under formal proofs. A cover of a cancelled slice is still
+planned for job_sched_ctx_reach.
 
 top_regs reads 0x068 and 0x100 as unmapped offsets and VERSION from the
 header's ``VMD_VERSION_VALUE``, so it changes with the RTL of contexts:
 0x068 and 0x100 become registers, another unmapped offset such as 0x070
 takes their place, and ``VMD_VERSION_VALUE`` takes the value of
 ``VMD_CTX_VERSION_VALUE``.
-
-``make contexts`` will run top_ctx_throughput, top_ctx_start_latency and
-top_throughput, which checks that one context at SLICE_PRBS 0 keeps the
-slot figures of release 1.0. The scheduler's proofs of contexts
-(job_sched_ctx_order, job_sched_ctx_bound and job_sched_ctx_reach) exist
-and are described under formal proofs. A cover of a cancelled slice is
-still planned for job_sched_ctx_reach.
 
 Register pages
 ~~~~~~~~~~~~~~

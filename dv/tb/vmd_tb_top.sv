@@ -2150,6 +2150,7 @@ module vmd_tb_top;
     int written_faults;
     int contexts;
 
+    watchdog = 1_000_000;
     read_ctx_setup({case_dir, "/ctx_setup.txt"});
     check(expected.load({case_dir, "/expect.hex"}) >= 0, "expected image loaded");
     mem.set_backpressure(backpressure);
@@ -2183,6 +2184,12 @@ module vmd_tb_top;
     reset_block(rng.range(8, 40));
     ctx_mode = 1;
     ctx_start();
+
+    // Stop at once when a page cannot be programmed, because no record would come
+    if (failures != 0) begin
+      $display("FAIL: the pages of the case could not be programmed, the run stops");
+      return;
+    end
 
     // Reset in mid-traffic, read page 2 in the first cycle after it, then run again
     if (reset_in_traffic) begin
