@@ -608,8 +608,9 @@ requirements and the whole plan. The reviewer worked cases through the
 new chapter against the existing units. The fixes are in the plan, the
 interface chapter (Contexts, and the context rules under Errors, abort and
 reset) and the microarchitecture chapter (Component-carrier contexts). The
-tests named below are planned with the RTL of contexts and do not exist
-yet.
+top-level tests named below exist. They need the register pages of four
+contexts and SLICE_PRBS in ``vmd_top``, so they stay in
+``dv/known_failures.txt`` until the top is built with them.
 
 .. list-table::
    :header-rows: 1
@@ -635,7 +636,7 @@ yet.
      - top_ctx_back_to_back (back-to-back sliced jobs in one context,
        records compared with the model) and top_ctx_abort_replay_next
        (a slice replayed after an abort of another context while the
-       next job of its own context is loaded), both planned
+       next job of its own context is loaded)
    * - 40
      - Only a job's last slice reserved completion space, so error,
        invalid and abort records stalled every context. With context
@@ -649,7 +650,7 @@ yet.
        contexts resume as soon as the abort's drain ends.
      - top_ctx_cpl_full (context 0's ring held full while it takes a
        read error, an invalid descriptor and an abort, context 1 at full
-       rate), planned, and the two-context bound of job_sched_ctx_bound
+       rate), and the two-context bound of job_sched_ctx_bound
        that a full ring of one context does not stop the records of the
        other
    * - 41
@@ -665,7 +666,7 @@ yet.
        drained.
      - top_ctx_error_next_read and top_ctx_error_next_write (read and
        write errors injected in a slice whose successor is loaded, bytes
-       compared with the model's error image), both planned
+       compared with the model's error image)
    * - 42
      - The start latency of a new context was two slice periods. With the
        load entry filled as soon as it is free, context 1's first slice
@@ -677,7 +678,7 @@ yet.
        about 13,300 cycles at SLICE_PRBS 16 and WEIGHT 1 (one slice
        period, two channel blocks and the descriptor fetch).
      - top_ctx_start_latency (context 1 posted while context 0 runs a
-       273-PRB job), planned, in ``make contexts``
+       273-PRB job), in ``make contexts``
    * - 43
      - An abort replay ran again a slice that had finished during the
        drain. Context 1's last slice finishes its writes during context
@@ -687,4 +688,4 @@ yet.
      - A slice that finished its data writes before the flush is
        complete, and only the other slices run again.
      - top_ctx_abort_drain_finish (an abort of one context timed while
-       another context's last slice is in write-back), planned
+       another context's last slice is in write-back)

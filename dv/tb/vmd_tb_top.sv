@@ -1365,6 +1365,7 @@ module vmd_tb_top;
   longint unsigned job_last_data     [int];
   longint unsigned job_record_issue  [int];
   int              job_fault         [int];
+  beat_t           job_record        [int];
   job_mode_t       ctx_job_mode      [int];
 
   // Slices and the bytes each writes
@@ -1491,6 +1492,12 @@ module vmd_tb_top;
           job_channel_base.push_back(0);
           job_channel_bytes.push_back(0);
           ctx_job_of[value[1]][value[2]] = value[0];
+        end
+        "record": begin
+          beat_t record;
+          if ($sscanf(line, "%s %d %h", key, value[0], record) != 3)
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+          job_record[value[0]] = record;
         end
         "slice": begin
           if ($sscanf(line, "%s %d %d %d %d", key, value[0], value[1], value[2], value[3]) != 5)
@@ -1933,10 +1940,11 @@ module vmd_tb_top;
               "job %0d (context %0d record %0d) status %0d, expected %0d", g, c, k, status,
               job_status[g]));
         ctx_job_mode[g] = JOB_EXACT;
+        check(job_record.exists(g), $sformatf("no expected record for job %0d", g));
         for (int b = 0; b < 64; b++) begin
           byte unsigned wanted;
           if (b >= CYCLES_BYTE && b < CYCLES_BYTE + 4) continue;
-          wanted = expected.get_byte(ctx_cpl_base[c] + 64 * job_cpl_entry[g] + b);
+          wanted = job_record[g][8*b+:8];
           if (record[8*b+:8] != wanted) begin
             fail($sformatf("job %0d record byte %0d reads %h, expected %h", g, b, record[8*b+:8],
                            wanted));
@@ -2209,7 +2217,7 @@ module vmd_tb_top;
       join
       $display("ctx: reset in mid-traffic at cycle %0d, %0d reads outstanding",
                cycle - ctx_start_cycle, mem.reads_outstanding);
-      ctx_reset_page_read(2);
+      ctx_reset_page_read(ctx_used[2] ? 2 : 0);
       for (int c = 0; c < MAX_CONTEXTS; c++) if (ctx_used[c]) ctx_expect(c, "CTRL", 0);
       ctx_start();
     end

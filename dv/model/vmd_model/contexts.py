@@ -138,6 +138,7 @@ def generate(case, folder, build_job, allocator, log=print):
 
     # Model every job alone
     final = memory.copy()
+    results = []
     lines = []
     regions = []
     for c in sorted(contexts):
@@ -157,6 +158,7 @@ def generate(case, folder, build_job, allocator, log=print):
         params = jobs[g]
         cpl_entry = (contexts[c]["ring_start"] + index) & ((1 << rings[c]["cpl_log2"]) - 1)
         result = jb.run_job(memory, raw, entry, case["unsupported"])
+        results.append(result)
         for address, data in result.writes:
             final.write(address, data)
         final.write(rings[c]["cpl_base"] + 64 * cpl_entry, result.record)
@@ -168,6 +170,7 @@ def generate(case, folder, build_job, allocator, log=print):
         lines.append(f"job {g} ctx {c} index {index} entry {entry} cpl_entry {cpl_entry} "
                      f"tag {desc['TAG']:x} status {result.status} detail {result.detail} "
                      f"phase {params['phase']} slot {params['slot']} slices {len(spans)}")
+        lines.append(f"record {g} {int.from_bytes(result.record, 'little'):0128x}")
         for k, (first, count) in enumerate(spans):
             lines.append(f"slice {g} {k} {first} {count}")
             for address, length in slice_ranges(desc, first, count):
@@ -225,4 +228,4 @@ def generate(case, folder, build_job, allocator, log=print):
         for kind, address, length, owner in regions:
             handle.write(f"region {kind} {address:x} {length} {owner}\n")
         handle.writelines(line + "\n" for line in lines)
-    return entries
+    return results

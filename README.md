@@ -289,6 +289,13 @@ top_fifo_fill and top_coverage then passed on the same build.
   FIFO were filled by `top_fifo_fill` with write responses 50 cycles
   after WLAST and are no longer at 300. The required full covers of the
   ten queues it does fill depend on the timing of one seed.
+- The top-level tests of component-carrier contexts (top_ctx_*, `make
+  contexts`) exist, but `vmd_top` is still built with one context and
+  the register map of interface version 1.0, so every one of them that
+  needs a second page or SLICE_PRBS fails and is listed in
+  `dv/known_failures.txt`. Only top_ctx_one and top_ctx_single_span run
+  on the current build. The start latency is measured at the job's first
+  sample read, not at its first array pass.
 - The requirements' later work (component-carrier contexts,
   interference-rejection combining, a K-best detector and beamspace
   reduction) is not in this release.
