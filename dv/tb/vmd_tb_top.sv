@@ -2031,6 +2031,11 @@ module vmd_tb_top;
 
   // A faulted job's slices: earlier ones whole, later ones untouched after a read error
   task automatic ctx_check_slices();
+    bit flushed;
+
+    // A flush for any context's abort ends the slices of a failed job without their writes
+    flushed = 0;
+    foreach (abort_fired[a]) if (abort_fired[a]) flushed = 1;
     foreach (fault_job[f]) begin
       int g;
       int missing;
@@ -2044,7 +2049,7 @@ module vmd_tb_top;
       foreach (range_job[i]) begin
         if (range_job[i] != g) continue;
         for (longint unsigned a = range_base[i]; a < range_base[i] + range_length[i]; a++) begin
-          if (range_slice[i] < fault_slice[f] && !mem.byte_written(a)) missing++;
+          if (range_slice[i] < fault_slice[f] && !flushed && !mem.byte_written(a)) missing++;
           if (range_slice[i] > fault_slice[f] && mem.byte_written(a)) late++;
         end
       end
