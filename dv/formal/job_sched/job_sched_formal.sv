@@ -47,9 +47,16 @@ module job_sched_formal (
   localparam integer PATIENCE = 3;
 `endif
   // Cycles a consumed job may wait for its record, with and without an abort
-  // under way; two contexts add the other context's slices and a drain
-  localparam integer BOUND = (C > 1) ? 56 : 40;
-  localparam integer CALM_BOUND = (C > 1) ? 44 : 32;
+  // under way, with one context
+  localparam integer BOUND = 40;
+  localparam integer CALM_BOUND = 32;
+  // With two contexts a job also waits for the other context's slices and
+  // records, and each copy from the store takes 9 to 17 cycles, so a wait in
+  // cycles outgrows any depth that can be run. The bound task holds instead
+  // that a copy ends within 17 cycles and that the scheduler never sits idle
+  // for IDLE_BOUND cycles while a consumed job waits for its record.
+  localparam integer COPY_BOUND = 17;
+  localparam integer IDLE_BOUND = 3;
   localparam integer JOBS = 2;
   // Context 1 consumes its records at once; with two contexts, context 0's
   // ring holds one record and is read only when the environment chooses
@@ -353,6 +360,12 @@ module job_sched_formal (
 
   wire record_fire = cpl_valid && cpl_ready;
   wire record_failed = cpl_done_valid && env_cpl_err;
+  genvar slot_g;
+
+  // Work in hand: a fetch, pick, copy, taken entry, retire, record or drain
+  wire sched_working = !u_sched.fetch_idle || u_sched.pick_busy || u_sched.copy_busy ||
+      u_sched.slot_state_flat != 9'd0 || u_sched.retire_valid_reg ||
+      u_sched.cpl_state != 3'd0 || cpl_pending_reg || u_sched.drain_state_reg != 2'd0;
 
   generate
     for (ctx_g = 0; ctx_g < C; ctx_g = ctx_g + 1) begin : gen_count
@@ -360,6 +373,7 @@ module job_sched_formal (
       reg [2:0] completed_reg;
       reg [7:0] waiting_reg;
       reg [7:0] calm_wait_reg;
+      reg [3:0] idle_reg;
       reg killed_reg;
       wire fire_here = record_fire && record_ctx == ctx_g;
       wire failed_here = record_failed && cpl_ctx_reg == ctx_g;
@@ -373,6 +387,7 @@ module job_sched_formal (
           completed_reg <= 3'd0;
           waiting_reg   <= 8'd0;
           calm_wait_reg <= 8'd0;
+          idle_reg      <= 4'd0;
           killed_reg    <= 1'b0;
         end else begin
           consumed_reg <= consumed_next;
@@ -385,6 +400,8 @@ module job_sched_formal (
           calm_wait_reg <= fire_here || settled || abort || ctrl_abort_reg != {C{1'b0}} ?
               8'd0 : (calm_wait_reg == 8'hFF ? calm_wait_reg :
                       calm_wait_reg + 8'd1);
+          idle_reg <= settled || killed_reg || sched_working || ctrl_abort_reg != {C{1'b0}} ?
+              4'd0 : (idle_reg == 4'hF ? idle_reg : idle_reg + 4'd1);
         end
       end
 
@@ -397,11 +414,153 @@ module job_sched_formal (
       a_consumed_le_jobs : assert property (@(posedge clk)
           init_reg || consumed_reg <= JOBS);
 `ifdef PROMPT
-      // Every consumed job completes in bounded time, and sooner outside an abort,
-      // whatever the software of a full ring does
-      a_record_bound : assert property (@(posedge clk) init_reg || waiting_reg < BOUND);
-      a_record_calm_bound : assert property (@(posedge clk)
-          init_reg || calm_wait_reg < CALM_BOUND);
+      if (C == 1) begin : gen_bound
+        // Every consumed job completes in bounded time, and sooner outside an abort,
+        // whatever the software of a full ring does
+        a_record_bound : assert property (@(posedge clk) init_reg || waiting_reg < BOUND);
+        a_record_calm_bound : assert property (@(posedge clk)
+            init_reg || calm_wait_reg < CALM_BOUND);
+      end else begin : gen_idle
+        // A consumed job never waits on a scheduler without work, whatever the
+        // software of a full ring does
+        a_record_idle_bound : assert property (@(posedge clk) init_reg || idle_reg < IDLE_BOUND);
+      end
+`endif
+    end
+  endgenerate
+
+`ifdef SAFETY_ONLY
+  // ---------------------------------------------------------------------------
+  // Invariants for the unbounded tasks, the release proof's that still apply,
+  // per context where they concern records; vmd_job_sched_checker holds the
+  // same rules as concurrent assertions
+  // ---------------------------------------------------------------------------
+
+  wire [2:0] fetch_state = u_sched.u_fetch.fetch_state_reg;
+  wire [4:0] check_stages = u_sched.u_fetch.u_desc_check.stage_valid_reg;
+  wire [2:0] cpl_state = u_sched.cpl_state;
+  wire [1:0] drain_state = u_sched.drain_state_reg;
+  wire fetching = fetch_state != 3'd0 && fetch_state != 3'd5;
+  wire [2:0] head_record = 3'd2 * u_sched.head_ctx + u_sched.head_seq;
+
+  // Fetch, check, record and drain states agree with their outputs
+  a_state_range : assert property (@(posedge clk)
+      init_reg || (fetch_state <= 3'd5 && cpl_state <= 3'd5));
+  a_check_stages : assert property (@(posedge clk)
+      init_reg || ((fetch_state == 3'd5) == (check_stages != 5'd0) &&
+                   (check_stages & (check_stages - 5'd1)) == 5'd0 &&
+                   (desc_cons_inc != {C{1'b0}}) == check_stages[0]));
+  a_request_state : assert property (@(posedge clk)
+      init_reg || desc_req_valid == (fetch_state == 3'd3));
+  a_record_state : assert property (@(posedge clk)
+      init_reg || (cpl_valid == (cpl_state == 3'd4) && cpl_pending_reg == (cpl_state == 3'd5)));
+  a_record_head : assert property (@(posedge clk)
+      init_reg || cpl_state == 3'd0 ||
+      (u_sched.rec_ready[head_record] && !u_sched.kill_reg[u_sched.head_ctx]));
+  a_record_index_held : assert property (@(posedge clk)
+      init_reg || cpl_state == 3'd0 || cpl_state == 3'd1 ||
+      u_sched.u_cpl.rec_index_reg == u_sched.rec_index_flat[16*head_record+:16]);
+  a_drain_state : assert property (@(posedge clk)
+      init_reg || (abort == (drain_state == 2'd2) && flush == (drain_state == 2'd3)));
+  a_flush_fetch : assert property (@(posedge clk)
+      init_reg || !flush || fetch_state == 3'd0 || fetch_state == 3'd3 || fetch_state == 3'd4);
+  a_beats_follow : assert property (@(posedge clk)
+      init_reg || !desc_pending_reg ||
+      (fetch_state == 3'd4 && desc_beat_reg == u_sched.u_fetch.beat_count_reg));
+
+  // Running entries are the harness's runs, oldest first
+  wire [1:0] run_first = run_slot_reg[0];
+  wire [1:0] run_second = run_slot_reg[1];
+  generate
+    for (slot_g = 0; slot_g < 3; slot_g = slot_g + 1) begin : gen_running
+      wire listed = (run_count_reg >= 2'd1 && run_first == slot_g) ||
+                    (run_count_reg >= 2'd2 && run_second == slot_g);
+      a_running : assert property (@(posedge clk)
+          init_reg || (u_sched.slot_state_flat[3*slot_g+:3] == 3'd3) == listed);
+    end
+  endgenerate
+  a_run_count : assert property (@(posedge clk)
+      init_reg || (run_count_reg <= 2'd2 &&
+                   (run_count_reg < 2'd2 || run_first != run_second)));
+
+  // Each record counts its taken entries, and an entry retired last cycle
+  genvar rec_g;
+  generate
+    for (rec_g = 0; rec_g < 2 * C; rec_g = rec_g + 1) begin : gen_open
+      function automatic [1:0] taken(input integer i);
+        taken = (u_sched.slot_state_flat[3*i+:3] != 3'd0 &&
+                 2 * u_sched.slot_ctx_flat[i] + u_sched.slot_seq_flat[i] == rec_g) ? 2'd1 : 2'd0;
+      endfunction
+      wire [1:0] retiring = (u_sched.retire_valid_reg &&
+                             2 * u_sched.retire_key_reg[1] + u_sched.retire_key_reg[0] == rec_g) ?
+                            2'd1 : 2'd0;
+      a_open_count : assert property (@(posedge clk)
+          init_reg || u_sched.gen_rec[rec_g].open == taken(0) + taken(1) + taken(2) + retiring);
+    end
+  endgenerate
+
+  // Per context: busy records are the counted jobs without a record, the fetch
+  // in progress and the record being answered, in ring order
+  generate
+    for (ctx_g = 0; ctx_g < C; ctx_g = ctx_g + 1) begin : gen_inv
+      wire [2:0] consumed = gen_count[ctx_g].consumed_reg;
+      wire [2:0] completed = gen_count[ctx_g].completed_reg;
+      wire killed = gen_count[ctx_g].killed_reg || u_sched.kill_reg[ctx_g];
+      wire pending = (cpl_pending_reg && cpl_ctx_reg == ctx_g) || cpl_event_valid[ctx_g];
+      wire fetch_here = fetching && u_sched.u_fetch.fetch_ctx_reg == ctx_g;
+      wire [2:0] busy = {2'd0, u_sched.rec_busy[2*ctx_g]} + {2'd0, u_sched.rec_busy[2*ctx_g+1]};
+      wire older_seq = u_sched.write_seq[ctx_g];
+      wire [15:0] older_index = u_sched.rec_index_flat[16*(2*ctx_g+older_seq)+:16];
+      wire [15:0] newer_index = u_sched.rec_index_flat[16*(2*ctx_g+!older_seq)+:16];
+
+      a_ring_range : assert property (@(posedge clk)
+          init_reg || ((cpl_prod_reg[16*ctx_g+:16] & ~gen_regs[ctx_g].cpl_mask) == 16'd0 &&
+                       (cpl_cons_reg[16*ctx_g+:16] & ~gen_regs[ctx_g].cpl_mask) == 16'd0));
+      a_cons_count : assert property (@(posedge clk)
+          init_reg || desc_cons_reg[16*ctx_g+:16] == {13'd0, consumed});
+      a_cons_left : assert property (@(posedge clk)
+          init_reg || consumed + {2'd0, desc_cons_inc[ctx_g]} + {2'd0, fetch_here} <= JOBS);
+      a_busy_count : assert property (@(posedge clk)
+          init_reg || killed ||
+          busy == consumed + {2'd0, desc_cons_inc[ctx_g]} - completed + {2'd0, fetch_here} +
+                  {2'd0, pending});
+      a_fetch_store : assert property (@(posedge clk)
+          init_reg || !fetch_here || u_sched.store_state[2*ctx_g+:2] == 2'd1);
+      a_check_store : assert property (@(posedge clk)
+          init_reg || !(fetch_state == 3'd5 && u_sched.u_fetch.fetch_ctx_reg == ctx_g) ||
+          u_sched.store_state[2*ctx_g+:2] == 2'd2);
+      a_older_index : assert property (@(posedge clk)
+          init_reg || killed || pending || !u_sched.rec_busy[2*ctx_g+older_seq] ||
+          older_index == {13'd0, completed});
+      a_index_next : assert property (@(posedge clk)
+          init_reg || killed || cpl_event_valid[ctx_g] || busy != 3'd2 ||
+          newer_index == ((older_index + 16'd1) & 16'd3));
+      a_killed : assert property (@(posedge clk)
+          init_reg || !gen_count[ctx_g].killed_reg ||
+          (completed == consumed && (u_sched.kill_reg[ctx_g] ||
+           (busy == 3'd0 && !fetch_here && !desc_cons_inc[ctx_g] &&
+            !(cpl_state != 3'd0 && u_sched.head_ctx == ctx_g) && !pending))));
+      a_kill : assert property (@(posedge clk)
+          init_reg || !u_sched.kill_reg[ctx_g] ||
+          (!(cpl_state != 3'd0 && u_sched.head_ctx == ctx_g) && !cpl_event_valid[ctx_g]));
+    end
+  endgenerate
+`endif
+
+  // Copies from the store end within 17 cycles, beat writes included
+  generate
+    for (slot_g = 0; slot_g < 3; slot_g = slot_g + 1) begin : gen_copy
+      reg [4:0] load_reg;
+      always @(posedge clk) begin
+        if (!rst_n) load_reg <= 5'd0;
+        else if (u_sched.slot_state_flat[3*slot_g+:3] == 3'd1)
+          load_reg <= (load_reg == 5'h1F) ? load_reg : load_reg + 5'd1;
+        else load_reg <= 5'd0;
+      end
+`ifdef PROMPT
+      if (C > 1) begin : gen_copy_bound
+        a_copy_bound : assert property (@(posedge clk) init_reg || load_reg <= COPY_BOUND);
+      end
 `endif
     end
   endgenerate
