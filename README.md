@@ -290,6 +290,11 @@ top_fifo_fill and top_coverage then passed on the same build.
   FIFO were filled by `top_fifo_fill` with write responses 50 cycles
   after WLAST and are no longer at 300. The required full covers of the
   ten queues it does fill depend on the timing of one seed.
+- The top-level tests of component-carrier contexts (top_ctx_*, `make
+  contexts`) exist. The ones that need slices fail until the sequencer
+  and the write engine take them, and are listed in
+  `dv/known_failures.txt`. The start latency is measured at the job's
+  first sample read, not at its first array pass.
 - Component-carrier contexts are built in the register file and the
   scheduler (CONTEXTS 4 in every build of `vmd_top`), but the sequencer
   and the write engine do not take slices yet, so the top level gives
