@@ -1102,7 +1102,7 @@ job_sched_ctx_order            BMC, abc bmc3      36      15    1800     Two con
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
                                                                          context, records once and in ring order
-job_sched_ctx_bound            BMC, abc bmc3      72      \-    2400        The same with every unit answering at once:
+job_sched_ctx_bound            BMC, abc bmc3      72      \-    2400     The same with every unit answering at once:
                                                                          every copy ends within 17 cycles, and no
                                                                          consumed job of either context waits three
                                                                          cycles on a scheduler without work,
@@ -1191,10 +1191,11 @@ descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
 work, retire and record), which set the bounds above. job_sched_reach
 reached its four covers by step 41 in 125 s. job_sched_proof reached
 frame 39 of abc pdr in about 14 minutes without converging.
-With these properties job_sched_ctx_bound found no failure to step 62
-in 55 minutes of wall clock on a machine at a load of about 18 on 8
-cores, when the run had to be left unfinished (known failure); an earlier
-run before the fetch rule above found none to step 58.
+With these properties job_sched_ctx_bound found no failure through step
+66 in 54 minutes of wall clock on a machine at a load of about 18 on 8
+cores, where each further step took about 7 minutes, and the run was
+stopped unfinished (known failure). An earlier run, before the fetch
+rule above, found none through step 58.
 job_sched_ctx_reach had reached five of its seven covers by step 58 when
 the trial was stopped (both contexts completing and the flush with a
 replay were still open), and btormc reached step 42 in 17 minutes. In a
