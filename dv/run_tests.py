@@ -12,6 +12,7 @@ import signal
 import subprocess
 import resource
 import sys
+import tempfile
 import time
 
 PR_SET_CHILD_SUBREAPER = 36
@@ -120,17 +121,24 @@ def schedule(tests, jobs, logdir, timeout):
 
     The first test of each shared build runs alone, and the others that need
     that build wait for it without holding a worker, because they would only
-    sit on the build lock. Long work starts first: the top-level build and
+    sit on the build lock. A mutant whose row names an equivalence proof
+    that also runs here waits for it, because it takes that proof's pass
+    (dv/mutants/prove.py). Long work starts first: the top-level build and
     the proofs, then the mutants and the other builds, then everything else. A coverage test
     waits for every top-level test of the run, because it merges their data."""
     leaders = {}
     waiting = {}
     ready = []
     top_left = {name for name, command in tests if build_key(command) == "tb_top"}
+    names = {name for name, _ in tests}
     after_top = []
     for order, (name, command) in enumerate(tests):
         key = build_key(command)
-        if command.startswith("python3 dv/tb/coverage.py") and top_left:
+        mutant = re.search(r"dv/mutants/run\.py (M\d+)", command)
+        proof = "equiv_" + mutant.group(1) if mutant else None
+        if proof in names:
+            waiting.setdefault(proof, []).append((order, name, command))
+        elif command.startswith("python3 dv/tb/coverage.py") and top_left:
             after_top.append((-1, order, name, command))
         elif key is None or key not in leaders:
             if key is not None:
@@ -190,6 +198,10 @@ def main():
     build = os.environ.get("VMD_BUILD", os.path.join(ROOT, "build"))
     os.environ.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
     os.environ.setdefault("CCACHE_BASEDIR", ROOT)
+    # Keep the passes of equivalence proofs for this run only
+    os.makedirs(build, exist_ok=True)
+    proof_results = tempfile.mkdtemp(prefix="proof_results_", dir=build)
+    os.environ["VMD_PROOF_RESULTS"] = proof_results
     parser = argparse.ArgumentParser()
     parser.add_argument("suite")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
@@ -229,6 +241,7 @@ def main():
         print("no tests ran")
         failed += 1
     reap_orphans()
+    shutil.rmtree(proof_results, ignore_errors=True)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"CPU time {(usage.ru_utime + usage.ru_stime) / 60:.1f} minutes, "
           f"wall time {(time.time() - started) / 60:.1f} minutes")

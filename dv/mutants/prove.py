@@ -7,6 +7,8 @@ except those the mutant changes, which must agree where a condition says
 they are read.
 """
 
+import fcntl
+import hashlib
 import json
 import os
 import re
@@ -336,6 +338,61 @@ def prove_induction(mutant, proof, gold, gate, tree, work):
     return 0
 
 
+def proof_key(mutant, proof, gold, gate, tree, relative):
+    """Digest of everything a proof reads: its setup, this script, the gold
+    and gate files, every other RTL file of the tree, any harness and the
+    prover versions."""
+    digest = hashlib.sha256(repr((mutant, sorted(proof.items()), relative)).encode())
+    paths = [os.path.abspath(__file__), gold, gate]
+    rtl = os.path.join(tree, "rtl")
+    paths += [os.path.join(rtl, name) for name in sorted(os.listdir(rtl))
+              if name != os.path.basename(relative)]
+    if proof.get("harness"):
+        paths.append(os.path.join(HERE, "proofs", proof["harness"]))
+    for path in paths:
+        digest.update(os.path.basename(path).encode())
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    for tool in ("yosys", "sby", "eqy"):
+        try:
+            version = subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
+        except FileNotFoundError:
+            version = "missing"
+        digest.update(version.encode())
+    return digest.hexdigest()
+
+
+def prove_once(mutant, proof, gold, gate, tree, work, relative):
+    """Run the proof, or take the pass of the same proof from earlier in this run.
+
+    The test runner names a results folder per run in VMD_PROOF_RESULTS.
+    A mutant run and the formal suite's own test both prove the same row on
+    the same files, so the second waits for the first on a lock and reports
+    its pass instead of repeating it. A failed proof leaves no record, so it
+    is always run again."""
+    prove = prove_eqy if mutant in PROOFS else prove_induction
+    results = os.environ.get("VMD_PROOF_RESULTS")
+    if not results:
+        return prove(mutant, proof, gold, gate, tree, work)
+    os.makedirs(results, exist_ok=True)
+    key = proof_key(mutant, proof, gold, gate, tree, relative)
+    record = os.path.join(results, f"{mutant}_{key[:16]}.pass")
+    with open(record + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(record):
+            with open(record) as handle:
+                first = handle.read().strip()
+            print(f"same proof, files and tools as {first} in this run (digest {key[:16]})")
+            print(f"PASS: {mutant} proved equivalent, k-induction to depth {proof['depth']}, "
+                  f"by {first}")
+            return 0
+        code = prove(mutant, proof, gold, gate, tree, work)
+        if code == 0:
+            with open(record, "w") as handle:
+                handle.write(os.environ.get("VMD_TEST", "a manual run") + "\n")
+        return code
+
+
 def main():
     mutant = sys.argv[1]
     proof = PROOFS.get(mutant) or INDUCTION.get(mutant)
@@ -384,9 +441,7 @@ def main():
         print(f"FAIL: gold and gate of {mutant} do not differ by exactly the mutated line")
         return 1
     print(f"proving {mutant}: {row['file']}:{changed[0]}: {row['old']}  ->  {row['new']}", flush=True)
-    if mutant in PROOFS:
-        return prove_eqy(mutant, proof, gold, gate, tree, work)
-    return prove_induction(mutant, proof, gold, gate, tree, work)
+    return prove_once(mutant, proof, gold, gate, tree, work, row["file"])
 
 
 if __name__ == "__main__":

@@ -135,6 +135,7 @@ def main():
             print(output[-2000:])
             print(f"FAIL: mutant {row['id']} not proved equivalent by {row['test']}")
             return 1
+        sys.stdout.write("".join("  " + line + "\n" for line in output.splitlines()[-6:]))
         print(f"PASS: mutant {row['id']} proved equivalent by {row['test']}")
         shutil.rmtree(work, ignore_errors=True)
         return 0
