@@ -1,11 +1,12 @@
 # The order and proof tasks let every unit answer at any time; the others answer
 # at once. Job 33 is direct at 2 layers, 1 PRB and one data symbol. The unbounded
-# proof does not close (see the known failures).
+# proof does not close (see the known failures). The BMC tasks run abc bmc3 on the
+# proof task's AIGER model, in which every undefined bit is a free input.
 [tasks]
-order
-proof
-bound
-pair
+order aiger
+proof aiger
+bound aiger
+pair aiger
 pair_reach
 reach
 
@@ -24,7 +25,11 @@ reach: depth 40
 
 [engines]
 proof: abc pdr
-~proof: smtbmc yices
+order: abc bmc3
+bound: abc bmc3
+pair: abc bmc3
+reach: smtbmc yices
+pair_reach: smtbmc yices
 
 [script]
 order: read_slang -I . -G BOUND=0 -G JOBS=1 --top array_seq_formal vmd_seq_job_fields.v vmd_seq_next_symbol.v vmd_seq_data_req.v vmd_seq_items.v vmd_seq_equalize.v vmd_seq_iterate.v vmd_seq_slots.v vmd_seq_pass.v vmd_seq_gram.v vmd_seq_issue.v vmd_array_seq.v array_seq_formal.sv
@@ -41,10 +46,10 @@ opt -full
 techmap -map desc_select.v
 opt -full
 opt_clean -purge
-proof: memory_map -formal
-proof: techmap
-proof: opt -fast
-proof: setundef -anyseq
+aiger: memory_map -formal
+aiger: techmap
+aiger: opt -fast
+aiger: setundef -anyseq
 stat
 
 [files]
