@@ -17,6 +17,11 @@ WARN_OFF = [
     "BLKSEQ", "INITIALDLY", "SYNCASYNCNET", "CASEINCOMPLETE", "VARHIDDEN",
 ]
 
+# Compile the model's C++ at -O1 and one file per compiler run. Verilator's
+# default groups the files of a -j 4 build into four translation units and
+# compiles them at -Os, which costs many times the CPU for models this size.
+OPT_FAST = "-O1"
+
 
 def read_filelist(path, options=None):
     """Expand a .f file list into source paths; collect +define options."""
@@ -85,6 +90,7 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
         if not fresh:
             print(f"building {name}", flush=True)
             cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-O2",
+                   "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
                    "--x-initial", "unique", "--x-assign", "unique",
                    "-I" + os.path.join(ROOT, "rtl"), "-I" + os.path.join(ROOT, "dv", "checkers"),
                    "--top-module", top, "--Mdir", mdir, "-Wno-fatal"]
