@@ -18,7 +18,7 @@ reach: depth 64
 [engines]
 prove: smtbmc yices
 order: smtbmc bitwuzla
-reach: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
 safety: read_slang -D FORMAL -D SAFETY_ONLY -I . --top job_sched_formal desc_check_abstract.v vmd_job_fetch.v vmd_job_slot.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
