@@ -815,26 +815,34 @@ CPU is the time that SymbiYosys reports for the task's solvers
 on this branch, two tasks at a time, on the shared machine at a load
 average of about 33 on 8 cores. Such load inflates CPU time as well as
 wall-clock time, which was 1.1 to 1.5 times the CPU time. The read
-engine's tasks were not rerun.
+engine's tasks were not rerun. The sequencer's three BMC tasks and the
+scheduler's cover task were later moved from smtbmc (yices, and bitwuzla
+for the cover task) to the engines in the table, at the same depths. Their
+CPU is the figure that ``run_tests.py`` printed for the test, one test at
+a time at a load of about 20, and it was 448, 568, 166 and 799 s with
+the old engines. The BMC tasks run abc bmc3 on the AIGER model of the
+unbounded task, in which every undefined bit is a free input. With the
+bound task's job limit lowered from 40 to 12 cycles in a copy, abc bmc3
+reported the failure in frame 14.
 
 ============================== ================== ======= ===== ======== ===========================================
 Test                           Engine             Depth   CPU s Limit s  Shows
 ============================== ================== ======= ===== ======== ===========================================
-array_seq_formal_order         BMC, yices         20      448   1500     One job, free timing: every group is the
+array_seq_formal_order         BMC, abc bmc3      20      45    1500     One job, free timing: every group is the
                                                                          next of the walk, once, and is dropped only
                                                                          after ``job_fail``; each group takes one
                                                                          RE pass, or one MF and ITERS + 1 ITER
                                                                          passes with ``iter_x_ready`` high; the end
                                                                          marker follows every group command of its
                                                                          job and, in a direct job, its last RE pass
-array_seq_formal_bound         BMC, yices         42      568   1700     The same with every unit answering at
+array_seq_formal_bound         BMC, abc bmc3      42      87    1700     The same with every unit answering at
                                                                          once, and the job ends, with no pass in
                                                                          flight and no group context busy, within
                                                                          40 cycles
 array_seq_formal_reach         cover, yices       40      242   1500     Direct, iterative (ITERS 1 and 2),
                                                                          interpolated and failed jobs each reach
                                                                          their end marker
-array_seq_formal_pair          BMC, yices         34      166   1500     Two direct jobs of 2 layers, 1 PRB and one
+array_seq_formal_pair          BMC, abc bmc3      34      50    1500     Two direct jobs of 2 layers, 1 PRB and one
                                                                          data symbol, every unit answering at once,
                                                                          each failed at any time: the rules of the
                                                                          first row for both jobs, and both end
@@ -851,7 +859,7 @@ job_sched_proof                k-induction,       length  2     600      Two job
 job_sched_order                BMC, bitwuzla      90      350   1800     The same to depth 90, and every consumed
                                                                          job gets its record within 64 cycles of
                                                                          progress, 40 without an abort
-job_sched_reach                cover, bitwuzla    64      799   1800     Two completions, abort, fatal halt, drain
+job_sched_reach                cover, yices       64      52    1800     Two completions, abort, fatal halt, drain
                                                                          after a failed record write
 rd_engine_formal_bound         unbounded, abc     \-      \-    900      Beats in flight at most MAX_OUTSTANDING x
                                pdr                                       BURST_BEATS, bursts at most twice
@@ -988,7 +996,13 @@ M32 turned a nonblocking assignment into a comparison and did not build.
 A fault that no test can observe is proved equivalent instead. Its row
 names a proof, ``equiv_Mxx``, which ``dv/mutants/prove.py`` runs between
 the original file and the mutated copy, so that ``make mutants`` proves
-it. The same proof runs on its own in the formal suite. M29 is proved by
+it. The same proof runs on its own in the formal suite. Within one
+``run_tests.py`` run the proof of a row is solved once: the mutant waits
+for the formal suite's test, and ``prove.py`` reports that test's pass
+when the digest of the proof's setup, the gold and gate files, every other
+RTL file, the harness, ``prove.py`` itself and the versions of yosys, sby
+and eqy is the same. The passes are kept in a folder of that run only, and
+a failed proof leaves none, so it is solved again. M29 is proved by
 eqy with a harness. The others are proved by k-induction (depth 2, and
 depth 3 for M61) in sby on a miter of the flattened module, in which both
 copies share every register except the mutated ones, which must agree
@@ -1108,9 +1122,11 @@ Continuous integration
 elab, coverage, formal and mutants suites in one ``run_tests.py`` call
 with one closing count. It sets ``VMD_COVERAGE=tb_top``, so the top-level
 tests run on the coverage build and the coverage suite only merges their
-data. The runner starts the top-level build first, then the mutants, the
-proofs and the other builds, and holds the tests that share a build until
-it exists.
+data. The runner starts the top-level build and the proofs first, then
+the mutants and the other builds, and holds the tests that share a build
+until it exists. A mutant whose row names an equivalence proof waits for
+the formal suite's run of that proof and takes its pass (see the mutant
+table above).
 
 Each test's line gives its wall-clock and CPU time, the CPU time of its
 whole process tree with its build, and the run ends with the CPU and
@@ -1122,6 +1138,16 @@ with one cache for the run in the build folder. Each mutant rebuilds its
 unit testbench from a copy of the tree, and most of that build's objects
 are those of the unmutated build, so a mutant run costs about a quarter
 of the compile time of its testbench.
+
+``dv/simlib.py`` builds every model with ``--output-groups 0`` and
+``OPT_FAST=-O1``. Given ``-j 4``, Verilator otherwise concatenates the
+generated C++ into four translation units of each kind and compiles the
+fast ones at ``-Os``, and for the top level's coverage model those units
+hold about 10 MB of C++ each. Ungrouped files also let ccache reuse every
+unchanged object of a mutant's rebuild. The C++ of the coverage model,
+compiled with ``make -j 1`` at a load of about 20 on 8 cores, took
+682 CPU-s at ``-O1``, while the first of the four grouped units at
+``-Os`` had used 500 CPU-s when it was stopped.
 
 ``.ci/run`` on a clean clone of commit 0bb1505, with CI set, an empty
 HOME and the 8 cores of a machine shared with other builds and
