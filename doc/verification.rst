@@ -1145,9 +1145,12 @@ generated C++ into four translation units of each kind and compiles the
 fast ones at ``-Os``, and for the top level's coverage model those units
 hold about 10 MB of C++ each. Ungrouped files also let ccache reuse every
 unchanged object of a mutant's rebuild. The C++ of the coverage model,
-compiled with ``make -j 1`` at a load of about 20 on 8 cores, took
-682 CPU-s at ``-O1``, while the first of the four grouped units at
-``-Os`` had used 500 CPU-s when it was stopped.
+compiled one file at a time with ``make -j 1`` at a load of about 20 on
+8 cores, took 682 CPU-s at ``-O1`` and 2,607 CPU-s at ``-Os``, and the
+first of the four grouped units at ``-Os`` alone had used 500 CPU-s when
+it was stopped. The simulation of ``top_random_1`` on that model took
+2.3 to 2.6 s of CPU at ``-O1`` and 2.1 s at ``-Os``, so the slower code
+costs far less than the compile saves.
 
 ``.ci/run`` on a clean clone of commit 0bb1505, with CI set, an empty
 HOME and the 8 cores of a machine shared with other builds and
