@@ -1152,18 +1152,18 @@ it was stopped. The simulation of ``top_random_1`` on that model took
 2.3 to 2.6 s of CPU at ``-O1`` and 2.1 s at ``-Os``, so the slower code
 costs far less than the compile saves.
 
-``.ci/run`` on a clean clone of commit 0bb1505, with CI set, an empty
+``.ci/run`` on a clean clone of commit 261e9cc, with CI set, an empty
 HOME and the 8 cores of a machine shared with other builds and
-simulations (load about 30), took 59 minutes and 281.5 CPU-minutes and
-closed with 349 passed and 2 failed, plus the two waived mutants. The
-read engine's control proof reached its 900 s wall-clock limit after
-74 s of CPU, and four required queue covers were not hit (top_fifo_fill's
-stall runs no longer fill the SINR report's item queue and the write
-engine's SINR command FIFO at 300-cycle write responses). The proof
-limit is now 1,800 s and those two queues left the required list, and
-top_fifo_fill and top_coverage then passed on the same build. In that
-run the proofs took about 63 CPU-minutes, the mutants about 49 and the
-first top-level test, which builds the coverage model, 63.
+simulations (load 24 to 35), took 30.1 minutes and 129.9
+CPU-minutes and closed with 351 passed and 0 failed, plus the two waived
+mutants (M16 and M40). The proofs took 21.2 CPU-minutes, the equivalence
+proofs of the mutants 24.4 (``equiv_M55`` alone 1,124 s), the other
+mutant runs 27.2 and the top-level tests 33.9, of which the first
+(``top_regs``, which builds the coverage model) took 659 s. The run
+before the changes above, on a clean clone of 0bb1505 at a load of about
+30, took 59 minutes and 281.5 CPU-minutes: the proofs about 63
+CPU-minutes, the mutants about 49 and the first top-level test 63. Both
+figures include the load of the shared machine, which inflates CPU time.
 The per-test limit of ``make ci`` is 3,600 s, because a coverage build on
 a loaded machine once took 44.6 minutes against the runner's default of
 1,800 s.

@@ -189,13 +189,9 @@ cover properties is hit, among them the full covers of ten queues that
 `top_fifo_fill` fills and the aborts with a FILTER pass in flight
 (top_coverage). `doc/verification.rst` lists the least covered files and
 the unit covers that no top-level test reaches. `.ci/run` on a clean
-clone of 0bb1505, on 8 cores shared with other builds and simulations,
-took 59 minutes and 281.5 CPU-minutes and closed with 349 passed and 2
-failed: the read engine's control proof reached its 900 s wall-clock
-limit after 74 s of CPU, and four required queue covers were not hit.
-Both were fixed after that run (the proof's limit is now 1,800 s, and the
-two queues that no longer fill left the required list), and
-top_fifo_fill and top_coverage then passed on the same build.
+clone of 261e9cc, on 8 cores shared with other builds and simulations,
+took 30.1 minutes and 129.9 CPU-minutes and closed with 351 passed and 0
+failed, plus the two waived mutants.
 
 ## Known issues
 
@@ -251,12 +247,12 @@ top_fifo_fill and top_coverage then passed on the same build.
 - The 16-PE layout build is run at the top level only at its antenna
   limit and above it (`top_pe16_limit`, `top_pe16_over`). Interpolation,
   multi-PRB blocks, whitening, errors and abort are not run on it.
-- `.ci/run` takes about 280 CPU-minutes on the loaded 8-core machine
-  (the last run), against about 120 aimed at for a 2-core machine. The
-  proofs take about 63 CPU-minutes, the mutants about 49 with ccache,
-  and the first top-level test, which builds the top level's coverage
-  model, 63. No check was dropped or moved to `make long` to reach the
-  aim.
+- `.ci/run` took 129.9 CPU-minutes on the loaded 8-core machine (the
+  last run, 30.1 minutes of wall time), against about 120 aimed at for a
+  2-core machine. The proofs took 21.2 CPU-minutes, the mutants' proofs
+  24.4 (`equiv_M55` alone about 19) and the other mutant runs 27.2, and
+  the top-level tests 33.9 with the coverage build. No check was dropped
+  or moved to `make long` to reach the aim.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
