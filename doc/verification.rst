@@ -1172,14 +1172,13 @@ wall-clock time, which was 1.1 to 1.5 times the CPU time. The read
 engine's tasks were not rerun. Of the scheduler's tasks on the scheduler
 of contexts, job_sched_order, job_sched_ctx_order and job_sched_ctx_proof
 were run one at a time at a load of about 18 on 8 cores; the others have
-no CPU figure.
-engine's tasks were not rerun. The sequencer's three BMC tasks were later moved from smtbmc (yices) to
-the engines in the table, at the same depths. Their
-CPU is the figure that ``run_tests.py`` printed for the test, one test at
-a time at a load of about 20, and it was 448, 568, 166 and 799 s with
-the old engines. The BMC tasks run abc bmc3 on the AIGER model of the
-unbounded task, in which every undefined bit is a free input. With the
-bound task's job limit lowered from 40 to 12 cycles in a copy, abc bmc3
+no CPU figure. The sequencer's three BMC tasks were later moved from
+smtbmc (yices) to the engines in the table, at the same depths. Their CPU
+is the figure that ``run_tests.py`` printed for the test, one test at a
+time at a load of about 20, and it was 448, 568 and 166 s with the old
+engines. The BMC tasks run abc bmc3 on the AIGER model of the unbounded
+task, in which every undefined bit is a free input. With the bound task's
+job limit lowered from 40 to 12 cycles in a copy, abc bmc3
 reported the failure in frame 14.
 
 ============================== ================== ======= ===== ======== ===========================================
