@@ -608,9 +608,13 @@ requirements and the whole plan. The reviewer worked cases through the
 new chapter against the existing units. The fixes are in the plan, the
 interface chapter (Contexts, and the context rules under Errors, abort and
 reset) and the microarchitecture chapter (Component-carrier contexts). The
-top-level tests named below exist. They need the register pages of four
-contexts and SLICE_PRBS in ``vmd_top``, so they stay in
-``dv/known_failures.txt`` until the top is built with them.
+top-level tests named below exist. ``vmd_top`` gives the scheduler
+SLICE_PRBS 0 until the sequencer and the write engine take slices, so
+every job runs whole. top_ctx_back_to_back, top_ctx_abort_replay_next,
+top_ctx_cpl_full, top_ctx_error_next_write and top_ctx_abort_drain_finish
+pass on that build, and top_ctx_error_next_read, top_ctx_start_latency
+and top_ctx_throughput fail for the lack of slices
+(``dv/known_failures.txt``).
 
 .. list-table::
    :header-rows: 1

@@ -1548,7 +1548,9 @@ module vmd_tb_top;
           abort_fired.push_back(0);
         end
         default: begin
-          if ($sscanf(line, "%s %d %d", key, value[0], value[1]) < 2) begin
+          // Take one or two numbers: Verilator's $sscanf returns -1 when a line has fewer fields
+          if ($sscanf(line, "%s %d %d", key, value[0], value[1]) != 3 &&
+              $sscanf(line, "%s %d", key, value[0]) != 2) begin
             fail($sformatf("%s: cannot parse '%s'", path, line));
             continue;
           end
