@@ -690,7 +690,15 @@ top_ctx_single_span (long)      ``tb_throughput --span-reference        top_thro
 =============================== ======================================= ==============================================
 
 ``make contexts`` runs top_ctx_throughput, top_ctx_start_latency and
-top_ctx_single_span. The scheduler's proofs of contexts
+top_ctx_single_span. On the top of four contexts that still gives the
+scheduler SLICE_PRBS 0, so that every job runs whole, top_ctx_single_span
+(``make contexts``) measured a span of 407,862 cycles, 0.003 percent from
+the reference. top_ctx_throughput's case, run on its own with two-number
+setup lines before the testbench parsed one-number lines, measured slot 0
+at 204,333 cycles, slot 1 at 356,205 cycles and the 272-PRB reference at
+204,273 cycles: without slices, a context's second job is fetched at the
+fetch point of its first, early in slot 0. The failing tests and what they
+observed are listed in ``dv/known_failures.txt``. The scheduler's proofs of contexts
 (job_sched_ctx_order, job_sched_ctx_bound and job_sched_ctx_reach) are
 described under formal proofs. A cover of a cancelled slice is still
 planned for job_sched_ctx_reach.
