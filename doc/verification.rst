@@ -659,7 +659,7 @@ top_ctx_one                     ``tb_ctx_one --backpressure 10``        One cont
                                                                         whole jobs, a read error, an invalid
                                                                         descriptor, a held ring of three entries
 top_ctx_regs                    ``ctx-regs --contexts 4``               Every page: reset values, VERSION from
-                                                                        ``VMD_CTX_VERSION_VALUE``, read-back of every
+                                                                        ``VMD_VERSION_VALUE``, read-back of every
                                                                         page after writes to all, strobes, field
                                                                         widths, SLICE_PRBS and WEIGHT (a WEIGHT of 0
                                                                         ignored), ID, VERSION and AXI_ATTR unmapped
@@ -744,13 +744,9 @@ observed are listed in ``dv/known_failures.txt``. The scheduler's proofs of cont
 described under formal proofs. A cover of a cancelled slice is still
 planned for job_sched_ctx_reach.
 
-top_regs reads 0x068 and 0x100 as unmapped offsets and VERSION from the
-header's ``VMD_VERSION_VALUE``, so it changes with the RTL of contexts:
-0x068 and 0x100 become registers, another unmapped offset such as 0x070
-takes their place, and ``VMD_VERSION_VALUE`` takes the value of
-``VMD_CTX_VERSION_VALUE``. ``vmd_top`` is now built with CONTEXTS 4, so
-top_regs fails at offset 0x068 until that change is made, and is listed
-as a known failure. top_smoke, top_reset_alone, top_reset_traffic,
+top_regs reads 0x070, 0x0FC, 0x400 and 0xFFC as unmapped offsets of the
+four-context top, and VERSION from the header's ``VMD_VERSION_VALUE``,
+which is 0x00020000 for the block of contexts. top_smoke, top_reset_alone, top_reset_traffic,
 top_direct_then_iterative, top_desc_read_error, top_slverr_data,
 top_random_1 and top_abort_outstanding pass on the four-context top, whose
 ``irq`` bit 0 the testbench reads.

@@ -5,7 +5,7 @@
 
 // Identification
 `define VMD_ID_VALUE            32'h564D_4455
-`define VMD_VERSION_VALUE       32'h0001_0000
+`define VMD_VERSION_VALUE       32'h0002_0000
 
 // AXI4 master
 `define VMD_AXI_ADDR_W          64
@@ -113,7 +113,6 @@
 `define VMD_ATTR_RESET          32'h0000_0303
 
 // Component-carrier contexts: one register page per context, context 0 at offset 0
-`define VMD_CTX_VERSION_VALUE   32'h0002_0000
 `define VMD_CTX_MAX             4
 `define VMD_CTX_W               2
 `define VMD_CTX_PAGE_BYTES      12'h100

@@ -8,7 +8,7 @@
 
 /* Identification */
 #define VMD_ID_VALUE            0x564D4455u
-#define VMD_VERSION_VALUE       0x00010000u
+#define VMD_VERSION_VALUE       0x00020000u
 
 /* Register offsets (bytes) */
 #define VMD_REG_ID              0x000u
@@ -120,7 +120,6 @@
  * c * VMD_CTX_PAGE_BYTES, with every register at its context 0 offset.
  * ID, VERSION and AXI_ATTR exist in page 0 only.
  */
-#define VMD_CTX_VERSION_VALUE   0x00020000u
 #define VMD_CTX_MAX             4
 #define VMD_CTX_W               2
 #define VMD_CTX_PAGE_BYTES      0x100u

@@ -1172,7 +1172,7 @@ module vmd_tb_top;
     logic [ 1:0] resp;
     logic [11:0] unmapped_offsets[4];
 
-    unmapped_offsets = '{12'h068, 12'h0FC, 12'h100, 12'hFFC};
+    unmapped_offsets = '{12'h070, 12'h0FC, 12'h400, 12'hFFC};
 
     reset_block(rng.range(8, 40));
     $display("regs: reset values");
@@ -2352,7 +2352,7 @@ module vmd_tb_top;
     reset_block(rng.range(8, 40));
     $display("ctx regs: %0d pages, reset values", contexts);
     expect_register("ID", vmd_header_value("ID_VALUE"));
-    expect_register("VERSION", vmd_header_value("CTX_VERSION_VALUE"));
+    expect_register("VERSION", vmd_header_value("VERSION_VALUE"));
     check(vmd_header_value("CTX_PAGE_BYTES") == PAGE_BYTES, "page size of the header");
     for (int c = 0; c < contexts; c++) begin
       foreach (ctx_reset_names[i]) ctx_expect(c, ctx_reset_names[i], ctx_reset_values[i]);
