@@ -16,7 +16,7 @@ ctx_prove
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 3
 order: mode bmc
 order: depth 40
 bound: mode bmc
@@ -32,10 +32,10 @@ ctx_reach: mode cover
 ctx_reach: vcd off
 ctx_reach: depth 90
 ctx_prove: mode prove
-ctx_prove: depth 12
+ctx_prove: depth 3
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 order: abc bmc3
 bound: abc bmc3
 reach: smtbmc bitwuzla

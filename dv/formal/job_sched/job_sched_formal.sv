@@ -540,9 +540,137 @@ module job_sched_formal (
           (completed == consumed && (u_sched.kill_reg[ctx_g] ||
            (busy == 3'd0 && !fetch_here && !desc_cons_inc[ctx_g] &&
             !(cpl_state != 3'd0 && u_sched.head_ctx == ctx_g) && !pending))));
+      // The record being answered, or written last cycle, holds the last counted index, and
+      // the fetch's record the next one to be consumed
+      wire [15:0] head_index = u_sched.rec_index_flat[16*(2*ctx_g+u_sched.head_seq)+:16];
+      wire [15:0] fetch_index =
+          u_sched.rec_index_flat[16*(2*ctx_g+u_sched.u_fetch.fetch_rec_seq_reg)+:16];
+      wire check_counted = fetch_state == 3'd5 && !desc_cons_inc[ctx_g];
+      a_head_index : assert property (@(posedge clk)
+          init_reg || killed || u_sched.head_ctx != ctx_g || cpl_state == 3'd0 ||
+          head_index == {13'd0, completed - {2'd0, pending}});
+      a_written_index : assert property (@(posedge clk)
+          init_reg || killed || !cpl_event_valid[ctx_g] ||
+          head_index == {13'd0, completed - 3'd1});
+      a_fetch_index : assert property (@(posedge clk)
+          init_reg || !(fetch_here || (fetch_state == 3'd5 &&
+                                      u_sched.u_fetch.fetch_ctx_reg == ctx_g)) ||
+          fetch_index + {15'd0, check_counted} == {13'd0, consumed});
+      // The write sequence bit names the oldest busy record, and the fetch bit the next free
+      wire [2:0] settled_busy = busy - {2'd0, fetch_here} - {2'd0, cpl_event_valid[ctx_g]};
+      a_write_seq : assert property (@(posedge clk)
+          init_reg || killed || cpl_event_valid[ctx_g] || busy == 3'd0 ||
+          u_sched.rec_busy[2*ctx_g+older_seq]);
+      a_seq_chain : assert property (@(posedge clk)
+          init_reg || killed || u_sched.fetch_seq[ctx_g] == (older_seq ^ settled_busy[0]));
+      a_head_seq : assert property (@(posedge clk)
+          init_reg || u_sched.head_ctx != ctx_g ||
+          (cpl_state == 3'd0 || u_sched.head_seq == older_seq) &&
+          (!cpl_event_valid[ctx_g] || u_sched.head_seq != older_seq));
+      a_kill_counted : assert property (@(posedge clk)
+          init_reg || !u_sched.kill_reg[ctx_g] || gen_count[ctx_g].killed_reg);
       a_kill : assert property (@(posedge clk)
           init_reg || !u_sched.kill_reg[ctx_g] ||
           (!(cpl_state != 3'd0 && u_sched.head_ctx == ctx_g) && !cpl_event_valid[ctx_g]));
+    end
+  endgenerate
+
+  // Context fields name a context of the harness, which matters for one context only
+  a_ctx_range : assert property (@(posedge clk)
+      init_reg || (u_sched.head_ctx < C && u_sched.u_fetch.fetch_ctx_reg < C &&
+                   u_sched.u_fetch.last_ctx_reg < C && u_sched.u_cpl.last_ctx_reg < C &&
+                   u_sched.u_pick.turn_ctx_reg < C &&
+                   (!u_sched.u_pick.pending_reg || u_sched.u_pick.pending_ctx_reg < C) &&
+                   (!u_sched.u_store.copy_busy_reg || u_sched.u_store.copy_ctx_reg < C) &&
+                   (!u_sched.retire_valid_reg || u_sched.retire_key_reg[1] < C) &&
+                   (u_sched.slot_state_flat[2:0] == 3'd0 || u_sched.slot_ctx_flat[0] < C) &&
+                   (u_sched.slot_state_flat[5:3] == 3'd0 || u_sched.slot_ctx_flat[1] < C) &&
+                   (u_sched.slot_state_flat[8:6] == 3'd0 || u_sched.slot_ctx_flat[2] < C)));
+
+  // Record writes go to the ring of the head context
+  a_record_ring : assert property (@(posedge clk)
+      init_reg || ((cpl_state < 3'd2 || C == 1 || u_sched.u_cpl.cpl_addr_lo_reg[12] ==
+                    u_sched.head_ctx) &&
+                   (cpl_state < 3'd3 || record_ctx == u_sched.head_ctx) &&
+                   (!cpl_pending_reg || cpl_ctx_reg == u_sched.head_ctx)));
+
+  // Entries: states in range, each owned by a busy record, one copy at a time
+  wire copy_busy = u_sched.u_store.copy_busy_reg;
+  wire [1:0] copy_slot = u_sched.u_store.copy_slot_reg;
+  wire [1:0] start_slot = u_sched.job_start_slot_reg;
+  generate
+    for (slot_g = 0; slot_g < 3; slot_g = slot_g + 1) begin : gen_entry
+      wire [2:0] state = u_sched.slot_state_flat[3*slot_g+:3];
+      wire [2:0] record = 3'd2 * u_sched.slot_ctx_flat[slot_g] + u_sched.slot_seq_flat[slot_g];
+
+      a_entry_range : assert property (@(posedge clk) init_reg || state <= 3'd4);
+      a_entry_record : assert property (@(posedge clk)
+          init_reg || state == 3'd0 ||
+          (u_sched.rec_busy[record] && u_sched.rec_open_flat[2*record+:2] != 2'd0));
+      a_entry_copy : assert property (@(posedge clk)
+          init_reg || (state == 3'd1) == (copy_busy && copy_slot == slot_g));
+    end
+  endgenerate
+  a_copy_slot : assert property (@(posedge clk) init_reg || copy_slot != 2'd3 || !copy_busy);
+  a_start_entry : assert property (@(posedge clk)
+      init_reg || !u_sched.job_start_valid_reg ||
+      (start_slot != 2'd3 && u_sched.slot_state_flat[3*start_slot+:3] == 3'd2));
+  a_run_range : assert property (@(posedge clk)
+      init_reg || ((run_count_reg == 2'd0 || run_first != 2'd3) &&
+                   (run_count_reg <= 2'd1 || run_second != 2'd3)));
+
+  // Records: the fetch's is new, the held one open, the others invalid or closed
+  generate
+    for (rec_g = 0; rec_g < 2 * C; rec_g = rec_g + 1) begin : gen_phase
+      wire [1:0] store = u_sched.store_state[2*(rec_g/2)+:2];
+      wire fetch_record = (fetching || fetch_state == 3'd5) &&
+          u_sched.u_fetch.fetch_ctx_reg == rec_g / 2 &&
+          u_sched.u_fetch.fetch_rec_seq_reg == rec_g % 2;
+      wire held_record = store == 2'd3 && u_sched.store_seq[rec_g/2] == rec_g % 2;
+      wire busy = u_sched.gen_rec[rec_g].u_record.busy_reg;
+      wire closed = u_sched.gen_rec[rec_g].u_record.closed_reg;
+      wire [1:0] open = u_sched.gen_rec[rec_g].u_record.open_reg;
+      wire invalid = u_sched.rec_invalid[rec_g];
+
+      a_record_free : assert property (@(posedge clk) init_reg || busy || open == 2'd0);
+      a_record_invalid : assert property (@(posedge clk) init_reg || !invalid || open == 2'd0);
+      a_record_fetch : assert property (@(posedge clk)
+          init_reg || !fetch_record ||
+          (!invalid && !closed && open == 2'd0 && !u_sched.rec_failed[rec_g] &&
+           !u_sched.rec_aborted[rec_g]));
+      a_record_held : assert property (@(posedge clk)
+          init_reg || !held_record || (!invalid && !u_sched.rec_failed[rec_g]));
+      a_record_failed : assert property (@(posedge clk)
+          init_reg || !u_sched.rec_failed[rec_g] || closed);
+      a_record_closed : assert property (@(posedge clk)
+          init_reg || !busy || fetch_record || held_record || invalid || closed);
+    end
+  endgenerate
+
+  // Store of each context follows the fetch
+  generate
+    for (ctx_g = 0; ctx_g < C; ctx_g = ctx_g + 1) begin : gen_store
+      wire [1:0] store = u_sched.store_state[2*ctx_g+:2];
+      wire here = u_sched.u_fetch.fetch_ctx_reg == ctx_g;
+      wire fetch_record_seq = u_sched.u_fetch.fetch_rec_seq_reg;
+
+      a_store_fetch : assert property (@(posedge clk)
+          init_reg || (store == 2'd1) == (fetching && here));
+      a_store_check : assert property (@(posedge clk)
+          init_reg || (store == 2'd2) == (fetch_state == 3'd5 && here));
+      a_fetch_record : assert property (@(posedge clk)
+          init_reg || !(fetching || fetch_state == 3'd5) || !here ||
+          (u_sched.rec_busy[2*ctx_g+fetch_record_seq] &&
+           fetch_record_seq == u_sched.store_seq[ctx_g]));
+      a_fetch_seq : assert property (@(posedge clk)
+          init_reg || !(fetching || fetch_state == 3'd5) || !here ||
+          fetch_record_seq == (u_sched.fetch_seq[ctx_g] ^ (fetch_state == 3'd5)));
+      a_hold_record : assert property (@(posedge clk)
+          init_reg || store != 2'd3 ||
+          (u_sched.store_seq[ctx_g] != u_sched.fetch_seq[ctx_g] &&
+           u_sched.rec_busy[2*ctx_g+u_sched.store_seq[ctx_g]] &&
+           !(u_sched.store_seq[ctx_g] ? u_sched.gen_rec[2*ctx_g+1].u_record.closed_reg :
+             u_sched.gen_rec[2*ctx_g].u_record.closed_reg)));
     end
   endgenerate
 `endif
