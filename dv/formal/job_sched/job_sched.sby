@@ -1,9 +1,9 @@
 # The validation pipeline is replaced by a free verdict with its real latency,
 # and the descriptor store by free read data, which only feeds job_desc; their
 # rules are covered by the unit testbench. The rest of the scheduler is whole.
-# The prove task closes the order rules unbounded by property-directed
-# reachability; the order tasks check them under free timing to their depth,
-# and the bound tasks add the record time bounds with every unit answering at once.
+# The prove tasks close the order rules unbounded by k-induction on the harness's
+# invariants; the order tasks check them under free timing to their depth, and
+# the bound tasks add the time bounds with every unit answering at once.
 [tasks]
 prove safety
 order
@@ -13,6 +13,7 @@ ctx_order
 ctx_bound
 ctx_reach
 ctx_prove
+ctx_bound_prove
 
 [options]
 prove: mode prove
@@ -33,6 +34,8 @@ ctx_reach: vcd off
 ctx_reach: depth 90
 ctx_prove: mode prove
 ctx_prove: depth 3
+ctx_bound_prove: mode prove
+ctx_bound_prove: depth 4
 
 [engines]
 prove: smtbmc yices
@@ -43,6 +46,7 @@ ctx_order: abc bmc3
 ctx_bound: abc bmc3
 ctx_reach: smtbmc bitwuzla
 ctx_prove: smtbmc yices
+ctx_bound_prove: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL -D SAFETY_ONLY -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
@@ -52,6 +56,7 @@ bound: read_slang -D FORMAL -D PROMPT -I . --top job_sched_formal desc_check_abs
 ctx_order: read_slang -D FORMAL -D TWO_CONTEXTS -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 ctx_reach: read_slang -D FORMAL -D TWO_CONTEXTS -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 ctx_prove: read_slang -D FORMAL -D TWO_CONTEXTS -D SAFETY_ONLY -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
+ctx_bound_prove: read_slang -D FORMAL -D TWO_CONTEXTS -D SAFETY_ONLY -D PROMPT -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 ctx_bound: read_slang -D FORMAL -D TWO_CONTEXTS -D PROMPT -I . --top job_sched_formal desc_check_abstract.v ram_abstract.v vmd_job_fetch.v vmd_job_store.v vmd_job_pick.v vmd_job_slot.v vmd_job_record.v vmd_job_cpl.v vmd_job_sched.v job_sched_formal.sv
 prep -top job_sched_formal
 memory_map

@@ -690,6 +690,18 @@ module job_sched_formal (
         a_copy_bound : assert property (@(posedge clk) init_reg || load_reg <= COPY_BOUND);
       end
 `endif
+`ifdef SAFETY_ONLY
+      // A copy has lost at most the beats of the one fetch that may overlap it
+      wire [3:0] read_beat = u_sched.u_store.read_beat_reg;
+      wire [2:0] fetch_beat = u_sched.u_fetch.beat_count_reg;
+      wire [4:0] stall_bound = (fetch_state == 3'd4) ? {2'd0, fetch_beat} :
+          (fetch_state == 3'd0 || fetch_state == 3'd5) ? 5'd8 : 5'd0;
+      a_copy_progress : assert property (@(posedge clk)
+          init_reg || u_sched.slot_state_flat[3*slot_g+:3] != 3'd1 ||
+          (read_beat <= 4'd8 && load_reg <= {1'b0, read_beat} + stall_bound &&
+           (read_beat != 4'd8 || (u_sched.u_store.land_valid_reg &&
+                                  u_sched.u_store.land_beat_reg == 3'd7))));
+`endif
     end
   endgenerate
 
