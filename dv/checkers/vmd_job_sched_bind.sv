@@ -82,5 +82,18 @@ bind vmd_job_sched vmd_job_sched_checker #(
     .write_seq        (write_seq),
     .drain_state      (drain_state_reg),
     .pick_busy        (pick_busy),
-    .retire_valid     (retire_valid_reg)
+    .retire_valid     (retire_valid_reg),
+    .cpl_base         (cpl_base),
+    .rec_invalid      (rec_invalid),
+    .rec_aborted      (rec_aborted),
+    .store_seq        (store_seq),
+    .fetch_seq        (fetch_seq),
+    .fetch_rec_seq    (u_fetch.fetch_rec_seq_reg),
+    .turn_ctx         (u_pick.turn_ctx_reg),
+    .copy_ctx         (copy_ctx),
+    .copy_slot        (u_store.copy_slot_reg),
+    .copy_read_beat   (u_store.read_beat_reg),
+    .copy_land_valid  (u_store.land_valid_reg),
+    .copy_land_beat   (u_store.land_beat_reg),
+    .fetch_beat       (u_fetch.beat_count_reg)
 );

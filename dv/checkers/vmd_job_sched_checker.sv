@@ -84,7 +84,20 @@ module vmd_job_sched_checker #(
     input logic [     CONTEXTS-1:0] write_seq,
     input logic [              1:0] drain_state,
     input logic                     pick_busy,
-    input logic                     retire_valid
+    input logic                     retire_valid,
+    input logic [  CONTEXTS*64-1:0] cpl_base,
+    input logic [      RECORDS-1:0] rec_invalid,
+    input logic [      RECORDS-1:0] rec_aborted,
+    input logic [     CONTEXTS-1:0] store_seq,
+    input logic [     CONTEXTS-1:0] fetch_seq,
+    input logic                     fetch_rec_seq,
+    input logic [        CTX_W-1:0] turn_ctx,
+    input logic [     CONTEXTS-1:0] copy_ctx,
+    input logic [              1:0] copy_slot,
+    input logic [              3:0] copy_read_beat,
+    input logic                     copy_land_valid,
+    input logic [              2:0] copy_land_beat,
+    input logic [              2:0] fetch_beat
 );
 
   localparam logic [2:0] SLOT_FREE = 3'd0;
@@ -95,11 +108,14 @@ module vmd_job_sched_checker #(
   localparam logic [1:0] STORE_EMPTY = 2'd0;
   localparam logic [1:0] STORE_FETCH = 2'd1;
   localparam logic [1:0] STORE_CHECK = 2'd2;
+  localparam logic [1:0] STORE_HOLD = 2'd3;
   localparam logic [2:0] FETCH_IDLE = 3'd0;
   localparam logic [2:0] FETCH_REQ = 3'd3;
+  localparam logic [2:0] FETCH_BEATS = 3'd4;
   localparam logic [2:0] FETCH_CHECK = 3'd5;
   localparam logic [2:0] CPL_IDLE = 3'd0;
   localparam logic [2:0] CPL_BUILD = 3'd1;
+  localparam logic [2:0] CPL_ADDR_HI = 3'd2;
   localparam logic [2:0] CPL_REQ = 3'd4;
   localparam logic [2:0] CPL_RESP = 3'd5;
   localparam logic [1:0] DRAIN_WAIT = 2'd2;
@@ -270,6 +286,75 @@ module vmd_job_sched_checker #(
     a_fetch_into_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
       $rose(desc_req_valid) && int'(desc_req_slot) == c |-> store_state[2*c+:2] == STORE_FETCH);
+
+    // The store follows the fetch, and the fetch and held store own their records
+    wire fetch_ctx_here = fetch_state != FETCH_IDLE && int'(fetch_ctx) == c;
+    wire check_here = fetch_state == FETCH_CHECK && int'(fetch_ctx) == c;
+    wire [2:0] settled_busy = 3'(reserved) - 3'(fetch_here) - 3'(cpl_event_valid[c]);
+
+    a_store_fetch_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_state[2*c+:2] == STORE_FETCH |-> fetching && int'(fetch_ctx) == c);
+    a_store_check_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_state[2*c+:2] == STORE_CHECK |-> check_here);
+    a_fetch_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_ctx_here |-> rec_busy[2*c+int'(fetch_rec_seq)] && fetch_rec_seq == store_seq[c] &&
+        fetch_rec_seq == (fetch_seq[c] ^ check_here));
+    a_hold_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_state[2*c+:2] == STORE_HOLD |-> store_seq[c] != fetch_seq[c] &&
+        rec_busy[2*c+int'(store_seq[c])] && !rec_invalid[2*c+int'(store_seq[c])] &&
+        !rec_failed[2*c+int'(store_seq[c])]);
+
+    // The write sequence bit names the oldest busy record, the fetch bit the next free one
+    a_write_seq :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !kill[c] && !cpl_event_valid[c] && reserved != 2'd0 |-> rec_busy[2*c+int'(write_seq[c])]);
+    a_seq_chain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !kill[c] |-> fetch_seq[c] == (write_seq[c] ^ settled_busy[0]));
+    a_head_seq :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(head_ctx) == c && cpl_state != CPL_IDLE |-> head_seq == write_seq[c]);
+    a_written_seq :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_event_valid[c] |-> head_seq != write_seq[c]);
+  end
+
+  // Context fields name a context
+  a_ctx_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(head_ctx) < CONTEXTS && int'(fetch_ctx) < CONTEXTS && int'(turn_ctx) < CONTEXTS &&
+    (!pick_busy || int'(pick_ctx) < CONTEXTS) && (!copy_busy || copy_ctx != '0) &&
+    (!retire_valid || int'(retire_key[CTX_W:1]) < CONTEXTS));
+
+  // Records are written at the producer index of the head context's ring
+  a_cpl_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid |-> cpl_addr == cpl_base[64*int'(head_ctx)+:64] +
+      {42'd0, cpl_prod[16*int'(head_ctx)+:16], 6'd0});
+
+  // Records: the fetch's is new, a free one has no open slices, an invalid one never had any,
+  // and a busy one outside the fetch and the store is ready once its slices are retired
+  for (genvar r = 0; r < RECORDS; r++) begin : gen_phase
+    localparam int C = r / 2;
+    wire fetch_record = fetch_state != FETCH_IDLE && int'(fetch_ctx) == C &&
+        int'(fetch_rec_seq) == r % 2;
+    wire held_record = store_state[2*C+:2] == STORE_HOLD && int'(store_seq[C]) == r % 2;
+    wire [1:0] open = rec_open_flat[2*r+:2];
+
+    a_record_free :
+    assert property (@(posedge clk) disable iff (!rst_n) !rec_busy[r] |-> open == 2'd0);
+    a_record_invalid :
+    assert property (@(posedge clk) disable iff (!rst_n) rec_invalid[r] |-> open == 2'd0);
+    a_record_fetch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_record |-> !rec_invalid[r] && open == 2'd0 && !rec_failed[r] && !rec_aborted[r]);
+    a_record_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rec_busy[r] && !fetch_record && !held_record && open == 2'd0 |-> rec_ready[r]);
   end
 
   // Fetch, check, record and drain states agree with their outputs
@@ -314,6 +399,9 @@ module vmd_job_sched_checker #(
   end
 
   // A copy from the store ends within 17 cycles, beat writes included
+  wire [4:0] stall_bound = (fetch_state == FETCH_BEATS) ? 5'(fetch_beat) :
+      (fetch_state == FETCH_IDLE || fetch_state == FETCH_CHECK) ? 5'd8 : 5'd0;
+
   for (genvar e = 0; e < 3; e++) begin : gen_copy
     int load_cycles;
     always_ff @(posedge clk) begin
@@ -324,7 +412,25 @@ module vmd_job_sched_checker #(
     a_copy_time :
     assert property (@(posedge clk) disable iff (!rst_n)
       state_of(2'(e)) == SLOT_LOAD |-> load_cycles < COPY_CYCLES_MAX);
+
+    // A loading entry is the copy's, which has lost at most the overlapping fetch's beats
+    a_entry_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (state_of(2'(e)) == SLOT_LOAD) == (copy_busy && copy_slot == 2'(e)));
+    a_copy_progress :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state_of(2'(e)) == SLOT_LOAD |-> copy_read_beat <= 4'd8 &&
+        load_cycles <= int'(copy_read_beat) + int'(stall_bound) &&
+        (copy_read_beat != 4'd8 || (copy_land_valid && copy_land_beat == 3'd7)));
   end
+
+  // Entry states and contexts in range
+  a_entry_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_of(2'd0) <= SLOT_END && state_of(2'd1) <= SLOT_END && state_of(2'd2) <= SLOT_END &&
+    (state_of(2'd0) == SLOT_FREE || ctx_of(2'd0) < CONTEXTS) &&
+    (state_of(2'd1) == SLOT_FREE || ctx_of(2'd1) < CONTEXTS) &&
+    (state_of(2'd2) == SLOT_FREE || ctx_of(2'd2) < CONTEXTS));
 
   // Picks only at the look-ahead point, with nothing waiting to start
   a_pick_point :
