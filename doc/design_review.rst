@@ -651,8 +651,9 @@ contexts and SLICE_PRBS in ``vmd_top``, so they stay in
      - top_ctx_cpl_full (context 0's ring held full while it takes a
        read error, an invalid descriptor and an abort, context 1 at full
        rate); job_sched_ctx2_reserve and job_sched_ctx4_reserve;
-       and job_sched_ctx_bound, in which no counted job of either context
-       waits on a scheduler without work while context 0's ring is full
+       and job_sched_ctx_bound_proof, in which no counted job of either
+       context waits on a scheduler without work while context 0's ring
+       is full
    * - 41
      - An error stopped only the failing slice, not the job's next slice
        already in the table. SLVERR in slice k of a 273-PRB job while

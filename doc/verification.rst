@@ -732,8 +732,9 @@ top_ctx_single_span (long)      ``tb_throughput --span-reference        top_thro
 
 ``make contexts`` runs top_ctx_throughput, top_ctx_start_latency and
 top_ctx_single_span. The scheduler's proofs of contexts
-(job_sched_ctx_order, job_sched_ctx_bound and job_sched_ctx_reach) are
-described under formal proofs. A cover of a cancelled slice is still
+(job_sched_ctx_order, job_sched_ctx_bound, job_sched_ctx_reach,
+job_sched_ctx_proof and job_sched_ctx_bound_proof) are described under
+formal proofs. A cover of a cancelled slice is still
 planned for job_sched_ctx_reach.
 
 top_regs reads 0x068 and 0x100 as unmapped offsets and VERSION from the
@@ -1208,8 +1209,8 @@ array_seq_formal_pair_reach    cover, yices       27      48    1500     The sam
 array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
                                pdr                                       under free timing, unbounded; does not
                                                                          close (known failure)
-job_sched_proof                unbounded, abc     \-      \-    600      One context at SLICE_PRBS 0 and WEIGHT 1,
-                               pdr                                       two jobs: every record names the next
+job_sched_proof                k-induction,       length  CPU_P 600      One context at SLICE_PRBS 0 and WEIGHT 1,
+                               yices              3                      two jobs: every record names the next
                                                                          consumed ring entry, once; a failed record
                                                                          write resolves the jobs in flight
 job_sched_order                BMC, abc bmc3      40      9     1800     The same under free timing
@@ -1222,18 +1223,20 @@ job_sched_ctx_order            BMC, abc bmc3      36      15    1800     Two con
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
                                                                          context, records once and in ring order
-job_sched_ctx_bound            BMC, abc bmc3      72      \-    2400     The same with every unit answering at once:
+job_sched_ctx_bound (long)     BMC, abc bmc3      72      \-    2400     The same with every unit answering at once:
                                                                          every copy ends within 17 cycles, and no
                                                                          consumed job of either context waits three
                                                                          cycles on a scheduler without work,
-                                                                         whatever context 0's software does
-job_sched_ctx_reach            cover, bitwuzla    90      \-    1800     Both contexts complete, context 1 writes a
+                                                                         whatever context 0's software does; not
+                                                                         completed (known failure)
+job_sched_ctx_reach (long)     cover, bitwuzla    90      \-    1800     Both contexts complete, context 1 writes a
                                                                          record while context 0's ring is full, a
                                                                          flush with a replay; not completed (known
                                                                          failure)
-job_sched_ctx_proof            k-induction,       length  15    600      The rules of job_sched_ctx_order in every
-                               yices              12                     reachable state; does not close (known
-                                                                         failure)
+job_sched_ctx_proof            k-induction,       length  CPU_C 600      The rules of job_sched_ctx_order in every
+                               yices              3                      reachable state
+job_sched_ctx_bound_proof      k-induction,       length  CPU_B 600      The rules of job_sched_ctx_bound in every
+                               yices              4                      reachable state
 rd_engine_formal_bound         unbounded, abc     \-      \-    900      Beats in flight at most MAX_OUTSTANDING x
                                pdr                                       BURST_BEATS, bursts at most twice
                                                                          MAX_OUTSTANDING
@@ -1286,9 +1289,41 @@ being answered, the ring order of a context's two records, the fetch and
 check states against the store, the state encodings and outputs, and the
 kill. The harness adds the open slices of each record, the running
 entries against its own runs, the ring pointers in range and the kill
-against its own counts. ``job_sched_ctx_proof`` runs k-induction of
-length 12 on them at two contexts and ``job_sched_proof`` abc pdr at one,
-and neither closes.
+against its own counts. These alone did not close. Each induction
+counterexample then started from a state that no run reaches, and the
+invariant that excludes it was added:
+
+* Every context field (head, fetch, pick, copy, retire, entries) names a
+  context of the harness. With one context the field is one bit wide and
+  unused by the RTL, so the solver could otherwise set it to 1.
+* Entry states are in range, every taken entry belongs to a busy record
+  with open slices, an entry is loading exactly while the copy names it,
+  and an offered entry is ready.
+* The store is fetching or checking exactly while the fetch of its
+  context is, the fetch's record is busy and carries the store's and the
+  fetch's sequence bit, and a held store's record is busy, valid, not
+  failed and not closed.
+* A free or invalid record has no open slices, the fetch's record is new
+  (valid, not closed, failed or aborted, no slices), a failed record is
+  closed, and any other busy record is invalid or closed.
+* The write sequence bit names the oldest busy record, the fetch sequence
+  bit follows it by the number of settled busy records, and the record
+  being written is the one at the write sequence bit.
+* The record being answered holds the last counted ring index, the
+  fetch's record the next one to be counted, and the record write goes
+  to the head context's ring.
+* The scheduler's kill implies the harness's own kill flag.
+
+``job_sched_proof`` and ``job_sched_ctx_proof`` close by k-induction of
+length 3 on these invariants (length 2 fails on entries and records that
+a retire and a record write change in the same cycle).
+``job_sched_ctx_bound_proof`` adds the bound task's copy and idle rules,
+with every unit answering at once, and one more invariant: a copy has
+spent at most its read beats plus the beats of the one fetch that may
+overlap it, which is the fetch's beat count while its beats arrive, none
+before and eight after. It closes at length 4, because the idle rule
+looks back three cycles. The invariants that concern the scheduler alone
+are also concurrent assertions in ``vmd_job_sched_checker``.
 
 A wait for a record in cycles has no useful bound at two contexts,
 because a job also waits for the other context's slices and records and
@@ -1309,8 +1344,9 @@ job_sched_bound passed to depth 60 in 1,042 s. A first bound task with a calm bo
 failed at step 41 on an ordinary job, whose record follows its last
 descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
 work, retire and record), which set the bounds above. job_sched_reach
-reached its four covers by step 41 in 125 s. job_sched_proof reached
-frame 39 of abc pdr in about 14 minutes without converging.
+reached its four covers by step 41 in 125 s. Before the invariants above,
+abc pdr on job_sched_proof reached frame 39 in about 14 minutes without
+converging.
 With these properties job_sched_ctx_bound found no failure through step
 66 in 54 minutes of wall clock on a machine at a load of about 18 on 8
 cores, where each further step took about 7 minutes, and the run was
@@ -1322,9 +1358,12 @@ replay were still open), and btormc reached step 42 in 17 minutes. In a
 simulation of the harness with every unit answering at once and valid
 one-PRB jobs, context 1 alone completes its second job at cycle 70,
 context 0 alone at 83 and both together at 112, so no bounded task
-reaches the second job of each context. job_sched_proof,
-job_sched_ctx_proof and job_sched_ctx_reach are listed as known failures
-with this gap. Under free timing each step of the order
+reaches the second job of each context. Because neither
+job_sched_ctx_bound nor job_sched_ctx_reach finishes within its limit,
+both run in the long suite (``make long``) and are listed as known
+failures. The rules of job_sched_ctx_bound are proved unbounded by
+job_sched_ctx_bound_proof. Nothing replaces job_sched_ctx_reach, so its
+covers are unchecked, and its depth is unchanged. Under free timing each step of the order
 tasks takes about twice as long as the one before past step 40, which is
 why their depths stop there.
 

@@ -431,9 +431,10 @@ module job_sched_formal (
 
 `ifdef SAFETY_ONLY
   // ---------------------------------------------------------------------------
-  // Invariants for the unbounded tasks, the release proof's that still apply,
-  // per context where they concern records; vmd_job_sched_checker holds the
-  // same rules as concurrent assertions
+  // Invariants for the unbounded tasks: the release proof's that still apply,
+  // per context where they concern records, and those of the structures of
+  // contexts; vmd_job_sched_checker holds the ones that concern the scheduler
+  // alone as concurrent assertions
   // ---------------------------------------------------------------------------
 
   wire [2:0] fetch_state = u_sched.u_fetch.fetch_state_reg;

@@ -267,13 +267,17 @@ failed, plus the two waived mutants.
   sequencer checker rules out in every simulation. M40 changes only the
   update lanes' row select for beats that are not valid, before a
   context is first taken.
-- The scheduler's proofs on the scheduler of contexts are bounded. Its
-  unbounded proofs, with one context by abc pdr (`job_sched_proof`) and
-  with two by k-induction (`job_sched_ctx_proof`), do not close, and
-  both are listed in `dv/known_failures.txt`. The sequencer's proofs are
-  bounded. Under free timing its ordering task reaches only 20 cycles
-  with one job, short of the end of any job, because each further BMC
-  step costs about twice the one before. Two whole direct jobs of one PRB
+- The scheduler's order rules are proved unbounded by k-induction, with
+  one context (`job_sched_proof`) and with two (`job_sched_ctx_proof`),
+  and so are the two-context copy and idle bounds
+  (`job_sched_ctx_bound_proof`). The one-context record time bounds are
+  bounded (`job_sched_bound`, depth 60). The two-context bound and reach
+  tasks do not finish within their limits. They run in `make long` and
+  are listed in `dv/known_failures.txt`, and the reach task's covers
+  (both contexts completing, a flush with a replay) stay unchecked.
+- The sequencer's proofs are bounded. Under free timing its ordering
+  task reaches only 20 cycles with one job, short of the end of any job,
+  because each further BMC step costs about twice the one before. Two whole direct jobs of one PRB
   and one data symbol, the second ending at cycle 26, are checked with
   every unit answering at once (`array_seq_formal_pair`, depth 34). The
   sequencer's unbounded proof (`array_seq_formal_proof`, abc pdr, `make
