@@ -1170,10 +1170,10 @@ CPU is the time that SymbiYosys reports for the task's solvers
 on this branch, two tasks at a time, on the shared machine at a load
 average of about 33 on 8 cores. Such load inflates CPU time as well as
 wall-clock time, which was 1.1 to 1.5 times the CPU time. The read
-engine's tasks were not rerun. Of the scheduler's tasks on the scheduler
-of contexts, job_sched_order, job_sched_ctx_order and job_sched_ctx_proof
-were run one at a time at a load of about 18 on 8 cores; the others have
-no CPU figure. The sequencer's three BMC tasks were later moved from
+engine's tasks were not rerun. The scheduler's seven tasks of the formal
+suite were run with ``python3 dv/run_tests.py formal -k job_sched -j 2``
+at a load of 8 to 13 on 8 cores, and took 4.3 minutes of CPU together.
+Its two tasks in the long suite have no CPU figure. The sequencer's three BMC tasks were later moved from
 smtbmc (yices) to the engines in the table, at the same depths. Their CPU
 is the figure that ``run_tests.py`` printed for the test, one test at a
 time at a load of about 20, and it was 448, 568 and 166 s with the old
@@ -1209,17 +1209,17 @@ array_seq_formal_pair_reach    cover, yices       27      48    1500     The sam
 array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
                                pdr                                       under free timing, unbounded; does not
                                                                          close (known failure)
-job_sched_proof                k-induction,       length  CPU_P 600      One context at SLICE_PRBS 0 and WEIGHT 1,
+job_sched_proof                k-induction,       length  7     600      One context at SLICE_PRBS 0 and WEIGHT 1,
                                yices              3                      two jobs: every record names the next
                                                                          consumed ring entry, once; a failed record
                                                                          write resolves the jobs in flight
-job_sched_order                BMC, abc bmc3      40      9     1800     The same under free timing
-job_sched_bound                BMC, abc bmc3      60      \-    1800     The same with every unit answering at once:
+job_sched_order                BMC, abc bmc3      40      10    1800     The same under free timing
+job_sched_bound                BMC, abc bmc3      60      100   1800     The same with every unit answering at once:
                                                                          every consumed job gets its record within
                                                                          40 cycles of progress, 32 without an abort
-job_sched_reach                cover, bitwuzla    64      \-    1800     Two completions, abort, fatal halt, drain
+job_sched_reach                cover, bitwuzla    64      85    1800     Two completions, abort, fatal halt, drain
                                                                          after a failed record write
-job_sched_ctx_order            BMC, abc bmc3      36      15    1800     Two contexts of two jobs each, one-block
+job_sched_ctx_order            BMC, abc bmc3      36      16    1800     Two contexts of two jobs each, one-block
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
                                                                          context, records once and in ring order
@@ -1233,9 +1233,9 @@ job_sched_ctx_reach (long)     cover, bitwuzla    90      \-    1800     Both co
                                                                          record while context 0's ring is full, a
                                                                          flush with a replay; not completed (known
                                                                          failure)
-job_sched_ctx_proof            k-induction,       length  CPU_C 600      The rules of job_sched_ctx_order in every
+job_sched_ctx_proof            k-induction,       length  14    600      The rules of job_sched_ctx_order in every
                                yices              3                      reachable state
-job_sched_ctx_bound_proof      k-induction,       length  CPU_B 600      The rules of job_sched_ctx_bound in every
+job_sched_ctx_bound_proof      k-induction,       length  16    600      The rules of job_sched_ctx_bound in every
                                yices              4                      reachable state
 rd_engine_formal_bound         unbounded, abc     \-      \-    900      Beats in flight at most MAX_OUTSTANDING x
                                pdr                                       BURST_BEATS, bursts at most twice
@@ -1338,34 +1338,34 @@ entry, retire, record or drain in hand. A copy could have outlasted 17
 cycles when a failed or flushed fetch was followed at once by another
 context's fetch, so no fetch now starts while a copy runs.
 
-On the loaded machine, job_sched_order passed to depth 40 in 17 s and
-job_sched_ctx_order to depth 36 in 27 s, and in an earlier trial
-job_sched_bound passed to depth 60 in 1,042 s. A first bound task with a calm bound of 24 cycles
-failed at step 41 on an ordinary job, whose record follows its last
-descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
-work, retire and record), which set the bounds above. job_sched_reach
-reached its four covers by step 41 in 125 s. Before the invariants above,
-abc pdr on job_sched_proof reached frame 39 in about 14 minutes without
-converging.
-With these properties job_sched_ctx_bound found no failure through step
-66 in 54 minutes of wall clock on a machine at a load of about 18 on 8
-cores, where each further step took about 7 minutes, and the run was
-stopped unfinished (known failure). An earlier run, before the fetch
-rule above, found none through step 58.
-job_sched_ctx_reach had reached five of its seven covers by step 58 when
-the trial was stopped (both contexts completing and the flush with a
-replay were still open), and btormc reached step 42 in 17 minutes. In a
-simulation of the harness with every unit answering at once and valid
-one-PRB jobs, context 1 alone completes its second job at cycle 70,
-context 0 alone at 83 and both together at 112, so no bounded task
-reaches the second job of each context. Because neither
-job_sched_ctx_bound nor job_sched_ctx_reach finishes within its limit,
-both run in the long suite (``make long``) and are listed as known
-failures. The rules of job_sched_ctx_bound are proved unbounded by
+In that run job_sched_order passed to depth 40 in 10 s of wall clock,
+job_sched_ctx_order to depth 36 in 27 s, job_sched_bound to depth 60 in
+107 s and job_sched_reach reached its four covers in 84 s. An earlier
+trial of job_sched_bound on a more loaded machine took 1,042 s. A first
+bound task with a calm bound of 24 cycles failed at step 41 on an
+ordinary job, whose record follows its last descriptor beat by 25 cycles
+(check, pick, copy, dispatch, one cycle of work, retire and record),
+which set the bounds above. Before the invariants above, abc pdr on
+job_sched_proof reached frame 39 in about 14 minutes without converging.
+
+With its copy and idle rules, job_sched_ctx_bound found no failure
+through step 66 in 54 minutes of wall clock on a machine at a load of
+about 18 on 8 cores, where each further step took about 7 minutes, and
+the run was stopped unfinished. An earlier run, before the fetch rule
+above, found none through step 58. job_sched_ctx_reach had reached five
+of its seven covers by step 58 when the trial was stopped (both contexts
+completing and the flush with a replay were still open), and btormc
+reached step 42 in 17 minutes. In a simulation of the harness with every
+unit answering at once and valid one-PRB jobs, context 1 alone completes
+its second job at cycle 70, context 0 alone at 83 and both together at
+112, so no bounded task reaches the second job of each context. Because
+neither job_sched_ctx_bound nor job_sched_ctx_reach finishes within its
+limit, both run in the long suite (``make long``) and are listed as
+known failures. The rules of job_sched_ctx_bound are proved unbounded by
 job_sched_ctx_bound_proof. Nothing replaces job_sched_ctx_reach, so its
-covers are unchecked, and its depth is unchanged. Under free timing each step of the order
-tasks takes about twice as long as the one before past step 40, which is
-why their depths stop there.
+two open covers are unchecked, and its depth is unchanged. Under free
+timing each step of the order tasks takes about twice as long as the one
+before past step 40, which is why their depths stop there.
 
 The sequencer's unbounded proof does not close. On one job, abc pdr ran
 40 minutes (about 8 minutes of CPU on the loaded machine) without a
