@@ -1323,7 +1323,15 @@ spent at most its read beats plus the beats of the one fetch that may
 overlap it, which is the fetch's beat count while its beats arrive, none
 before and eight after. It closes at length 4, because the idle rule
 looks back three cycles. The invariants that concern the scheduler alone
-are also concurrent assertions in ``vmd_job_sched_checker``.
+are also concurrent assertions in ``vmd_job_sched_checker``, which ran in
+the 22 job_sched unit tests and in seven top-level tests (top_smoke,
+top_desc_read_error, top_slverr_cpl, top_abort_outstanding,
+top_reset_traffic, top_ring_wrap and top_cpl_full). The checker has no
+port for a record's closed flag, so it holds the record rules in a
+weaker form, in which a busy record outside the fetch and the store is
+ready once it has no open slices. The ring index rules, the kill flag
+and the runs stay in the harness, because they are stated against the
+harness's own counts.
 
 A wait for a record in cycles has no useful bound at two contexts,
 because a job also waits for the other context's slices and records and

@@ -90,6 +90,8 @@ bind vmd_job_sched vmd_job_sched_checker #(
     .fetch_seq        (fetch_seq),
     .fetch_rec_seq    (u_fetch.fetch_rec_seq_reg),
     .turn_ctx         (u_pick.turn_ctx_reg),
+    .fetch_last_ctx   (u_fetch.last_ctx_reg),
+    .cpl_last_ctx     (u_cpl.last_ctx_reg),
     .copy_ctx         (copy_ctx),
     .copy_slot        (u_store.copy_slot_reg),
     .copy_read_beat   (u_store.read_beat_reg),

@@ -92,6 +92,8 @@ module vmd_job_sched_checker #(
     input logic [     CONTEXTS-1:0] fetch_seq,
     input logic                     fetch_rec_seq,
     input logic [        CTX_W-1:0] turn_ctx,
+    input logic [        CTX_W-1:0] fetch_last_ctx,
+    input logic [        CTX_W-1:0] cpl_last_ctx,
     input logic [     CONTEXTS-1:0] copy_ctx,
     input logic [              1:0] copy_slot,
     input logic [              3:0] copy_read_beat,
@@ -327,6 +329,7 @@ module vmd_job_sched_checker #(
   a_ctx_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(head_ctx) < CONTEXTS && int'(fetch_ctx) < CONTEXTS && int'(turn_ctx) < CONTEXTS &&
+    int'(fetch_last_ctx) < CONTEXTS && int'(cpl_last_ctx) < CONTEXTS &&
     (!pick_busy || int'(pick_ctx) < CONTEXTS) && (!copy_busy || copy_ctx != '0) &&
     (!retire_valid || int'(retire_key[CTX_W:1]) < CONTEXTS));
 
