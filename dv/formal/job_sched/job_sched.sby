@@ -1,7 +1,7 @@
 # The validation pipeline is replaced by a free verdict with its real latency,
 # and the descriptor store by free read data, which only feeds job_desc; their
 # rules are covered by the unit testbench. The rest of the scheduler is whole.
-# The prove tasks close the order rules unbounded by k-induction on the harness's
+# The prove tasks close their rules unbounded by k-induction on the harness's
 # invariants; the order tasks check them under free timing to their depth, and
 # the bound tasks add the time bounds with every unit answering at once.
 [tasks]
