@@ -731,17 +731,10 @@ top_ctx_single_span (long)      ``tb_throughput --span-reference        top_thro
 =============================== ======================================= ==============================================
 
 ``make contexts`` runs top_ctx_throughput, top_ctx_start_latency and
-top_ctx_single_span. On the top of four contexts that still gives the
-scheduler SLICE_PRBS 0, so that every job runs whole, top_ctx_single_span
-(``make contexts``) measured a span of 407,862 cycles, 0.003 percent from
-the reference. top_ctx_throughput's case, run on its own with two-number
-setup lines before the testbench parsed one-number lines, measured slot 0
-at 204,333 cycles, slot 1 at 356,205 cycles and the 272-PRB reference at
-204,273 cycles: without slices, a context's second job is fetched at the
-fetch point of its first, early in slot 0. The failing tests and what they
-observed are listed in ``dv/known_failures.txt``. The scheduler's proofs of contexts
-(job_sched_ctx_order, job_sched_ctx_bound and job_sched_ctx_reach) are
-described under formal proofs. A cover of a cancelled slice is still
+top_ctx_single_span. The scheduler's proofs of contexts
+(job_sched_ctx_order, job_sched_ctx_bound, job_sched_ctx_reach,
+job_sched_ctx_proof and job_sched_ctx_bound_proof) are described under
+formal proofs. A cover of a cancelled slice is still
 planned for job_sched_ctx_reach.
 
 top_regs reads 0x070, 0x0FC, 0x400 and 0xFFC as unmapped offsets of the
@@ -1173,10 +1166,10 @@ CPU is the time that SymbiYosys reports for the task's solvers
 on this branch, two tasks at a time, on the shared machine at a load
 average of about 33 on 8 cores. Such load inflates CPU time as well as
 wall-clock time, which was 1.1 to 1.5 times the CPU time. The read
-engine's tasks were not rerun. Of the scheduler's tasks on the scheduler
-of contexts, job_sched_order, job_sched_ctx_order and job_sched_ctx_proof
-were run one at a time at a load of about 18 on 8 cores; the others have
-no CPU figure. The sequencer's three BMC tasks were later moved from
+engine's tasks were not rerun. The scheduler's seven tasks of the formal
+suite were run with ``python3 dv/run_tests.py formal -k job_sched -j 2``
+at a load of 8 to 13 on 8 cores, and took 4.3 minutes of CPU together.
+Its two tasks in the long suite have no CPU figure. The sequencer's three BMC tasks were later moved from
 smtbmc (yices) to the engines in the table, at the same depths. Their CPU
 is the figure that ``run_tests.py`` printed for the test, one test at a
 time at a load of about 20, and it was 448, 568 and 166 s with the old
@@ -1212,32 +1205,34 @@ array_seq_formal_pair_reach    cover, yices       27      48    1500     The sam
 array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
                                pdr                                       under free timing, unbounded; does not
                                                                          close (known failure)
-job_sched_proof                unbounded, abc     \-      \-    600      One context at SLICE_PRBS 0 and WEIGHT 1,
-                               pdr                                       two jobs: every record names the next
+job_sched_proof                k-induction,       length  7     600      One context at SLICE_PRBS 0 and WEIGHT 1,
+                               yices              3                      two jobs: every record names the next
                                                                          consumed ring entry, once; a failed record
                                                                          write resolves the jobs in flight
-job_sched_order                BMC, abc bmc3      40      9     1800     The same under free timing
-job_sched_bound                BMC, abc bmc3      60      \-    1800     The same with every unit answering at once:
+job_sched_order                BMC, abc bmc3      40      10    1800     The same under free timing
+job_sched_bound                BMC, abc bmc3      60      100   1800     The same with every unit answering at once:
                                                                          every consumed job gets its record within
                                                                          40 cycles of progress, 32 without an abort
-job_sched_reach                cover, bitwuzla    64      \-    1800     Two completions, abort, fatal halt, drain
+job_sched_reach                cover, bitwuzla    64      85    1800     Two completions, abort, fatal halt, drain
                                                                          after a failed record write
-job_sched_ctx_order            BMC, abc bmc3      36      15    1800     Two contexts of two jobs each, one-block
+job_sched_ctx_order            BMC, abc bmc3      36      16    1800     Two contexts of two jobs each, one-block
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
                                                                          context, records once and in ring order
-job_sched_ctx_bound            BMC, abc bmc3      72      \-    2400     The same with every unit answering at once:
+job_sched_ctx_bound (long)     BMC, abc bmc3      72      \-    2400     The same with every unit answering at once:
                                                                          every copy ends within 17 cycles, and no
                                                                          consumed job of either context waits three
                                                                          cycles on a scheduler without work,
-                                                                         whatever context 0's software does
-job_sched_ctx_reach            cover, bitwuzla    90      \-    1800     Both contexts complete, context 1 writes a
+                                                                         whatever context 0's software does; not
+                                                                         completed (known failure)
+job_sched_ctx_reach (long)     cover, bitwuzla    90      \-    1800     Both contexts complete, context 1 writes a
                                                                          record while context 0's ring is full, a
                                                                          flush with a replay; not completed (known
                                                                          failure)
-job_sched_ctx_proof            k-induction,       length  15    600      The rules of job_sched_ctx_order in every
-                               yices              12                     reachable state; does not close (known
-                                                                         failure)
+job_sched_ctx_proof            k-induction,       length  14    600      The rules of job_sched_ctx_order in every
+                               yices              3                      reachable state
+job_sched_ctx_bound_proof      k-induction,       length  16    600      The rules of job_sched_ctx_bound in every
+                               yices              4                      reachable state
 rd_engine_formal_bound         unbounded, abc     \-      \-    900      Beats in flight at most MAX_OUTSTANDING x
                                pdr                                       BURST_BEATS, bursts at most twice
                                                                          MAX_OUTSTANDING
@@ -1290,9 +1285,49 @@ being answered, the ring order of a context's two records, the fetch and
 check states against the store, the state encodings and outputs, and the
 kill. The harness adds the open slices of each record, the running
 entries against its own runs, the ring pointers in range and the kill
-against its own counts. ``job_sched_ctx_proof`` runs k-induction of
-length 12 on them at two contexts and ``job_sched_proof`` abc pdr at one,
-and neither closes.
+against its own counts. These alone did not close. Each induction
+counterexample then started from a state that no run reaches, and the
+invariant that excludes it was added:
+
+* Every context field (head, fetch, pick, copy, retire, entries) names a
+  context of the harness. With one context the field is one bit wide and
+  unused by the RTL, so the solver could otherwise set it to 1.
+* Entry states are in range, every taken entry belongs to a busy record
+  with open slices, an entry is loading exactly while the copy names it,
+  and an offered entry is ready.
+* The store is fetching or checking exactly while the fetch of its
+  context is, the fetch's record is busy and carries the store's and the
+  fetch's sequence bit, and a held store's record is busy, valid, not
+  failed and not closed.
+* A free or invalid record has no open slices, the fetch's record is new
+  (valid, not closed, failed or aborted, no slices), a failed record is
+  closed, and any other busy record is invalid or closed.
+* The write sequence bit names the oldest busy record, the fetch sequence
+  bit follows it by the number of settled busy records, and the record
+  being written is the one at the write sequence bit.
+* The record being answered holds the last counted ring index, the
+  fetch's record the next one to be counted, and the record write goes
+  to the head context's ring.
+* The scheduler's kill implies the harness's own kill flag.
+
+``job_sched_proof`` and ``job_sched_ctx_proof`` close by k-induction of
+length 3 on these invariants (length 2 fails on entries and records that
+a retire and a record write change in the same cycle).
+``job_sched_ctx_bound_proof`` adds the bound task's copy and idle rules,
+with every unit answering at once, and one more invariant: a copy has
+spent at most its read beats plus the beats of the one fetch that may
+overlap it, which is the fetch's beat count while its beats arrive, none
+before and eight after. It closes at length 4, because the idle rule
+looks back three cycles. The invariants that concern the scheduler alone
+are also concurrent assertions in ``vmd_job_sched_checker``, which ran in
+the 22 job_sched unit tests and in seven top-level tests (top_smoke,
+top_desc_read_error, top_slverr_cpl, top_abort_outstanding,
+top_reset_traffic, top_ring_wrap and top_cpl_full). The checker has no
+port for a record's closed flag, so it holds the record rules in a
+weaker form, in which a busy record outside the fetch and the store is
+ready once it has no open slices. The ring index rules, the kill flag
+and the runs stay in the harness, because they are stated against the
+harness's own counts.
 
 A wait for a record in cycles has no useful bound at two contexts,
 because a job also waits for the other context's slices and records and
@@ -1307,30 +1342,34 @@ entry, retire, record or drain in hand. A copy could have outlasted 17
 cycles when a failed or flushed fetch was followed at once by another
 context's fetch, so no fetch now starts while a copy runs.
 
-On the loaded machine, job_sched_order passed to depth 40 in 17 s and
-job_sched_ctx_order to depth 36 in 27 s, and in an earlier trial
-job_sched_bound passed to depth 60 in 1,042 s. A first bound task with a calm bound of 24 cycles
-failed at step 41 on an ordinary job, whose record follows its last
-descriptor beat by 25 cycles (check, pick, copy, dispatch, one cycle of
-work, retire and record), which set the bounds above. job_sched_reach
-reached its four covers by step 41 in 125 s. job_sched_proof reached
-frame 39 of abc pdr in about 14 minutes without converging.
-With these properties job_sched_ctx_bound found no failure through step
-66 in 54 minutes of wall clock on a machine at a load of about 18 on 8
-cores, where each further step took about 7 minutes, and the run was
-stopped unfinished (known failure). An earlier run, before the fetch
-rule above, found none through step 58.
-job_sched_ctx_reach had reached five of its seven covers by step 58 when
-the trial was stopped (both contexts completing and the flush with a
-replay were still open), and btormc reached step 42 in 17 minutes. In a
-simulation of the harness with every unit answering at once and valid
-one-PRB jobs, context 1 alone completes its second job at cycle 70,
-context 0 alone at 83 and both together at 112, so no bounded task
-reaches the second job of each context. job_sched_proof,
-job_sched_ctx_proof and job_sched_ctx_reach are listed as known failures
-with this gap. Under free timing each step of the order
-tasks takes about twice as long as the one before past step 40, which is
-why their depths stop there.
+In that run job_sched_order passed to depth 40 in 10 s of wall clock,
+job_sched_ctx_order to depth 36 in 27 s, job_sched_bound to depth 60 in
+107 s and job_sched_reach reached its four covers in 84 s. An earlier
+trial of job_sched_bound on a more loaded machine took 1,042 s. A first
+bound task with a calm bound of 24 cycles failed at step 41 on an
+ordinary job, whose record follows its last descriptor beat by 25 cycles
+(check, pick, copy, dispatch, one cycle of work, retire and record),
+which set the bounds above. Before the invariants above, abc pdr on
+job_sched_proof reached frame 39 in about 14 minutes without converging.
+
+With its copy and idle rules, job_sched_ctx_bound found no failure
+through step 66 in 54 minutes of wall clock on a machine at a load of
+about 18 on 8 cores, where each further step took about 7 minutes, and
+the run was stopped unfinished. An earlier run, before the fetch rule
+above, found none through step 58. job_sched_ctx_reach had reached five
+of its seven covers by step 58 when the trial was stopped (both contexts
+completing and the flush with a replay were still open), and btormc
+reached step 42 in 17 minutes. In a simulation of the harness with every
+unit answering at once and valid one-PRB jobs, context 1 alone completes
+its second job at cycle 70, context 0 alone at 83 and both together at
+112, so no bounded task reaches the second job of each context. Because
+neither job_sched_ctx_bound nor job_sched_ctx_reach finishes within its
+limit, both run in the long suite (``make long``) and are listed as
+known failures. The rules of job_sched_ctx_bound are proved unbounded by
+job_sched_ctx_bound_proof. Nothing replaces job_sched_ctx_reach, so its
+two open covers are unchecked, and its depth is unchanged. Under free
+timing each step of the order tasks takes about twice as long as the one
+before past step 40, which is why their depths stop there.
 
 The sequencer's unbounded proof does not close. On one job, abc pdr ran
 40 minutes (about 8 minutes of CPU on the loaded machine) without a
