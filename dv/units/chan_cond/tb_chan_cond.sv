@@ -361,11 +361,18 @@ module tb_chan_cond;
     code = $fscanf(file, "%d", block_count);
     for (int block = 0; block < block_count; block++) begin
       code = $fscanf(file, "%d %d %d", block_job[block], block_est[block], block_loads[block]);
-      for (int load = 0; load < block_loads[block]; load++)
-      code = $fscanf(file, "%d %d %d", load_est0[block][load], load_est1[block][load],
-                     load_weight[block][load]);
+      for (int load = 0; load < block_loads[block]; load++) begin
+        integer est0, est1, weight;
+        code = $fscanf(file, "%d %d %d", est0, est1, weight);
+        load_est0[block][load] = est0;
+        load_est1[block][load] = est1;
+        load_weight[block][load] = weight;
+      end
       for (int row = 0; row < block_est[block] * job_ant[block_job[block]]; row++)
-      for (int k = 0; k < 16; k++) code = $fscanf(file, "%h", block_rows[block][row][k]);
+      for (int k = 0; k < 16; k++) begin
+        code = $fscanf(file, "%h", value);
+        block_rows[block][row][k] = value;
+      end
     end
     $fclose(file);
   endtask

@@ -177,6 +177,27 @@ module tb_mac_array;
       .lane_data(lane_data)
   );
 
+  // Pass bookkeeping
+  integer done_filters = 0;
+  integer done_passes = 0;
+  integer issued_passes = 0;
+  bit loaded[MAX_ITEMS];
+  bit filtered[MAX_ITEMS];
+  integer gram_queue[$];
+  integer est_queue[$];
+  longint accept_cycle[MAX_PASSES];
+  integer accept_type[MAX_PASSES];
+  integer accept_item[MAX_PASSES];
+  integer filter_item_queue[$];
+  integer mf_item_queue[$];
+  integer mf_done[MAX_ITEMS];
+  integer ctx_item[4];
+  integer ctx_group[4];
+  integer group_count = 0;
+  integer sum_groups = 0;
+  longint first_gram_cycle = -1;
+  longint first_sum_cycle = -1;
+
   // Cycle counter and watchdog
   longint cycle = 0;
   longint cycle_limit = 200000;
@@ -271,27 +292,6 @@ module tb_mac_array;
       aq_valid = 1'b0;
     end
   endtask
-
-  // Pass bookkeeping
-  integer done_filters = 0;
-  integer done_passes = 0;
-  integer issued_passes = 0;
-  bit loaded[MAX_ITEMS];
-  bit filtered[MAX_ITEMS];
-  integer gram_queue[$];
-  integer est_queue[$];
-  longint accept_cycle[MAX_PASSES];
-  integer accept_type[MAX_PASSES];
-  integer accept_item[MAX_PASSES];
-  integer filter_item_queue[$];
-  integer mf_item_queue[$];
-  integer mf_done[MAX_ITEMS] = '{default: 0};
-  integer ctx_item[4];
-  integer ctx_group[4];
-  integer group_count = 0;
-  integer sum_groups = 0;
-  longint first_gram_cycle = -1;
-  longint first_sum_cycle = -1;
 
   always @(posedge clk) begin
     if (rst_n && pass_done_valid) begin
@@ -543,6 +543,8 @@ module tb_mac_array;
   // Read the stimulus file
   task automatic read_stimulus(input string path);
     integer file, code, count;
+    integer layers, antennas, fshift, eshift, groups;
+    reg [31:0] word;
     file = $fopen(path, "r");
     if (file == 0) begin
       $display("FAIL: cannot open %s", path);
@@ -550,26 +552,38 @@ module tb_mac_array;
     end
     code = $fscanf(file, "%d", item_count);
     for (int item = 0; item < item_count; item++) begin
-      code = $fscanf(
-          file,
-          "%d %d %d %d %d",
-          item_layers[item],
-          item_antennas[item],
-          item_fshift[item],
-          item_eshift[item],
-          item_groups[item]
-      );
-      for (int a = 0; a < PE_COUNT; a++) code = $fscanf(file, "%h", weight_mem[item][a]);
+      code = $fscanf(file, "%d %d %d %d %d", layers, antennas, fshift, eshift, groups);
+      item_layers[item] = layers;
+      item_antennas[item] = antennas;
+      item_fshift[item] = fshift;
+      item_eshift[item] = eshift;
+      item_groups[item] = groups;
+      for (int a = 0; a < PE_COUNT; a++) begin
+        code = $fscanf(file, "%h", word);
+        weight_mem[item][a] = word[16:0];
+      end
       for (int a = 0; a < PE_COUNT; a++)
-      for (int k = 0; k < 16; k++) code = $fscanf(file, "%h", h_mem[item][a][k]);
+      for (int k = 0; k < 16; k++) begin
+        code = $fscanf(file, "%h", word);
+        h_mem[item][a][k] = word;
+      end
       for (int l = 0; l < 16; l++)
-      for (int k = 0; k < 16; k++) code = $fscanf(file, "%h", ainv_mem[item][l][k]);
+      for (int k = 0; k < 16; k++) begin
+        code = $fscanf(file, "%h", word);
+        ainv_mem[item][l][k] = word;
+      end
       for (int g = 0; g < item_groups[item]; g++)
       for (int re = 0; re < RES; re++)
-      for (int a = 0; a < PE_COUNT; a++) code = $fscanf(file, "%h", y_mem[item][g][re][a]);
+      for (int a = 0; a < PE_COUNT; a++) begin
+        code = $fscanf(file, "%h", word);
+        y_mem[item][g][re][a] = word;
+      end
       for (int g = 0; g < item_groups[item]; g++)
       for (int re = 0; re < RES; re++)
-      for (int l = 0; l < 16; l++) code = $fscanf(file, "%h", x_mem[item][g][re][l]);
+      for (int l = 0; l < 16; l++) begin
+        code = $fscanf(file, "%h", word);
+        x_mem[item][g][re][l] = word;
+      end
     end
     $fclose(file);
   endtask
@@ -591,6 +605,7 @@ module tb_mac_array;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     verbose = $test$plusargs("verbose");
+    for (int item = 0; item < MAX_ITEMS; item++) mf_done[item] = 0;
     read_stimulus(stim_path);
     out_file = $fopen(out_path, "w");
     $display("tb_mac_array: PE_COUNT %0d, %0d items, gap %0d percent", PE_COUNT, item_count,
