@@ -14,7 +14,7 @@ BUILD_VARIANTS := rtl/vmd_top.f rtl/vmd_top_pe16.f
 export VMD_BUILD := $(abspath $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang elab test long formal mutants \
-        accuracy convergence throughput rate-table coverage synth pnr gate model clean
+        accuracy convergence throughput rate-table coverage synth pnr gate gate-datapath model clean
 
 all: ci
 
@@ -87,6 +87,10 @@ pnr:
 # Gate-level run of the control units in Icarus, outside CI (syn/README.rst)
 gate:
 	$(PYTHON) dv/gate/run_gate.py --case gate_small
+
+# Gate-level runs of the datapath units at their layout sizes, outside CI (syn/README.rst)
+gate-datapath:
+	$(PYTHON) dv/gate/run_gate_units.py
 
 clean:
 	rm -rf $(BUILD)

@@ -67,8 +67,8 @@ def run(command, log, limit, cwd=ROOT):
     return time.time() - start
 
 
-def synthesize(netlist, defines, args):
-    """Map everything but the behavioral units to ASAP7 RVT cells, flat."""
+def liberty_files():
+    """The RVT liberty files of the typical corner, unpacked into the build folder."""
     platform = os.path.join(os.environ["FLOW_HOME"], "platforms", "asap7")
     lib_dir = os.path.join(BUILD, "lib")
     os.makedirs(lib_dir, exist_ok=True)
@@ -83,7 +83,12 @@ def synthesize(netlist, defines, args):
             with opener(source, "rb") as src, open(target, "wb") as dst:
                 shutil.copyfileobj(src, dst)
         libs.append(target)
-    liberty = " ".join(f"-liberty {lib}" for lib in libs)
+    return libs
+
+
+def synthesize(netlist, defines, args):
+    """Map everything but the behavioral units to ASAP7 RVT cells, flat."""
+    liberty = " ".join(f"-liberty {lib}" for lib in liberty_files())
     dont_use = " ".join(f"-dont_use {cell}" for cell in DONT_USE)
     blackboxes = " ".join(f"--blackboxed-module {name}" for name in BEHAVIORAL)
     define_args = " ".join(f"-D {define}" for define in defines)
