@@ -13,10 +13,10 @@ module tb_gate_ldl_mul;
   always #5 clk = !clk;
 
   // Vector fields, low to high: a, b, exact product
-  reg  [              131:0] vectors [0:MAX_VECTORS-1];
-  reg  [          A_W-1:0] a;
-  reg  [          B_W-1:0] b;
-  wire [      A_W+B_W-1:0] product;
+  reg  [      131:0] vectors [0:MAX_VECTORS-1];
+  reg  [    A_W-1:0] a;
+  reg  [    B_W-1:0] b;
+  wire [A_W+B_W-1:0] product;
 
   vmd_ldl_mul dut (
       .clk    (clk),
@@ -55,8 +55,8 @@ module tb_gate_ldl_mul;
         if (product !== vector[131:66]) begin
           errors = errors + 1;
           if (errors <= 10) begin
-            $display("FAIL: vector %0d (a %h b %h) expected %h, observed %h", index,
-                     vector[32:0], vector[65:33], vector[131:66], product);
+            $display("FAIL: vector %0d (a %h b %h) expected %h, observed %h", index, vector[32:0],
+                     vector[65:33], vector[131:66], product);
           end
         end
       end

@@ -13,15 +13,15 @@ module tb_gate_llr_calc;
 
   // Vector fields, low to high: valid, zero, bits per dimension, I, Q,
   // unbiasing gain, LLR weight, expected LLR bytes
-  reg  [                 159:0] vectors              [0:MAX_VECTORS-1];
-  reg                           in_valid;
-  reg  [     `VMD_EST_W-1:0]    in_re;
-  reg  [     `VMD_EST_W-1:0]    in_im;
-  reg  [  `VMD_UNBIAS_W-1:0]    in_unbias;
-  reg  [`VMD_LLRSCALE_W-1:0]    in_scale;
-  reg  [                   2:0] in_bits_per_dim;
-  reg                           in_zero;
-  wire [                  63:0] out_llr;
+  reg  [              159:0] vectors         [0:MAX_VECTORS-1];
+  reg                        in_valid;
+  reg  [     `VMD_EST_W-1:0] in_re;
+  reg  [     `VMD_EST_W-1:0] in_im;
+  reg  [  `VMD_UNBIAS_W-1:0] in_unbias;
+  reg  [`VMD_LLRSCALE_W-1:0] in_scale;
+  reg  [                2:0] in_bits_per_dim;
+  reg                        in_zero;
+  wire [               63:0] out_llr;
 
   vmd_llr_calc dut (
       .clk            (clk),
@@ -65,10 +65,11 @@ module tb_gate_llr_calc;
         if (out_llr !== vector[159:96]) begin
           errors = errors + 1;
           if (errors <= 10) begin
-            $display("FAIL: vector %0d (valid %0d zero %0d bits %0d I %0d Q %0d gain %0d weight %h) expected %h, observed %h",
-                     index, vector[0], vector[1], vector[4:2], $signed(vector[20:5]),
-                     $signed(vector[36:21]), vector[54:37], vector[72:55], vector[159:96],
-                     out_llr);
+            $display(
+                "FAIL: vector %0d (valid %0d zero %0d bits %0d I %0d Q %0d gain %0d weight %h)",
+                index, vector[0], vector[1], vector[4:2], $signed(vector[20:5]),
+                $signed(vector[36:21]), vector[54:37], vector[72:55]);
+            $display("FAIL: vector %0d expected %h, observed %h", index, vector[159:96], out_llr);
           end
         end
       end
