@@ -381,13 +381,16 @@ def main():
         if name not in NETLISTS:
             gate.fail(f"no netlist named {name}")
 
+    # Synthesize every netlist first, so that the waits for layout flows come together
+    netlists = {}
+    for name in names:
+        os.makedirs(os.path.join(BUILD, name), exist_ok=True)
+        netlists[name] = (None, 0) if args.rtl else synthesize(name, NETLISTS[name], args)
+
     summary = []
     for name in names:
         spec = NETLISTS[name]
-        os.makedirs(os.path.join(BUILD, name), exist_ok=True)
-        netlist, cells = None, 0
-        if not args.rtl:
-            netlist, cells = synthesize(name, spec, args)
+        netlist, cells = netlists[name]
         if name == "mac_pe":
             result = run_mac_array(name, spec, netlist, args, 4, [1, 2, 3], 8, 2, [])
         elif name == "adder_tree":
