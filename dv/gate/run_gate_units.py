@@ -81,7 +81,7 @@ def say(message):
 def layout_running():
     """Names of the layout or flow synthesis processes that share the machine."""
     found = []
-    for pattern in ("openroad", "yosys.*ORFS|yosys -c", "scripts/flow.sh"):
+    for pattern in ("openroad", "yosys.*ORFS|yosys -c", "scripts/flow.sh", "flow/Makefile"):
         result = subprocess.run(["pgrep", "-af", pattern], capture_output=True, text=True)
         found += [line for line in result.stdout.splitlines() if line.strip()]
     return found
