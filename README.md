@@ -104,6 +104,7 @@ Other targets:
 | `make synth` | ASAP7 synthesis of every unit and post-synthesis timing (`syn/README.rst`) |
 | `make pnr UNIT=<unit>` | ASAP7 layout of one unit and its routing and timing checks (`syn/README.rst`) |
 | `make gate` | Gate-level run of the control units in Icarus from an unknown state, outside CI (`syn/README.rst`) |
+| `make gate-datapath` | Gate-level runs of the PE, adder tree, LLR lane, conditioner row unit and solver product at their layout sizes in Icarus from an unknown state, outside CI (`syn/README.rst`) |
 
 ## Measured results
 
@@ -247,7 +248,11 @@ top_fifo_fill and top_coverage then passed on the same build.
 - `make gate` runs the register file, scheduler, engines and sample
   buffer as ASAP7 gates with the datapath units behavioral, and on the
   16-PE build, because a flat netlist of the whole block does not fit
-  the machine.
+  the machine. `make gate-datapath`, which runs the PE, adder tree, LLR
+  lane, conditioner row unit and solver product as gates at their layout
+  sizes, has passed only on the RTL (`--rtl`). Its netlists have not been
+  synthesized or simulated, because its syntheses wait for layout flows
+  and one held the machine throughout.
 - The 16-PE layout build is run at the top level only at its antenna
   limit and above it (`top_pe16_limit`, `top_pe16_over`). Interpolation,
   multi-PRB blocks, whitening, errors and abort are not run on it.
