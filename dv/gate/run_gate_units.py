@@ -367,6 +367,8 @@ def main():
     parser.add_argument("--wait-limit", type=int, default=14400,
                         help="seconds to wait for a running layout flow before a synthesis")
     parser.add_argument("--reuse", action="store_true", help="keep existing netlists")
+    parser.add_argument("--vectors", type=int, default=20000,
+                        help="vectors of the LLR lane and product testbenches")
     parser.add_argument("--rtl", action="store_true",
                         help="run the same testbenches on the RTL, to check them")
     args = parser.parse_args()
@@ -401,12 +403,12 @@ def main():
                                    [("seeds", 1), ("whiten", 11), ("interp", 19)])
         elif name == "llr_calc":
             count = run_vectors(name, spec, netlist, "dv/gate/tb_gate_llr_calc.v",
-                                "tb_gate_llr_calc", llr_vectors, 20000, 1, args)
+                                "tb_gate_llr_calc", llr_vectors, args.vectors, 1, args)
             result = (f"tb_gate_llr_calc: {count} vectors equal to the model's LLR bytes, "
                       "output unknown before the first result")
         else:
             count = run_vectors(name, spec, netlist, "dv/gate/tb_gate_ldl_mul.v",
-                                "tb_gate_ldl_mul", product_vectors, 20000, 1, args)
+                                "tb_gate_ldl_mul", product_vectors, args.vectors, 1, args)
             result = (f"tb_gate_ldl_mul: {count} vectors equal to the exact products, "
                       "output unknown before the first result")
         level = "RTL" if args.rtl else f"netlist of {cells} cells"
