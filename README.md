@@ -250,9 +250,13 @@ top_fifo_fill and top_coverage then passed on the same build.
   16-PE build, because a flat netlist of the whole block does not fit
   the machine. `make gate-datapath`, which runs the PE, adder tree, LLR
   lane, conditioner row unit and solver product as gates at their layout
-  sizes, has passed only on the RTL (`--rtl`). Its netlists have not been
-  synthesized or simulated, because its syntheses wait for layout flows
-  and one held the machine throughout.
+  sizes, passes on the RTL (`--rtl`), but only the solver product's
+  netlist (6,365 cells, 20,000 products) and the LLR lane's (20,245
+  cells, 3,000 of its 20,000 vectors) have been run as gates, and both
+  match. The PE, adder tree and conditioner row
+  unit netlists have not been synthesized or simulated, because the
+  syntheses wait for layout flows and one held the machine for most of
+  the time available.
 - The 16-PE layout build is run at the top level only at its antenna
   limit and above it (`top_pe16_limit`, `top_pe16_over`). Interpolation,
   multi-PRB blocks, whitening, errors and abort are not run on it.
