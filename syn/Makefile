@@ -90,6 +90,10 @@ vmd_ldl_mul_LISTS            := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 # flow's RAM check would stop at 4,096 bits
 vmd_iter_ctrl_ARGS   := SYNTH_MEMORY_MAX_BITS=8960
 
+# Spread the sequencer's die for its 12,733 ports, which need about 1,222 um
+# of edge at two-track spacing where the die at 40 percent has 287 um
+vmd_array_seq_ARGS   := CORE_UTILIZATION=5 PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+
 # Ports whose paths continue into a neighbouring unit, timed from or to the port. Each must
 # start or end at a register here, so the unit budgets compose at the top.
 vmd_job_sched_CROSSING := cpl_done_valid cpl_done_err abort_flush_next
