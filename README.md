@@ -225,14 +225,15 @@ failed, plus the two waived mutants.
 - After a job fails, at most one channel and one data request that were
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
-- No unit has been synthesized on the RTL of this README. The rows of
-  `syn/README.rst` predate the 29-bit solver, the demapper's item stages,
+- Apart from one solver lane, no unit has been synthesized on the RTL
+  of this README. The rows of `syn/README.rst` predate the 29-bit solver, the demapper's item stages,
   the write engine's response records and the conditioner's registered
   crossing paths, and the iterative control, the sequencer, the write
-  engine and the 16-PE top have no row on current RTL. Whether the
-  solver lanes' 14 x 30 partial products and the write engine's
-  128-entry response queue meet 2,034 ps is not measured, and no
-  top-level path has been timed after synthesis.
+  engine and the 16-PE top have no row on current RTL. The solver lane
+  alone with 29-bit words meets 2,034 ps at WC with 427.0 ps of slack
+  (58,552 cells), but the whole 29-bit solver has not been synthesized.
+  Whether the write engine's 128-entry response queue meets 2,034 ps is
+  not measured, and no top-level path has been timed after synthesis.
 - Layout (`make pnr`) passes every check for the register file, the
   array control and the adder tree (earlier RTL), and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
