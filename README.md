@@ -104,6 +104,7 @@ Other targets:
 | `make synth` | ASAP7 synthesis of every unit and post-synthesis timing (`syn/README.rst`) |
 | `make pnr UNIT=<unit>` | ASAP7 layout of one unit and its routing and timing checks (`syn/README.rst`) |
 | `make gate` | Gate-level run of the control units in Icarus from an unknown state, outside CI (`syn/README.rst`) |
+| `make gate-datapath` | Gate-level runs of the PE, adder tree, LLR lane, conditioner row unit and solver product at their layout sizes in Icarus from an unknown state, outside CI (`syn/README.rst`) |
 
 ## Measured results
 
@@ -224,26 +225,37 @@ failed, plus the two waived mutants.
 - After a job fails, at most one channel and one data request that were
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
-- No unit has been synthesized on the RTL of this README. The rows of
-  `syn/README.rst` predate the 29-bit solver, the demapper's item stages,
+- Apart from one solver lane, no unit has been synthesized on the RTL
+  of this README. The rows of `syn/README.rst` predate the 29-bit solver, the demapper's item stages,
   the write engine's response records and the conditioner's registered
   crossing paths, and the iterative control, the sequencer, the write
-  engine and the 16-PE top have no row on current RTL. Whether the
-  solver lanes' 14 x 30 partial products and the write engine's
-  128-entry response queue meet 2,034 ps is not measured, and no
-  top-level path has been timed after synthesis.
+  engine and the 16-PE top have no row on current RTL. The solver lane
+  alone with 29-bit words meets 2,034 ps at WC with 427.0 ps of slack
+  (58,552 cells), but the whole 29-bit solver has not been synthesized.
+  Whether the write engine's 128-entry response queue meets 2,034 ps is
+  not measured, and no top-level path has been timed after synthesis.
 - Layout (`make pnr`) passes every check for the register file, the
-  array control and the adder tree (earlier RTL, `syn/README.rst`). The
-  sample buffer's layout (16,717 cells and eight RAM macros) was stopped
-  in detailed routing by the machine's memory limit at 14.7 GB, with
-  2,470 violations left in the router's first pass. The scheduler, the
-  read engine, the sequencer, the write engine and the iterative control
-  were not laid out, and the PE, demapper, conditioner and solver have
-  reduced layout sizes in `syn/Makefile` that were not run.
+  array control and the adder tree (earlier RTL), and for the PE at one
+  of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
+  setup slack at WC, `syn/README.rst`). The sample buffer's layout
+  (16,717 cells and eight RAM macros) was stopped in detailed routing by
+  the machine's memory limit at 14.7 GB, with 2,470 violations left in
+  the router's first pass. The scheduler, the read engine, the
+  sequencer, the write engine and the iterative control were not laid
+  out, and the demapper, conditioner and solver have reduced layout
+  sizes in `syn/Makefile` that were not run.
 - `make gate` runs the register file, scheduler, engines and sample
   buffer as ASAP7 gates with the datapath units behavioral, and on the
   16-PE build, because a flat netlist of the whole block does not fit
-  the machine.
+  the machine. `make gate-datapath`, which runs the PE, adder tree, LLR
+  lane, conditioner row unit and solver product as gates at their layout
+  sizes, passes on the RTL (`--rtl`), but only the solver product's
+  netlist (6,365 cells, 20,000 products) and the LLR lane's (20,245
+  cells, 3,000 of its 20,000 vectors) have been run as gates, and both
+  match. The PE, adder tree and conditioner row
+  unit netlists have not been synthesized or simulated, because the
+  syntheses wait for layout flows and one held the machine for most of
+  the time available.
 - The 16-PE layout build is run at the top level only at its antenna
   limit and above it (`top_pe16_limit`, `top_pe16_over`). Interpolation,
   multi-PRB blocks, whitening, errors and abort are not run on it.
