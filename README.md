@@ -9,8 +9,10 @@ memory. Software drives it through a descriptor ring and a completion
 ring. It runs on one 491.52 MHz clock, with an AXI4-Lite 32-bit slave for
 its registers and one AXI4 512-bit master for all data.
 
-This is release 1.0. It has every feature of the requirements, and the
-shipped 64-PE build has no known case of data corruption or hang. Each
+This is release 2.0: release 1.0, which has every feature of the
+requirements, with component-carrier contexts added from their later
+work. The shipped 64-PE build has no known case of data corruption or
+hang. Each
 figure below names the test that measured it, rows that were not rerun on
 the RTL of this README say so, and the known issues at the end list every
 missed target and every check that is waived.
@@ -61,6 +63,23 @@ range of the descriptor:
   fatal halts. A pivot-flagged item (pivot underflow, out-of-range pass
   shifts, or an iterative item that fails the pivot rule) has zero LLRs
   and SINR and counts in the completion record's PIVOT_BLOCKS.
+
+Component-carrier contexts (interface version 2.0, every build of
+`vmd_top` with four):
+
+- Four software queues, each with its own register page (CTRL, STATUS,
+  descriptor and completion rings, interrupt status and enable, counters,
+  SLICE_PRBS and WEIGHT) and its own interrupt line `irq[c]`. Context 0
+  keeps the offsets of release 1.0.
+- Jobs cut into slices of whole channel blocks (SLICE_PRBS), served
+  round-robin between contexts with WEIGHT slices per turn. A sliced job
+  writes exactly the bytes of the same job run whole, and gets one
+  completion record with sums over its slices.
+- Per-context abort, errors and fatal halts. An error fails its job and
+  cancels the job's later slices, and an abort of one context replays
+  the other contexts' interrupted slices from their first PRB.
+- With SLICE_PRBS 0 in context 0 alone, the block behaves as release 1.0
+  apart from VERSION and the new offsets.
 
 The 16-PE layout build (`rtl/vmd_top_pe16.f`) runs direct mode at 8 and
 16 antennas bit for bit against the model, and rejects iterative mode and
