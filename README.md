@@ -321,19 +321,17 @@ failed, plus the two waived mutants.
   FIFO were filled by `top_fifo_fill` with write responses 50 cycles
   after WLAST and are no longer at 300. The required full covers of the
   ten queues it does fill depend on the timing of one seed.
-- The top-level tests of component-carrier contexts (top_ctx_*, `make
-  contexts`) exist. With each job run whole, top_ctx_error_next_read,
-  top_ctx_sweep_3, top_ctx_throughput and top_ctx_start_latency fail for
-  the lack of slices, top_ctx_regs fails because VERSION still reads
-  0x00010000, and top_ctx_sweep_4 stops on an assertion of the channel
-  conditioner after an abort of one context. All six are listed in
-  `dv/known_failures.txt`. The start latency is measured at the job's
-  first sample read, not at its first array pass.
-- Component-carrier contexts are built in the register file and the
-  scheduler (CONTEXTS 4 in every build of `vmd_top`), but the sequencer
-  and the write engine do not take slices yet, so the top level gives
-  the scheduler SLICE_PRBS 0 and each job runs whole. top_regs still
-  expects the register map of one context and fails (listed in
-  `dv/known_failures.txt`). The requirements' other later work
-  (interference-rejection combining, a K-best detector and beamspace
+- Two targets of component-carrier contexts miss (`make contexts`,
+  listed in `dv/known_failures.txt`). Four contexts of 68 PRBs at
+  SLICE_PRBS 16 fit each slot, but the second slot spans 213,549 cycles,
+  4.54 percent above one 272-PRB job (204,273) against 2 percent. Each
+  of its four jobs gives about 204,380 cycles in its record, so they
+  start up to about 9,200 cycles apart. A job posted
+  to context 1 while context 0 runs a 273-PRB job starts within 4,169 to
+  13,237 cycles of its doorbell in seven of eight cases and 14,681 in the
+  eighth, against about 13,300, measured at its first sample read rather
+  than its first array pass. The scheduler and register file have not
+  been synthesized or laid out with contexts.
+- The requirements' other later work (interference-rejection combining,
+  a K-best detector and beamspace
   reduction) is not in this release.
