@@ -130,6 +130,9 @@ Other targets:
 | Figure | Result | Target | Make target (test) |
 |---|---|---|---|
 | Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, direct, two back-to-back slots, write responses 300 cycles after WLAST | 204,754 and 205,066 cycles (on def71e9, before the conditioner, demapper and solver changes were merged) | 245,760 each | `make throughput` (top_throughput) |
+| Four contexts of 68 PRBs each, 64 x 16, 256QAM, 13 data symbols, direct, SLICE_PRBS 16, WEIGHT 1, two back-to-back slots | 204,333 and 213,549 cycles, 0.03 and 4.54 percent above one 272-PRB job (204,273) | 245,760 each, within 2 percent | `make contexts` (top_ctx_throughput) |
+| Start of a job posted to context 1 while context 0 runs 273 PRBs at SLICE_PRBS 16, doorbell to first sample read, eight jobs | 4,169 to 14,681 cycles | about 13,300 | `make contexts` (top_ctx_start_latency) |
+| One context at SLICE_PRBS 0, the top_throughput case | 407,862 cycles for both slots, 0.003 percent from release 1.0's 407,848 | 0.5 percent | `make contexts` (top_ctx_single_span) |
 | Fast fading: 150 PRBs x 13 symbols, 64 x 16, 256QAM, ITERS 2, per-symbol channel | 233,293 cycles, 119.6 per item (release 1.0 RTL, write responses 50 cycles after WLAST) | 245,760 | `make long` (top_fast_fading) |
 | RTL accuracy margin, 9 points, 64 x 16, 29-bit solver words | 38.32 to 59.65 dB | 15 dB | `make accuracy` (top_accuracy) |
 | Solver word width | 29 bits, the narrowest that keeps every margin at least 25 dB, every pivot decision of the tests and every channel of a rank-deficient probe flagged (`doc/numerics.rst`) | | `make long` (model-solver-width) |
