@@ -36,11 +36,14 @@ module vmd_chan_cond_checker (
     hload_slot, hload_block_slot, hload_est0, hload_est1, hload_hreg, hload_release
   };
 
-  // H load handshake
+  // H load handshake. A load still waiting in the flush cycle may be withdrawn, because
+  // the read engine drops the unissued rest of its block under abort.
   a_hload_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) hload_valid && !hload_ready |=> hload_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hload_valid && !hload_ready && !flush |=> hload_valid);
   a_hload_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) hload_valid && !hload_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hload_valid && !hload_ready && !flush |=> $stable(
       payload
   ) && $stable(
       hload_weight

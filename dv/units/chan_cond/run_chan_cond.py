@@ -17,7 +17,7 @@ from vmd_model import numerics  # noqa: E402
 SLOTS = 3
 BLOCKS = 10
 ONE = 32768
-DISTURB = ["none", "reset", "flush", "weights-flush", "weights-restart"]
+DISTURB = ["none", "reset", "flush", "weights-flush", "weights-restart", "flush-waiting"]
 
 
 def cplx_parts(words):
@@ -201,8 +201,9 @@ def main():
     parser.add_argument("--start-delay", type=int, default=0,
                         help="cycles by which the third job's dispatch trails the others")
     parser.add_argument("--disturb", choices=DISTURB, default="none",
-                        help="reset or flush in mid-traffic, or flush or dispatch again "
-                        "while the weights are computed, before the run")
+                        help="reset or flush in mid-traffic, flush while a load waits for "
+                        "its block, or flush or dispatch again while the weights are "
+                        "computed, before the run")
     args = parser.parse_args()
     sources = ["rtl/vmd_common.f", "rtl/vmd_mac_array.f", "rtl/vmd_chan_cond.f",
                "dv/checkers/vmd_chan_cond.f", "dv/checkers/vmd_rsqrt.f",

@@ -308,6 +308,49 @@ module tb_chan_cond;
     recording = 1'b1;
   endtask
 
+  // Stream part of a block and hold a load for it, then flush with the load still
+  // waiting. The load is withdrawn in the cycle after the flush, as the sequencer does
+  // under abort when the read engine has dropped the rest of the block.
+  task automatic disturb_waiting();
+    int rows = block_est[0] * job_ant[block_job[0]];
+    recording = 1'b0;
+    for (int row = 0; row < rows - 1; row++) begin
+      @(negedge clk);
+      chan_beat_valid = 1'b1;
+      chan_beat_last  = 1'b0;
+      chan_beat_slot  = block_job[0][1:0];
+      for (int k = 0; k < 16; k++) chan_beat_data[32*k+:32] = block_rows[0][row][k];
+    end
+    @(negedge clk);
+    chan_beat_valid = 1'b0;
+    hload_valid = 1'b1;
+    hload_slot = block_job[0][1:0];
+    hload_block_slot = 1'b0;
+    hload_est0 = 2'd0;
+    hload_est1 = 2'd0;
+    hload_weight = 16'd0;
+    hload_hreg = 1'b0;
+    hload_release = 1'b1;
+
+    // Check that the load waits for its block
+    repeat (24) begin
+      @(posedge clk);
+      if (hload_ready) begin
+        $display("FAIL: load of an incomplete block accepted at cycle %0d", cycle);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    $display("tb_chan_cond: flush at cycle %0d with a load waiting for its block", cycle);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    hload_valid = 1'b0;
+    hload_release = 1'b0;
+    disturb_release = cycle;
+    recording = 1'b1;
+  endtask
+
   // Dispatch every job with scrambled variances, then flush or dispatch
   // again with the real ones while the weights are still being computed
   task automatic disturb_weights();
@@ -391,6 +434,9 @@ module tb_chan_cond;
     if (disturb == 1 || disturb == 2) begin
       start_jobs(0);
       disturb_traffic();
+    end else if (disturb == 5) begin
+      start_jobs(0);
+      disturb_waiting();
     end else if (disturb != 0) begin
       disturb_weights();
     end
