@@ -287,12 +287,11 @@ failed, plus the two waived mutants.
   after WLAST and are no longer at 300. The required full covers of the
   ten queues it does fill depend on the timing of one seed.
 - The top-level tests of component-carrier contexts (top_ctx_*, `make
-  contexts`) exist. With each job run whole, top_ctx_error_next_read,
-  top_ctx_sweep_3, top_ctx_throughput and top_ctx_start_latency fail for
-  the lack of slices, top_ctx_regs fails because VERSION still reads
-  0x00010000, and top_ctx_sweep_4 stops on an assertion of the channel
-  conditioner after an abort of one context. All six are listed in
-  `dv/known_failures.txt`. The start latency is measured at the job's
+  contexts`) exist. top_ctx_throughput and top_ctx_start_latency failed
+  for the lack of slices when each job ran whole and are listed in
+  `dv/known_failures.txt`; they have not been run since the slices were
+  wired. top_ctx_error_next_read, top_ctx_sweep_3 and top_ctx_sweep_4
+  pass with the slices wired. The start latency is measured at the job's
   first sample read, not at its first array pass.
 - Component-carrier contexts are built in the register file and the
   scheduler (CONTEXTS 4 in every build of `vmd_top`), but the sequencer
