@@ -521,6 +521,14 @@ top_abort_filter_iter          ``tb_abort_filter_iter --abort-at-filter 1   Abor
                                                                             that FILTER and ITER passes are in flight
                                                                             together; iterative and direct jobs exact
                                                                             after re-enable
+top_abort_chan_wait            ``tb_abort_chan_wait --abort-at-cycle 344    Abort just after the first channel request
+                               --require-flush-waiting``                    of a direct 56 x 14 job with 4-PRB blocks
+                                                                            and four estimates (14,336 bytes). The read
+                                                                            engine drops the request's unissued bursts,
+                                                                            so the first H load still waits for its
+                                                                            block at the flush and is withdrawn there.
+                                                                            The test fails unless such a flush is
+                                                                            counted
 top_fifo_fill                  ``tb_fifo_fill``, stall runs: AR 1 percent   Eight jobs of every class (16 one-layer UEs,
                                of 600 cycles, R 1 of 800, AW 1 of 800, W 2  iterative, 8 and 16 antennas with unaligned
                                of 800, B 1 of 600                           bases, 16 1-PRB blocks of one data symbol,

@@ -48,6 +48,18 @@ module vmd_chan_cond_checker (
   ) && $stable(
       hload_weight
   ));
+  // Count flushes that withdraw a waiting load, for tests that must reach one
+  int flush_waiting = 0;
+  always_ff @(posedge clk) begin
+    if (rst_n && flush && hload_valid && !hload_ready) flush_waiting <= flush_waiting + 1;
+  end
+  final begin
+    if ($test$plusargs("require_flush_waiting")) begin
+      if (flush_waiting == 0) $display("FAIL: no flush came with an H load waiting");
+      else $display("chan_cond: %0d flushes came with an H load waiting", flush_waiting);
+    end
+  end
+
   a_hload_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(hload_valid));
 

@@ -73,6 +73,8 @@ def main():
     parser.add_argument("--filter-iter-window", type=int, default=-1,
                         help="count only FILTER passes accepted within this many cycles "
                         "of an ITER pass")
+    parser.add_argument("--require-flush-waiting", action="store_true",
+                        help="fail unless a flush comes while an H load waits for its block")
     parser.add_argument("--check-partial", action="store_true",
                         help="compare the written bytes and LLR_BYTES of aborted and failed jobs")
     for channel in ("ar", "r", "aw", "w", "b"):
@@ -158,6 +160,8 @@ def main():
             plusargs.append(f"+filter_iter_window={args.filter_iter_window}")
         if args.check_partial:
             plusargs.append("+check_partial")
+        if args.require_flush_waiting:
+            plusargs.append("+require_flush_waiting")
         if args.span_reference:
             plusargs += [f"+span_reference={args.span_reference}", f"+span_tenths={args.span_tenths}"]
         for channel in ("ar", "r", "aw", "w", "b"):

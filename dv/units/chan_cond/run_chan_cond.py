@@ -223,6 +223,8 @@ def main():
         disturb = DISTURB.index(args.disturb)
         plusargs = [f"+stim={stim}", f"+out={out}", f"+gap={args.gap}", f"+disturb={disturb}",
                     f"+start_delay={args.start_delay}"]
+        if args.disturb == "flush-waiting":
+            plusargs.append("+require_flush_waiting")
         code = simlib.run(binary, plusargs, seed=seed)
         if code != 0 or not os.path.exists(out):
             print(f"FAIL: seed {seed} simulation exited with {code}")
