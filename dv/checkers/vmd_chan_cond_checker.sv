@@ -36,15 +36,30 @@ module vmd_chan_cond_checker (
     hload_slot, hload_block_slot, hload_est0, hload_est1, hload_hreg, hload_release
   };
 
-  // H load handshake
+  // H load handshake. A load still waiting in the flush cycle may be withdrawn, because
+  // the read engine drops the unissued rest of its block under abort.
   a_hload_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) hload_valid && !hload_ready |=> hload_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hload_valid && !hload_ready && !flush |=> hload_valid);
   a_hload_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) hload_valid && !hload_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hload_valid && !hload_ready && !flush |=> $stable(
       payload
   ) && $stable(
       hload_weight
   ));
+  // Count flushes that withdraw a waiting load, for tests that must reach one
+  int flush_waiting = 0;
+  always_ff @(posedge clk) begin
+    if (rst_n && flush && hload_valid && !hload_ready) flush_waiting <= flush_waiting + 1;
+  end
+  final begin
+    if ($test$plusargs("require_flush_waiting")) begin
+      if (flush_waiting == 0) $display("FAIL: no flush came with an H load waiting");
+      else $display("chan_cond: %0d flushes came with an H load waiting", flush_waiting);
+    end
+  end
+
   a_hload_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(hload_valid));
 

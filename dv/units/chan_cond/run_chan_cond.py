@@ -17,7 +17,7 @@ from vmd_model import numerics  # noqa: E402
 SLOTS = 3
 BLOCKS = 10
 ONE = 32768
-DISTURB = ["none", "reset", "flush", "weights-flush", "weights-restart"]
+DISTURB = ["none", "reset", "flush", "weights-flush", "weights-restart", "flush-waiting"]
 
 
 def cplx_parts(words):
@@ -201,8 +201,9 @@ def main():
     parser.add_argument("--start-delay", type=int, default=0,
                         help="cycles by which the third job's dispatch trails the others")
     parser.add_argument("--disturb", choices=DISTURB, default="none",
-                        help="reset or flush in mid-traffic, or flush or dispatch again "
-                        "while the weights are computed, before the run")
+                        help="reset or flush in mid-traffic, flush while a load waits for "
+                        "its block, or flush or dispatch again while the weights are "
+                        "computed, before the run")
     args = parser.parse_args()
     sources = ["rtl/vmd_common.f", "rtl/vmd_mac_array.f", "rtl/vmd_chan_cond.f",
                "dv/checkers/vmd_chan_cond.f", "dv/checkers/vmd_rsqrt.f",
@@ -222,6 +223,8 @@ def main():
         disturb = DISTURB.index(args.disturb)
         plusargs = [f"+stim={stim}", f"+out={out}", f"+gap={args.gap}", f"+disturb={disturb}",
                     f"+start_delay={args.start_delay}"]
+        if args.disturb == "flush-waiting":
+            plusargs.append("+require_flush_waiting")
         code = simlib.run(binary, plusargs, seed=seed)
         if code != 0 or not os.path.exists(out):
             print(f"FAIL: seed {seed} simulation exited with {code}")
