@@ -204,17 +204,19 @@ and BC. The gate-level run of the control units (`make gate`) keeps
 every handshake output and the interrupt known from reset and matches
 the model on a small job.
 
-Coverage of the shipped build over 120 runs of the 112 top-level tests
-is 91.9 percent of Verilator's line points (4,141 of 4,505) and 98.2
-percent of branch points (2,502 of 2,549) of `rtl/`, against the 90
+Coverage of the shipped build over 142 runs of the 134 top-level tests
+is 93.2 percent of Verilator's line points (4,241 of 4,552) and 98.1
+percent of branch points (2,636 of 2,687) of `rtl/`, against the 90
 percent targets, with no exclusion, and every one of the test plan's 97
 cover properties is hit, among them the full covers of ten queues that
 `top_fifo_fill` fills and the aborts with a FILTER pass in flight
 (top_coverage). `doc/verification.rst` lists the least covered files and
 the unit covers that no top-level test reaches. `.ci/run` on a clean
-clone of 261e9cc, on 8 cores shared with other builds and simulations,
-took 30.1 minutes and 129.9 CPU-minutes and closed with 351 passed and 0
-failed, plus the two waived mutants.
+clone of 9122ea5, on 8 cores shared with a synthesis run and other
+simulations, took 32.5 minutes and 198.8 CPU-minutes and closed with 426
+passed and 0 failed, plus the two waived mutants. The same run on
+261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
+351 tests.
 
 ## Known issues
 
@@ -247,15 +249,16 @@ failed, plus the two waived mutants.
 - After a job fails, at most one channel and one data request that were
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
-- Apart from one solver lane, no unit has been synthesized on the RTL
-  of this README. The rows of `syn/README.rst` predate the 29-bit solver, the demapper's item stages,
-  the write engine's response records and the conditioner's registered
-  crossing paths, and the iterative control, the sequencer, the write
-  engine and the 16-PE top have no row on current RTL. The solver lane
-  alone with 29-bit words meets 2,034 ps at WC with 427.0 ps of slack
-  (58,552 cells), but the whole 29-bit solver has not been synthesized.
-  Whether the write engine's 128-entry response queue meets 2,034 ps is
-  not measured, and no top-level path has been timed after synthesis.
+- Apart from the solver, no unit has been synthesized on the RTL of
+  this README. The 29-bit solver has 1,695,717 cells, 74,568 flops and
+  516.1 ps of setup slack at WC (fd6447d), against 1,934,292 cells and
+  80,411 flops with 32-bit words, and one lane alone has 58,552 cells and
+  427.0 ps. The other rows of `syn/README.rst` predate the demapper's
+  item stages, the write engine's response records, the conditioner's
+  registered crossing paths and contexts, and the iterative control, the
+  sequencer, the write engine and the 16-PE top have no row on current
+  RTL. Whether the write engine's 128-entry response queue meets 2,034 ps
+  is not measured, and no top-level path has been timed after synthesis.
 - Layout (`make pnr`) passes every check for the register file, the
   array control and the adder tree (earlier RTL), and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
@@ -281,11 +284,13 @@ failed, plus the two waived mutants.
 - The 16-PE layout build is run at the top level only at its antenna
   limit and above it (`top_pe16_limit`, `top_pe16_over`). Interpolation,
   multi-PRB blocks, whitening, errors and abort are not run on it.
-- `.ci/run` took 129.9 CPU-minutes on the loaded 8-core machine (the
-  last run, 30.1 minutes of wall time), against about 120 aimed at for a
-  2-core machine. The proofs took 21.2 CPU-minutes, the mutants' proofs
-  24.4 (`equiv_M55` alone about 19) and the other mutant runs 27.2, and
-  the top-level tests 33.9 with the coverage build. No check was dropped
+- `.ci/run` took 198.8 CPU-minutes on the loaded 8-core machine (the
+  last run, 32.5 minutes of wall time), against about 120 aimed at for a
+  2-core machine. Before contexts it took 129.9 CPU-minutes, of which
+  the proofs took 21.2, the mutants' proofs 24.4 (`equiv_M55` alone
+  about 19), the other mutant runs 27.2 and the top-level tests 33.9
+  with the coverage build. Contexts added 75 unit, top-level, proof and
+  mutant tests. No check was dropped
   or moved to `make long` to reach the aim.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
