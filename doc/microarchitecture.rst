@@ -1933,18 +1933,11 @@ context and SLICE_PRBS 0 the level is already high when the next job is
 validated, so the pick, the copy and the dispatch add about 12 cycles to
 today's dispatch, which the next job's channel look-ahead hides.
 
-Until the sequencer drives ``seq_lookahead`` and ``fetch_hint_slot`` and
-takes ``job_slice``, and the write engine drives ``wr_resp_err`` and takes
-``job_cancel``, ``vmd_top`` builds the register file and the scheduler with
-CONTEXTS 4, gives the scheduler SLICE_PRBS 0 for every context whatever
-the register holds, and ties ``seq_lookahead`` high, ``fetch_hint_slot``
-to 0 and ``wr_resp_err``, ``wr_resp_code`` and ``wr_resp_addr`` to 0. A
-job is then one slice that is picked as soon as an entry is free and
-nothing waits to start, and write errors reach the record with
-``wr_job_done_err``. Each context's WEIGHT takes effect, and the fetch
-gate of a context other than that of entry 0 opens only when its job is
-no longer live, so a second job of such a context is fetched later than
-the hint would allow.
+``vmd_top`` builds the register file and the scheduler with CONTEXTS 4
+and connects ``job_slice``, ``job_cancel``, ``seq_lookahead``,
+``fetch_hint_slot`` and the write engine's response reports between the
+scheduler, the sequencer and the write engine, so every context's
+SLICE_PRBS and WEIGHT take effect.
 
 Records and the writer
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2153,12 +2146,11 @@ blocks ahead of the slice's first H load, so those cycles are hidden at
 64 antennas. ``vmd_iter_ctrl`` reads ANTENNAS, LAYERS, ITERS and
 LAYER_MOD of the entry and keeps no PRB or block index.
 
-The write engine and the demapper are being changed for a bound on
-outstanding write responses and a registered item handshake. Neither
-change touches the indices above, and the rules of this chapter hold for
-both: the demapper passes ``grp_prb_index`` through to ``llr_prb_index``
-and the SINR report derives ``sinr_block_index`` from it, and the write
-engine's per-slot counts stay per entry.
+The demapper's registered item stages and the write engine's response
+records touch none of the indices above. The demapper passes
+``grp_prb_index`` through to ``llr_prb_index``, the SINR report derives
+``sinr_block_index`` from it, and the write engine's per-slot counts stay
+per entry.
 
 Write engine accounting
 ~~~~~~~~~~~~~~~~~~~~~~~
