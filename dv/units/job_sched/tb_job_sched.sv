@@ -5,6 +5,60 @@
 
 module tb_job_sched;
 
+  // Validation rules of the interface chapter. The single-context build of this testbench
+  // also rejects the features that its scheduler is built without (UNSUPPORTED)
+  function automatic int desc_field(input logic [`VMD_DESC_W-1:0] d, input bit every_feature);
+    int mode, iters, block, time_mode, est, ant, layers, start, count, mask;
+    longint stride, span;
+    mode = d[`VMD_D_MODE];
+    iters = d[`VMD_D_ITERS];
+    block = d[`VMD_D_BLOCK];
+    time_mode = d[`VMD_D_TIME_MODE];
+    est = d[`VMD_D_EST_COUNT];
+    ant = d[`VMD_D_ANTENNAS];
+    layers = d[`VMD_D_LAYERS];
+    start = d[`VMD_D_PRB_START];
+    count = d[`VMD_D_PRB_COUNT];
+    mask = d[`VMD_D_SYMBOL_MASK];
+    stride = d[`VMD_D_SYMBOL_STRIDE];
+    if (mode > 1) return 1;
+    if (mode == 1 && (iters < 1 || iters > 4)) return 2;
+    if (block > 2) return 3;
+    if (time_mode == 1 && est != 2) return 4;
+    if (est < 1 || est > 4) return 5;
+    if (ant < 8 || ant > 64 || ant % 8 != 0) return 6;
+    if (layers < 1 || layers > 16 || layers > ant) return 7;
+    if (start > 272 || count < 1 || count > 273 || start + count > 273) return 8;
+    if (mask == 0) return 9;
+    for (int s = 0; s < 14; s++) begin
+      int cfg = d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16];
+      if (mask[s]) begin
+        if (time_mode == 0 && cfg >= est) return 10;
+        if (time_mode == 1 && cfg > 32768) return 10;
+      end
+    end
+    for (int l = 0; l < layers; l++) begin
+      int m = d[`VMD_D_LAYER_MOD_LSB+4*l+:4];
+      if (m < 1 || m > 4) return 11;
+    end
+    for (int l = 0; l < layers; l++) begin
+      int ue = d[`VMD_D_LAYER_UE_LSB+4*l+:4];
+      if (l == 0) begin
+        if (ue != 0) return 12;
+      end else begin
+        int prev = d[`VMD_D_LAYER_UE_LSB+4*(l-1)+:4];
+        int m = d[`VMD_D_LAYER_MOD_LSB+4*l+:4];
+        int prev_m = d[`VMD_D_LAYER_MOD_LSB+4*(l-1)+:4];
+        if (ue != prev && ue != prev + 1) return 12;
+        if (ue == prev && m != prev_m) return 12;
+      end
+    end
+    span = longint'(start + count) * 12 * ant * 4;
+    if (stride < span) return 13;
+    if (!every_feature && (mode == 1 || time_mode == 1 || d[`VMD_D_WHITEN] || block != 0 || ant < 64)) return 14;
+    return 0;
+  endfunction
+
 `ifdef TB_MULTI
 
   // ===========================================================================
@@ -242,54 +296,6 @@ module tb_job_sched;
   int records[C];
   int records_by_status[C][8];
 
-  // Validation rules of the interface chapter, every feature built
-  function automatic int field_of(input logic [DESC_W-1:0] d);
-    int mode, iters, block, time_mode, est, ant, layers, start, count, mask;
-    longint stride, span;
-    mode = d[`VMD_D_MODE];
-    iters = d[`VMD_D_ITERS];
-    block = d[`VMD_D_BLOCK];
-    time_mode = d[`VMD_D_TIME_MODE];
-    est = d[`VMD_D_EST_COUNT];
-    ant = d[`VMD_D_ANTENNAS];
-    layers = d[`VMD_D_LAYERS];
-    start = d[`VMD_D_PRB_START];
-    count = d[`VMD_D_PRB_COUNT];
-    mask = d[`VMD_D_SYMBOL_MASK];
-    stride = d[`VMD_D_SYMBOL_STRIDE];
-    if (mode > 1) return 1;
-    if (mode == 1 && (iters < 1 || iters > 4)) return 2;
-    if (block > 2) return 3;
-    if (time_mode == 1 && est != 2) return 4;
-    if (est < 1 || est > 4) return 5;
-    if (ant < 8 || ant > 64 || ant % 8 != 0) return 6;
-    if (layers < 1 || layers > 16 || layers > ant) return 7;
-    if (start > 272 || count < 1 || count > 273 || start + count > 273) return 8;
-    if (mask == 0) return 9;
-    for (int s = 0; s < 14; s++) begin
-      int cfg = d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16];
-      if (mask[s]) begin
-        if (time_mode == 0 && cfg >= est) return 10;
-        if (time_mode == 1 && cfg > 32768) return 10;
-      end
-    end
-    for (int l = 0; l < layers; l++) begin
-      int m = d[`VMD_D_LAYER_MOD_LSB+4*l+:4];
-      if (m < 1 || m > 4) return 11;
-    end
-    for (int l = 1; l < layers; l++) begin
-      int ue = d[`VMD_D_LAYER_UE_LSB+4*l+:4];
-      int prev = d[`VMD_D_LAYER_UE_LSB+4*(l-1)+:4];
-      if (ue != prev && ue != prev + 1) return 12;
-      if (ue == prev && d[`VMD_D_LAYER_MOD_LSB+4*l+:4] != d[`VMD_D_LAYER_MOD_LSB+4*(l-1)+:4])
-        return 12;
-    end
-    if (layers > 0 && d[`VMD_D_LAYER_UE_LSB+:4] != 0) return 12;
-    span = longint'(start + count) * 12 * ant * 4;
-    if (stride < span) return 13;
-    return 0;
-  endfunction
-
   // A job of the given size; short jobs, slice edges and block sizes come from the scenario
   function automatic logic [DESC_W-1:0] make_desc(input int serial, input bit invalid);
     logic [DESC_W-1:0] d;
@@ -343,7 +349,7 @@ module tb_job_sched;
         j.serial = jobs.size();
         j.ctx = c;
         j.desc = make_desc(j.serial, $urandom_range(0, 99) < invalid_pct);
-        j.field = field_of(j.desc);
+        j.field = desc_field(j.desc, 1'b1);
         j.prb_count = j.desc[`VMD_D_PRB_COUNT];
         j.block_prbs = 1 << j.desc[`VMD_D_BLOCK];
         j.plan_rd_slice = ($urandom_range(0, 99) < rd_err_pct) ? $urandom_range(0, 3) : -1;
@@ -1575,58 +1581,6 @@ module tb_job_sched;
 
   job_t jobs[];
 
-  function automatic int field_of(input logic [DESC_W-1:0] d);
-    int mode, iters, block, time_mode, est, ant, layers, start, count, mask;
-    longint stride, span;
-    mode = d[`VMD_D_MODE];
-    iters = d[`VMD_D_ITERS];
-    block = d[`VMD_D_BLOCK];
-    time_mode = d[`VMD_D_TIME_MODE];
-    est = d[`VMD_D_EST_COUNT];
-    ant = d[`VMD_D_ANTENNAS];
-    layers = d[`VMD_D_LAYERS];
-    start = d[`VMD_D_PRB_START];
-    count = d[`VMD_D_PRB_COUNT];
-    mask = d[`VMD_D_SYMBOL_MASK];
-    stride = d[`VMD_D_SYMBOL_STRIDE];
-    if (mode > 1) return 1;
-    if (mode == 1 && (iters < 1 || iters > 4)) return 2;
-    if (block > 2) return 3;
-    if (time_mode == 1 && est != 2) return 4;
-    if (est < 1 || est > 4) return 5;
-    if (ant < 8 || ant > 64 || ant % 8 != 0) return 6;
-    if (layers < 1 || layers > 16 || layers > ant) return 7;
-    if (start > 272 || count < 1 || count > 273 || start + count > 273) return 8;
-    if (mask == 0) return 9;
-    for (int s = 0; s < 14; s++) begin
-      int cfg = d[`VMD_D_SYMBOL_CFG_LSB+16*s+:16];
-      if (mask[s]) begin
-        if (time_mode == 0 && cfg >= est) return 10;
-        if (time_mode == 1 && cfg > 32768) return 10;
-      end
-    end
-    for (int l = 0; l < layers; l++) begin
-      int m = d[`VMD_D_LAYER_MOD_LSB+4*l+:4];
-      if (m < 1 || m > 4) return 11;
-    end
-    for (int l = 0; l < layers; l++) begin
-      int ue = d[`VMD_D_LAYER_UE_LSB+4*l+:4];
-      if (l == 0) begin
-        if (ue != 0) return 12;
-      end else begin
-        int prev = d[`VMD_D_LAYER_UE_LSB+4*(l-1)+:4];
-        int m = d[`VMD_D_LAYER_MOD_LSB+4*l+:4];
-        int prev_m = d[`VMD_D_LAYER_MOD_LSB+4*(l-1)+:4];
-        if (ue != prev && ue != prev + 1) return 12;
-        if (ue == prev && m != prev_m) return 12;
-      end
-    end
-    span = longint'(start + count) * 12 * ant * 4;
-    if (stride < span) return 13;
-    if (mode == 1 || time_mode == 1 || d[`VMD_D_WHITEN] || block != 0 || ant < 64) return 14;
-    return 0;
-  endfunction
-
   // Random valid descriptor for this build
   function automatic logic [DESC_W-1:0] make_valid(input int serial);
     logic [DESC_W-1:0] d;
@@ -2320,7 +2274,7 @@ module tb_job_sched;
         invalid_code = invalid_code % 14 + 1;
       end
       else jobs[i].desc = make_valid(i);
-      jobs[i].field = field_of(jobs[i].desc);
+      jobs[i].field = desc_field(jobs[i].desc, 1'b0);
       code_seen[jobs[i].field]++;
       jobs[i].plan_rd_err = $urandom_range(0, 99) < rd_err_pct;
       jobs[i].plan_wr_err = $urandom_range(0, 99) < wr_err_pct;
