@@ -101,6 +101,9 @@ INDUCTION = {
                                   "{gold:sigma_n} == {gate:sigma_n}"},
                 outputs={"sigma_n": "{gold:load_seen} && !{gold:load_past1} && !{gold:load_past2}"},
                 engine="smtbmc bitwuzla", depth=3),
+    # A segment end taken as the smaller of two layers is the same with < or <=
+    "M35": dict(module="vmd_wr_stage", filelists=["rtl/vmd_common.f", "rtl/vmd_wr_engine.f"],
+                reset="rst_n", holds={}, engine="smtbmc bitwuzla", depth=2),
     # The longer sign extension is cut back to the width of "anchor"
     "M42": dict(module="vmd_iter_lane",
                 filelists=["rtl/vmd_ldl_solver.f", "rtl/vmd_iter_ctrl.f"],
