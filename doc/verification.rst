@@ -477,7 +477,7 @@ it rejects (iterative mode and more than 16 antennas, from the interface
 chapter's table), and ``--as-built`` makes the model expect UNSUPPORTED
 for exactly those jobs.
 
-============== ============================ ===========================================
+============== ============================ ==================================================
 Test           Case and options             Covers
 ============== ============================ ==================================================
 top_pe16_limit ``pe16_limit``, as built     16 x 16, 16 x 4 with two UEs, and 8 x 3 packed
@@ -764,7 +764,7 @@ every response, and in every cycle every output to the scheduler and
 every ``irq`` line. The scheduler side is driven per context, with at
 most one record event in a cycle.
 
-=================== ======== ==================================================
+=================== ======== =========================================================
 Test                Contexts Checks
 =================== ======== =========================================================
 regs_random         1        Random accesses with strobes against the model, unmapped
