@@ -190,6 +190,28 @@ def reap_orphans(limit=30):
             time.sleep(0.2)
 
 
+def mutant_tally(results, known, whole):
+    """Count the rows of the mutant table by outcome. A row without a test
+    fails a run of the whole mutants suite, so no row is left out silently."""
+    with open(os.path.join(ROOT, "dv", "mutants", "table.tsv")) as handle:
+        lines = [l for l in handle.read().splitlines() if l and not l.startswith("#")]
+    header = lines[0].split("\t")
+    rows = {row["id"]: row["test"] for row in (dict(zip(header, l.split("\t"))) for l in lines[1:])}
+    outcome = {name[len("mutant_"):]: ok for name, ok in results if name.startswith("mutant_")}
+    ran = [mutant for mutant in rows if mutant in outcome]
+    killed = sum(1 for m in ran if outcome[m] and not rows[m].startswith("equiv_"))
+    proved = sum(1 for m in ran if outcome[m] and rows[m].startswith("equiv_"))
+    waived = sum(1 for m in ran if not outcome[m] and f"mutant_{m}" in known)
+    survived = len(ran) - killed - proved - waived
+    print(f"mutant table: {len(ran)} of {len(rows)} rows run, {killed} killed by their tests, "
+          f"{proved} proved equivalent, {waived} waived, {survived} surviving unlisted")
+    missing = sorted(set(rows) - set(ran))
+    if whole and missing:
+        print("FAIL: rows of the mutant table without a test: " + ", ".join(missing))
+        return 1
+    return 0
+
+
 def main():
     # Take over the orphans of tests that are stopped early, so that their CPU
     # time is counted
@@ -240,6 +262,9 @@ def main():
     if not tests:
         print("no tests ran")
         failed += 1
+    if any(name.startswith("mutant_M") for name, _ in results):
+        whole = "mutants" in args.suite.split(",") and not args.filter
+        failed += mutant_tally(results, known, whole)
     reap_orphans()
     shutil.rmtree(proof_results, ignore_errors=True)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
