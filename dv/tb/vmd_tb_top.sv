@@ -821,12 +821,30 @@ module vmd_tb_top;
     end
   endtask
 
+  // Check that nothing was written outside the allowed bytes, and the bus protocol
+  function automatic void check_outside(const ref beat_mask_t allowed[longint unsigned]);
+    int outside;
+
+    outside = 0;
+    foreach (mem.written[index]) begin
+      beat_mask_t stray;
+      stray = mem.written[index] & ~(allowed.exists(index) ? allowed[index] : '0);
+      if (stray != 0) begin
+        outside++;
+        if (outside <= 10)
+          $display("FAIL: bytes written outside the regions in beat %h, mask %h", index << 6,
+                   stray);
+      end
+    end
+    check(outside == 0, $sformatf("%0d beats written outside the regions", outside));
+    check(mem.protocol_errors == 0, $sformatf("%0d AXI4 protocol errors", mem.protocol_errors));
+  endfunction
+
   // Compare every output region, the collected records and the bytes outside
   task automatic compare_outputs();
     beat_mask_t allowed[longint unsigned];
     int         mismatches;
     int         reported;
-    int         outside;
     int         checked;
     int         stray_in_absent;
 
@@ -925,20 +943,7 @@ module vmd_tb_top;
     check(stray_in_absent == 0, $sformatf("%0d bytes written for jobs never fetched",
                                           stray_in_absent));
 
-    // Nothing written outside the regions
-    outside = 0;
-    foreach (mem.written[index]) begin
-      beat_mask_t stray;
-      stray = mem.written[index] & ~(allowed.exists(index) ? allowed[index] : '0);
-      if (stray != 0) begin
-        outside++;
-        if (outside <= 10)
-          $display("FAIL: bytes written outside the regions in beat %h, mask %h", index << 6,
-                   stray);
-      end
-    end
-    check(outside == 0, $sformatf("%0d beats written outside the regions", outside));
-    check(mem.protocol_errors == 0, $sformatf("%0d AXI4 protocol errors", mem.protocol_errors));
+    check_outside(allowed);
   endtask
 
   // Check counters and last-record registers against the collected records
@@ -1981,13 +1986,11 @@ module vmd_tb_top;
     int         mismatches;
     int         reported;
     int         stray;
-    int         outside;
     longint     checked;
 
     mismatches = 0;
     reported = 0;
     stray = 0;
-    outside = 0;
     checked = 0;
     foreach (ctx_region_kind[r]) begin
       int        g;
@@ -2017,18 +2020,7 @@ module vmd_tb_top;
     end
     check(mismatches == 0, $sformatf("%0d of %0d region bytes differ", mismatches, checked));
     check(stray == 0, $sformatf("%0d bytes written for jobs with no record", stray));
-    foreach (mem.written[index]) begin
-      beat_mask_t extra;
-      extra = mem.written[index] & ~(allowed.exists(index) ? allowed[index] : '0);
-      if (extra != 0) begin
-        outside++;
-        if (outside <= 10)
-          $display("FAIL: bytes written outside the regions in beat %h, mask %h", index << 6,
-                   extra);
-      end
-    end
-    check(outside == 0, $sformatf("%0d beats written outside the regions", outside));
-    check(mem.protocol_errors == 0, $sformatf("%0d AXI4 protocol errors", mem.protocol_errors));
+    check_outside(allowed);
   endtask
 
   // A faulted job's slices: earlier ones whole, later ones untouched after a read error
