@@ -2031,9 +2031,10 @@ module vmd_tb_top;
     flushed = 0;
     foreach (abort_fired[a]) if (abort_fired[a]) flushed = 1;
     foreach (fault_job[f]) begin
-      int g;
-      int missing;
-      int late;
+      int    g;
+      int    missing;
+      int    late;
+      string summary;
       g = fault_job[f];
       if (fault_slice[f] < 0 || !ctx_job_mode.exists(g) || ctx_job_mode[g] != JOB_RELAXED ||
           ctx_aborted[job_ctx[g]])
@@ -2047,9 +2048,11 @@ module vmd_tb_top;
           if (range_slice[i] > fault_slice[f] && mem.byte_written(a)) late++;
         end
       end
-      $display({"ctx: job %0d %s fault in slice %0d of %0d: %0d bytes of earlier slices ",
-                "missing, %0d bytes of later slices written"}, g, fault_kind[f], fault_slice[f],
-               job_slices[g], missing, late);
+      // Print in two parts, because Verilator takes a concatenated format for a value
+      summary = $sformatf("ctx: job %0d %s fault in slice %0d of %0d:", g, fault_kind[f],
+                          fault_slice[f], job_slices[g]);
+      $display("%s %0d bytes of earlier slices missing, %0d bytes of later slices written",
+               summary, missing, late);
       check(missing == 0, $sformatf("job %0d: %0d bytes of slices before the failing one unwritten",
                                     g, missing));
       if (fault_kind[f] == "data" || fault_kind[f] == "chan")
