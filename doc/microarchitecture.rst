@@ -1980,9 +1980,13 @@ group of them is in the sample buffer (``re_present`` in
 ``vmd_seq_equalize``), at least six beats at 8 antennas, so their
 ``job_fail`` is high before any of their groups can be commanded. A write error comes with a
 response, and a later slice's bursts loaded before ``job_cancel`` rises
-are written. ``a_cancel_no_group`` in the sequencer checker holds that no
-group of an entry is commanded without ``grp_drop`` once ``job_fail`` of
-the entry is high.
+are written. The sequencer checker holds that a group of an entry loaded
+(``a_cancel_no_group``) or presented to the demapper
+(``a_cancel_grp_port``) from the cycle after ``job_fail`` of the entry
+rose carries ``grp_drop``, and that the entry's groups after a dropped
+one are dropped up to its end marker (``a_cancel_grp_to_end``). A group
+command presented before the rise keeps its payload, so it is taken
+without ``grp_drop``.
 
 A cancelled entry ends with its end marker like a failed job, and it is
 freed at its ``wr_job_done``, adding the LLR bytes that were answered
@@ -2235,8 +2239,9 @@ a_record_idle            A counted job never waits while the scheduler has no
 ======================== ==========================================================
 
 The handshake, abort and flush assertions of the release stay. The
-sequencer's ``a_cancel_no_group`` and the write engine's
-``a_cancel_no_burst`` belong to those units and come with their changes.
+sequencer's ``a_cancel_no_group``, ``a_cancel_grp_port`` and
+``a_cancel_grp_to_end`` and the write engine's ``a_cancel_no_burst``
+belong to those units and come with their changes.
 
 ``vmd_regs_page_checker`` is bound into every page. It holds that
 ``irq`` is the OR of the page's enabled causes (``a_irq_line``), that

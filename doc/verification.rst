@@ -1408,8 +1408,19 @@ Sequencer                  ``vmd_array_seq_checker``: handshakes held, requests 
                            (``a_slice_shape``, ``a_slice_stable_0`` and ``_1``), walks and
                            group commands inside the slice (``a_chan_walk_inside`` to
                            ``a_grp_inside``), the look-ahead level (``a_lookahead_start``,
-                           ``a_lookahead_walk``) and groups dropped after ``job_fail``
-                           (``a_cancel_no_group``). The walk order of the groups and the
+                           ``a_lookahead_walk``) and groups dropped after ``job_fail``. A
+                           group loaded (``a_cancel_no_group``) or newly presented to the
+                           demapper (``a_cancel_grp_port``) from the cycle after
+                           ``job_fail`` of its entry rose carries ``grp_drop``, the groups
+                           after a dropped one are dropped up to the entry's end marker
+                           (``a_cancel_grp_to_end``), and a group is dropped only while
+                           ``job_fail`` of its entry is high (``a_drop_only_failed``).
+                           ``a_cancel_no_group`` looks at a load only where the stage's
+                           valid rises, so a load right behind another is checked at the
+                           port alone. A group command presented before ``job_fail`` rose
+                           keeps its payload and is taken without ``grp_drop``, as the
+                           handshake rule requires (cover 10,
+                           ``c_fail_under_held``). The walk order of the groups and the
                            completion bound have no concurrent form; the unit testbench
                            compares every group with the model
 Scheduler                  ``vmd_job_sched_checker``: per context one record per counted

@@ -233,6 +233,47 @@ module vmd_array_seq_checker #(
       ($rose(dir_grp_valid) && !dir_grp_job_end |-> !fail_seen[dir_grp_slot] || dir_grp_drop) and
       ($rose(it_grp_valid) |-> !fail_seen[it_grp_slot] || it_grp_drop));
 
+  // Track group commands held at the port and entries with a dropped group
+  logic                  grp_held;
+  logic [`VMD_SLOTS-1:0] grp_dropped;
+  always @(posedge clk) begin
+    grp_held <= rst_n && !flush && grp_valid && !grp_ready;
+    if (!rst_n || flush) begin
+      grp_dropped <= '0;
+    end else if (grp_valid && grp_ready && grp_job_end) begin
+      grp_dropped[grp_slot] <= 1'b0;
+    end else if (grp_valid && grp_ready && grp_drop) begin
+      grp_dropped[grp_slot] <= 1'b1;
+    end
+  end
+
+  // A group command presented after the cycle in which job_fail of its entry rose is
+  // dropped. A command already presented keeps its payload until taken.
+  a_cancel_grp_port :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      grp_valid && !grp_held && !grp_job_end |-> !fail_seen[grp_slot] || grp_drop);
+
+  // Once a group of an entry is dropped, its later groups are dropped up to its end marker
+  a_cancel_grp_to_end :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      grp_valid && !grp_job_end && grp_dropped[grp_slot] |-> grp_drop);
+
+  // Only a group of an entry whose job_fail is high is dropped
+  a_drop_only_failed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      grp_valid && !grp_job_end && grp_drop |-> job_fail[grp_slot]);
+
+  // A dropped group taken, and job_fail rising under a held group that is not dropped
+  logic grp_drop_taken;
+  logic fail_under_held;
+  assign grp_drop_taken = grp_valid && grp_ready && grp_drop && !grp_job_end;
+  assign fail_under_held = grp_held && grp_valid && !grp_drop && !grp_job_end &&
+                           job_fail[grp_slot] && !fail_seen[grp_slot];
+  c_grp_drop_taken :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) grp_drop_taken);
+  c_fail_under_held :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) fail_under_held);
+
   // Requests are at most 65,535 bytes and never empty
   a_data_len :
   assert property (@(posedge clk) disable iff (!rst_n) data_req_valid |-> data_req_len != 16'd0);
@@ -479,7 +520,7 @@ module vmd_array_seq_checker #(
   cover property (@(posedge clk) disable iff (!rst_n || flush) load_start && free_hreg_last[next_hreg]);
 
   // Count the cover hits for the testbench, which can require some of them
-  localparam int COVERS = 9;
+  localparam int COVERS = 11;
   int cover_hits[COVERS];
   string cover_names[COVERS] = '{"final ITER pass held for another job's group",
                                  "FILTER held for an iterative item's W slot",
@@ -488,7 +529,9 @@ module vmd_array_seq_checker #(
                                  "W slot from a direct FILTER to an iterative item",
                                  "W slot from an iterative item to a direct FILTER",
                                  "abort with FILTER and ITER passes in flight",
-                                 "H register loaded again in the cycle after its release"};
+                                 "H register loaded again in the cycle after its release",
+                                 "dropped group taken by the demapper",
+                                 "job_fail rose under a held group not dropped"};
   logic abort_last;
   always @(posedge clk) begin
     abort_last <= abort;
@@ -500,6 +543,8 @@ module vmd_array_seq_checker #(
       if (it_item_valid && it_item_ready && w_last_direct[it_item_wslot]) cover_hits[5]++;
       if (pass_fire && pass_type == `VMD_PASS_FILTER && (w_last_iter & filter_need) != '0) cover_hits[6]++;
       if (load_start && free_hreg_last[next_hreg]) cover_hits[8]++;
+      if (grp_drop_taken) cover_hits[9]++;
+      if (fail_under_held) cover_hits[10]++;
     end
     if (rst_n && abort && !abort_last) begin
       if (flight_count[`VMD_PASS_FILTER] != 0) cover_hits[2]++;
