@@ -821,12 +821,30 @@ module vmd_tb_top;
     end
   endtask
 
+  // Check that nothing was written outside the allowed bytes, and the bus protocol
+  function automatic void check_outside(const ref beat_mask_t allowed[longint unsigned]);
+    int outside;
+
+    outside = 0;
+    foreach (mem.written[index]) begin
+      beat_mask_t stray;
+      stray = mem.written[index] & ~(allowed.exists(index) ? allowed[index] : '0);
+      if (stray != 0) begin
+        outside++;
+        if (outside <= 10)
+          $display("FAIL: bytes written outside the regions in beat %h, mask %h", index << 6,
+                   stray);
+      end
+    end
+    check(outside == 0, $sformatf("%0d beats written outside the regions", outside));
+    check(mem.protocol_errors == 0, $sformatf("%0d AXI4 protocol errors", mem.protocol_errors));
+  endfunction
+
   // Compare every output region, the collected records and the bytes outside
   task automatic compare_outputs();
     beat_mask_t allowed[longint unsigned];
     int         mismatches;
     int         reported;
-    int         outside;
     int         checked;
     int         stray_in_absent;
 
@@ -925,20 +943,7 @@ module vmd_tb_top;
     check(stray_in_absent == 0, $sformatf("%0d bytes written for jobs never fetched",
                                           stray_in_absent));
 
-    // Nothing written outside the regions
-    outside = 0;
-    foreach (mem.written[index]) begin
-      beat_mask_t stray;
-      stray = mem.written[index] & ~(allowed.exists(index) ? allowed[index] : '0);
-      if (stray != 0) begin
-        outside++;
-        if (outside <= 10)
-          $display("FAIL: bytes written outside the regions in beat %h, mask %h", index << 6,
-                   stray);
-      end
-    end
-    check(outside == 0, $sformatf("%0d beats written outside the regions", outside));
-    check(mem.protocol_errors == 0, $sformatf("%0d AXI4 protocol errors", mem.protocol_errors));
+    check_outside(allowed);
   endtask
 
   // Check counters and last-record registers against the collected records
@@ -1981,13 +1986,11 @@ module vmd_tb_top;
     int         mismatches;
     int         reported;
     int         stray;
-    int         outside;
     longint     checked;
 
     mismatches = 0;
     reported = 0;
     stray = 0;
-    outside = 0;
     checked = 0;
     foreach (ctx_region_kind[r]) begin
       int        g;
@@ -2017,18 +2020,7 @@ module vmd_tb_top;
     end
     check(mismatches == 0, $sformatf("%0d of %0d region bytes differ", mismatches, checked));
     check(stray == 0, $sformatf("%0d bytes written for jobs with no record", stray));
-    foreach (mem.written[index]) begin
-      beat_mask_t extra;
-      extra = mem.written[index] & ~(allowed.exists(index) ? allowed[index] : '0);
-      if (extra != 0) begin
-        outside++;
-        if (outside <= 10)
-          $display("FAIL: bytes written outside the regions in beat %h, mask %h", index << 6,
-                   extra);
-      end
-    end
-    check(outside == 0, $sformatf("%0d beats written outside the regions", outside));
-    check(mem.protocol_errors == 0, $sformatf("%0d AXI4 protocol errors", mem.protocol_errors));
+    check_outside(allowed);
   endtask
 
   // A faulted job's slices: earlier ones whole, later ones untouched after a read error
@@ -2039,9 +2031,10 @@ module vmd_tb_top;
     flushed = 0;
     foreach (abort_fired[a]) if (abort_fired[a]) flushed = 1;
     foreach (fault_job[f]) begin
-      int g;
-      int missing;
-      int late;
+      int    g;
+      int    missing;
+      int    late;
+      string summary;
       g = fault_job[f];
       if (fault_slice[f] < 0 || !ctx_job_mode.exists(g) || ctx_job_mode[g] != JOB_RELAXED ||
           ctx_aborted[job_ctx[g]])
@@ -2055,9 +2048,11 @@ module vmd_tb_top;
           if (range_slice[i] > fault_slice[f] && mem.byte_written(a)) late++;
         end
       end
-      $display({"ctx: job %0d %s fault in slice %0d of %0d: %0d bytes of earlier slices ",
-                "missing, %0d bytes of later slices written"}, g, fault_kind[f], fault_slice[f],
-               job_slices[g], missing, late);
+      // Print in two parts, because Verilator takes a concatenated format for a value
+      summary = $sformatf("ctx: job %0d %s fault in slice %0d of %0d:", g, fault_kind[f],
+                          fault_slice[f], job_slices[g]);
+      $display("%s %0d bytes of earlier slices missing, %0d bytes of later slices written",
+               summary, missing, late);
       check(missing == 0, $sformatf("job %0d: %0d bytes of slices before the failing one unwritten",
                                     g, missing));
       if (fault_kind[f] == "data" || fault_kind[f] == "chan")
