@@ -101,6 +101,25 @@ vmd_rd_engine_CROSSING := abort_flush_next
 vmd_demapper_CROSSING  := item_valid iter_item_valid item_ready iter_item_ready
 vmd_chan_cond_CROSSING := hload_block_slot hload_ready lane_pop sb_rd_en
 
+# The MAC array's pieces meet the array's own registers or each other at every port. The PE
+# index is left out because each instance ties it to a constant, and the PE's layout size has
+# the same port names at narrower widths.
+vmd_mac_pe_CROSSING := op_type op_hreg op_row op_col op_wslot op_antennas op_span_log \
+                       op_ainv op_x mul_conj mul_filter mul_first mul_shift w_write \
+                       w_write_slot aq_valid aq_wslot aq_col aq_data y_load_lo y_load_hi \
+                       y_commit y_lo y_hi row_valid row_hreg row_index row_data lane_sum
+vmd_mac_pe_lane1_CROSSING := $(vmd_mac_pe_CROSSING)
+vmd_adder_tree_CROSSING := span_log copy_high in_data sums
+vmd_array_ctrl_CROSSING := abort pass_valid pass_ready pass_type pass_slot pass_hreg \
+                           pass_layers pass_antennas pass_ainv_buf pass_shift pass_iter \
+                           pass_ctx pass_wslot pass_done_valid pass_done_type \
+                           pass_done_hreg hreg_busy ainv_rd_valid ainv_rd_buf \
+                           ainv_rd_index x_rd_valid x_rd_ctx x_rd_re lane_pop \
+                           lane_pop_tag op_valid op_type op_hreg op_row op_col op_wslot \
+                           op_first op_write op_lane_mask op_shift op_antennas \
+                           op_span_log op_copies_log op_copy_high op_group_last \
+                           op_gram_index op_re op_layers op_iter op_ctx
+
 UNIT          ?= $(DESIGN)
 UNIT_DESIGN   := $(or $($(UNIT)_DESIGN),$(UNIT))
 UNIT_VARIANT  := $(or $($(UNIT)_VARIANT),$(FLOW_VARIANT))
