@@ -259,6 +259,12 @@ passed and 0 failed, plus the two waived mutants. The same run on
   sequencer, the write engine and the 16-PE top have no row on current
   RTL. Whether the write engine's 128-entry response queue meets 2,034 ps
   is not measured, and no top-level path has been timed after synthesis.
+- The array control has one input-to-output path: `abort` reaches
+  `pass_ready` through two gates (`array_ctrl_comb_paths`, listed), so
+  the path from the scheduler's abort register runs through the array
+  control into the sequencer and the iterative control, and the unit
+  port budgets do not compose on it. Taking the ready from a register
+  needs the abort one cycle earlier, which has not been done.
 - Layout (`make pnr`) passes every check for the register file, the
   array control and the adder tree (earlier RTL), and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
