@@ -575,16 +575,29 @@ when all of these hold:
 * it has fewer than two jobs in flight, and every slice of its jobs has
   been picked (the job fetched last has left its context store),
 * its completion ring has more free entries than it has jobs in flight,
-* each of its jobs in flight has reached its fetch point or has ended. A
-  job reaches its fetch point when its last slice issues the first sample
-  read of its last channel block, and it has ended when its last slice has
-  finished or it has failed, been found invalid or been aborted.
+* it has been at its fetch point since its last fetch request.
+
+Once every slice of its jobs has been picked, a context is at its fetch
+point while either of these holds:
+
+* in the order in which the next pick looks at the contexts (see below),
+  it comes before the first context that has a slice ready,
+* no context has a slice ready, and either the slice picked last has
+  issued the first sample read of its last channel block or every picked
+  slice has ended.
+
+In the first case the context's next job is fetched in time to compete
+for the next pick, which is also how an idle context that is next in
+turn fetches at once. The second case is the point where the work in
+hand ends, and with one context it is the first sample read of the job's
+last channel block, as in version 1.0. A context whose last slice was
+picked ahead of other contexts' slices therefore fetches its next
+descriptor only when its turn comes near, and the CYCLES of its next job
+do not include the wait for those slices.
 
 Of the contexts that may fetch, the first after the context that fetched
 last, in context order, fetches next. No fetch starts while an abort
-drains the pipeline. The fetch point lets a context fetch its next
-descriptor while its current job ends, as version 1.0 does, and an idle
-context fetches at once.
+drains the pipeline.
 
 A context has a slice ready when its next job has been fetched and
 validated, has slices left and has not failed, and the context has no

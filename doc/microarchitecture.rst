@@ -1778,7 +1778,6 @@ seq            1     Sequence bit of the job
 first          9     First PRB of the slice, relative to the job, a
                      multiple of the block size
 prbs           9     PRBs of the slice, 1 to 273
-last           1     The slice is the job's last
 state          3     FREE, LOAD (copy in progress), READY, RUN, END
 cancel         1     Cancelled by an error of an earlier slice of its job
 read failed    1     A read error of the slice, for ``job_fail``
@@ -1867,16 +1866,24 @@ The allocation also takes the current ENABLE, stop and halt of each
 context, so a fetch never starts in the cycle after an abort or a halt.
 The arbiter is a rotate-and-find-first over the registered candidates.
 
-The fetch gate of a context closes at its fetch request and opens on
-``fetch_hint`` from the sequencer when ``fetch_hint_slot`` names an entry
-that holds its job's last slice, or when the context has no job live. The
-test reads the entry's context and last flag without checking that the
-entry is taken. They reset to context 0 and last, so a top level that
-ties ``fetch_hint_slot`` to 0 with one context and whole jobs gets today's
-rule. A
-job is live from its fetch request until it is found invalid, fails or is
-aborted, or its last slice ends. This is today's rule per context, so one
-context with SLICE_PRBS 0 fetches at the same cycles as before.
+The fetch gate of a context closes at its fetch request and opens while
+the context's store is empty and either ``pick_skip`` of ``vmd_job_pick``
+names the context or no context has a slice ready and the work in hand
+ends. The work ends when the entry picked last has given its
+``fetch_hint`` (``newest_hinted_reg``, set when ``fetch_hint_slot`` names
+``newest_slot_reg`` and cleared at every pick) or when every entry is FREE
+or END. With one context the entry picked last holds the job's last
+slice, so one context with SLICE_PRBS 0 fetches at the same cycles as
+before. The gate stays open until the fetch request, so a context that
+reaches its fetch point with nothing posted fetches at once when
+DESC_PROD moves.
+
+The gate does not open at the hint of the context's own last slice, nor
+when its jobs end. With several contexts that slice is often picked
+several slices before the context's turn comes back, and a fetch then
+would count the wait for those slices in the next job's CYCLES and in the
+span of the next slot.
+
 ``desc_req_slot`` carries the context, and a descriptor read error
 (``rd_err_stream`` 0) belongs to the context of the fetch in progress.
 
@@ -1924,7 +1931,7 @@ next cycle and commits only if the context still has a slice ready and the
 pick point still holds. A dropped pick leaves the turn unchanged. It
 computes ``prbs = (slice_len == 0 || slice_len >= left) ? left :
 slice_len`` and ``last = (prbs == left)``, writes ``first = next_first``,
-``prbs``, ``last``, ``ctx`` and ``seq`` into the free entry, sets the entry
+``prbs``, ``ctx`` and ``seq`` into the free entry, sets the entry
 to LOAD, and advances ``next_first`` and ``left``. A last slice empties the
 store and closes the record, and every pick counts one open slice in the
 record. The copy then fills the entry, which turns READY, and dispatch
@@ -1932,6 +1939,12 @@ offers the oldest READY entry on ``job_start_valid`` as today. With one
 context and SLICE_PRBS 0 the level is already high when the next job is
 validated, so the pick, the copy and the dispatch add about 12 cycles to
 today's dispatch, which the next job's channel look-ahead hides.
+
+The same rotate-and-find-first also marks the contexts it passes before
+it reaches a ready one, and ``pick_skip`` carries these marks whenever a
+ready context is found, and zero otherwise. They are the contexts that
+would win the next pick if they had a slice, and the fetch gates of
+those with an empty store open (see Fetch).
 
 ``vmd_top`` builds the register file and the scheduler with CONTEXTS 4
 and connects ``job_slice``, ``job_cancel``, ``seq_lookahead``,
