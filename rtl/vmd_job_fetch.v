@@ -29,7 +29,6 @@ module vmd_job_fetch #(
     input wire [CONTEXTS-1:0] record_free,
     input wire [CONTEXTS-1:0] cpl_space,
     input wire [CONTEXTS-1:0] gate_open,
-    input wire [CONTEXTS-1:0] ctx_live,
     input wire [CONTEXTS-1:0] copy_ctx,
     input wire [CONTEXTS-1:0] store_clear,
 
@@ -302,10 +301,10 @@ module vmd_job_fetch #(
             state_reg <= STORE_EMPTY;
           end
 
-          // Close the gate at a fetch, open it at the hint of the last slice
+          // Close the gate at a fetch, open it at the context's fetch point
           if (fetch_alloc && alloc_ctx == ctx_g) begin
             gate_reg[ctx_g] <= 1'b0;
-          end else if (gate_open[ctx_g] || !ctx_live[ctx_g]) begin
+          end else if (gate_open[ctx_g]) begin
             gate_reg[ctx_g] <= 1'b1;
           end
 

@@ -27,7 +27,10 @@ module vmd_job_pick #(
     output wire             pick_seq,
     output wire [      8:0] pick_first,
     output wire [      8:0] pick_prbs,
-    output wire             pick_last
+    output wire             pick_last,
+
+    // Contexts that the next pick passes over for want of a slice
+    output wire [CONTEXTS-1:0] pick_skip
 );
 
   localparam [CTX_W:0] CTX_COUNT = CONTEXTS[CTX_W:0];
@@ -43,12 +46,14 @@ module vmd_job_pick #(
   wire keep_turn = turn_taken_reg < weight[4*turn_ctx_reg+:4];
   reg [CTX_W-1:0] found_ctx;
   reg found;
+  reg [CONTEXTS-1:0] passed;
   integer step;
   reg [CTX_W:0] probe;
 
   always @(*) begin
     found_ctx = turn_ctx_reg;
     found     = 1'b0;
+    passed    = {CONTEXTS{1'b0}};
     for (step = 0; step < CONTEXTS; step = step + 1) begin
       probe = {1'b0, turn_ctx_reg} + step[CTX_W:0] + {{CTX_W{1'b0}}, !keep_turn};
       if (probe >= CTX_COUNT) begin
@@ -57,6 +62,8 @@ module vmd_job_pick #(
       if (!found && slice_ready[probe[CTX_W-1:0]]) begin
         found     = 1'b1;
         found_ctx = probe[CTX_W-1:0];
+      end else if (!found) begin
+        passed[probe[CTX_W-1:0]] = 1'b1;
       end
     end
   end
@@ -96,5 +103,8 @@ module vmd_job_pick #(
   assign pick_first = store_next_first[9*pending_ctx_reg+:9];
   assign pick_prbs  = prbs;
   assign pick_last  = whole;
+
+  // Name the skipped contexts only when a ready one stops the search
+  assign pick_skip  = found ? passed : {CONTEXTS{1'b0}};
 
 endmodule

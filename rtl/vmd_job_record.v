@@ -37,7 +37,6 @@ module vmd_job_record (
     // Record fields
     output wire                       busy,
     output wire                       ready,
-    output wire                       live,
     output wire                       failed,
     output wire                       invalid,
     output wire [                1:0] open,
@@ -175,8 +174,6 @@ module vmd_job_record (
 
   assign busy = busy_reg;
   assign ready = busy_reg && (invalid_now || (closed_reg && open_reg == 2'd0));
-  assign live = busy_reg && !invalid_now && !failed_reg && !aborted_reg &&
-      !(closed_reg && open_reg == 2'd0);
   assign failed = failed_reg;
   assign invalid = invalid_now;
   assign open = open_reg;

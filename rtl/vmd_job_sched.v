@@ -125,6 +125,7 @@ module vmd_job_sched #(
   localparam [2:0] SLOT_END = 3'd4;
 
   // Store states, as in vmd_job_fetch
+  localparam [1:0] STORE_EMPTY = 2'd0;
   localparam [1:0] STORE_HOLD = 2'd3;
 
   // Drain states
@@ -139,7 +140,6 @@ module vmd_job_sched #(
   wire slot_seq[0:SLOTS-1];
   wire [8:0] slot_first[0:SLOTS-1];
   wire [8:0] slot_prbs[0:SLOTS-1];
-  wire slot_last[0:SLOTS-1];
   wire [31:0] slot_end_llr[0:SLOTS-1];
   wire [15:0] slot_end_pivots[0:SLOTS-1];
   wire slot_end_aborted[0:SLOTS-1];
@@ -162,7 +162,6 @@ module vmd_job_sched #(
   // Record fields
   wire [RECORDS-1:0] rec_busy;
   wire [RECORDS-1:0] rec_ready;
-  wire [RECORDS-1:0] rec_live;
   wire [RECORDS-1:0] rec_failed;
   wire [RECORDS-1:0] rec_invalid;
   wire [RECORDS-1:0] rec_failed_write;
@@ -179,7 +178,6 @@ module vmd_job_sched #(
   // Per-context state
   wire [CONTEXTS-1:0] ctx_busy;
   wire [CONTEXTS-1:0] ctx_stop;
-  wire [CONTEXTS-1:0] ctx_live;
   wire [CONTEXTS-1:0] ctx_has_run;
   wire [CONTEXTS-1:0] store_clear;
   wire [CONTEXTS-1:0] slice_ready;
@@ -236,6 +234,9 @@ module vmd_job_sched #(
   wire [8:0] pick_first;
   wire [8:0] pick_prbs;
   wire pick_last;
+  wire [CONTEXTS-1:0] pick_skip;
+  reg [SLOT_W-1:0] newest_slot_reg;
+  reg newest_hinted_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire pick_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -266,7 +267,6 @@ module vmd_job_sched #(
       .record_free     (record_free),
       .cpl_space       (cpl_space_reg),
       .gate_open       (gate_open),
-      .ctx_live        (ctx_live),
       .copy_ctx        (copy_ctx),
       .store_clear     (store_clear),
       .pick_commit     (pick_commit),
@@ -326,11 +326,29 @@ module vmd_job_sched #(
       .pick_seq        (pick_seq),
       .pick_first      (pick_first),
       .pick_prbs       (pick_prbs),
-      .pick_last       (pick_last)
+      .pick_last       (pick_last),
+      .pick_skip       (pick_skip)
   );
 
   // Lowest free entry takes the pick
   wire [SLOT_W-1:0] free_slot = slot_free_vec[0] ? 2'd0 : slot_free_vec[1] ? 2'd1 : 2'd2;
+
+  // Track whether the entry picked last has given its fetch hint
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      newest_slot_reg   <= {SLOT_W{1'b0}};
+      newest_hinted_reg <= 1'b1;
+    end else if (pick_commit) begin
+      newest_slot_reg   <= free_slot;
+      newest_hinted_reg <= 1'b0;
+    end else if (fetch_hint && fetch_hint_slot == newest_slot_reg) begin
+      newest_hinted_reg <= 1'b1;
+    end
+  end
+
+  // With no slice ready, fetch once the work in hand nears its end or has ended
+  wire table_idle = (slot_free_vec | slot_end_vec) == {SLOTS{1'b1}};
+  wire work_ending = slice_ready == {CONTEXTS{1'b0}} && (newest_hinted_reg || table_idle);
 
   vmd_job_store #(
       .CONTEXTS(CONTEXTS)
@@ -521,7 +539,6 @@ module vmd_job_sched #(
           .alloc_seq(pick_seq),
           .alloc_first(pick_first),
           .alloc_prbs(pick_prbs),
-          .alloc_last(pick_last),
           .copy_done(copy_done && copy_done_slot == slot_g),
           .offered(offered),
           .started(dispatch_fire && job_start_slot_reg == slot_g),
@@ -542,7 +559,6 @@ module vmd_job_sched #(
           .seq(slot_seq[slot_g]),
           .first(slot_first[slot_g]),
           .prbs(slot_prbs[slot_g]),
-          .last(slot_last[slot_g]),
           .fail(job_fail[slot_g]),
           .cancelled(slot_cancelled[slot_g]),
           .end_llr_bytes(slot_end_llr[slot_g]),
@@ -670,7 +686,6 @@ module vmd_job_sched #(
           .written(cpl_event_valid[REC_CTX] && event_seq == rec_seq),
           .busy(rec_busy[rec_g]),
           .ready(rec_ready[rec_g]),
-          .live(rec_live[rec_g]),
           .failed(rec_failed[rec_g]),
           .invalid(rec_invalid[rec_g]),
           .open(open),
@@ -715,15 +730,14 @@ module vmd_job_sched #(
       end
 
       assign ctx_busy[ctx_g] = rec_busy[2*ctx_g] || rec_busy[2*ctx_g+1];
-      assign ctx_live[ctx_g] = rec_live[2*ctx_g] || rec_live[2*ctx_g+1];
       assign ctx_stop[ctx_g] = ctrl_abort[ctx_g] || kill_reg[ctx_g];
       assign ctx_has_run[ctx_g] = run_here != {SLOTS{1'b0}};
       assign store_clear[ctx_g] = held && (ctx_stop[ctx_g] || held_fails);
       assign slice_ready[ctx_g] = held && !store_clear[ctx_g];
       assign record_free[ctx_g] = fetch_seq[ctx_g] ? !rec_busy[2*ctx_g+1] : !rec_busy[2*ctx_g];
       assign head_ready_vec[ctx_g] = write_seq[ctx_g] ? rec_ready[2*ctx_g+1] : rec_ready[2*ctx_g];
-      assign gate_open[ctx_g] = fetch_hint && slot_ctx[fetch_hint_slot] == ctx_g &&
-          slot_last[fetch_hint_slot];
+      assign gate_open[ctx_g] = store_state[2*ctx_g+:2] == STORE_EMPTY &&
+          (pick_skip[ctx_g] || work_ending);
       assign fatal_desc_fire[ctx_g] = stop_pending[ctx_g] && !ctx_busy[ctx_g];
 
       always @(posedge clk) begin

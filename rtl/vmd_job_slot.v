@@ -14,7 +14,6 @@ module vmd_job_slot #(
     input wire             alloc_seq,
     input wire [      8:0] alloc_first,
     input wire [      8:0] alloc_prbs,
-    input wire             alloc_last,
 
     // Events that name this entry
     input wire        copy_done,
@@ -38,7 +37,6 @@ module vmd_job_slot #(
     output wire             seq,
     output wire [      8:0] first,
     output wire [      8:0] prbs,
-    output wire             last,
     output wire             fail,
     output wire             cancelled,
 
@@ -60,7 +58,6 @@ module vmd_job_slot #(
   reg seq_reg;
   reg [8:0] first_reg;
   reg [8:0] prbs_reg;
-  reg last_reg;
   reg read_failed_reg;
   reg cancel_reg;
   reg [31:0] llr_bytes_reg;
@@ -80,7 +77,6 @@ module vmd_job_slot #(
     if (!rst_n) begin
       state_reg       <= SLOT_FREE;
       ctx_reg         <= {CTX_W{1'b0}};
-      last_reg        <= 1'b1;
       read_failed_reg <= 1'b0;
       cancel_reg      <= 1'b0;
       aborted_reg     <= 1'b0;
@@ -88,7 +84,6 @@ module vmd_job_slot #(
       if (alloc) begin
         state_reg       <= SLOT_LOAD;
         ctx_reg         <= alloc_ctx;
-        last_reg        <= alloc_last;
         read_failed_reg <= 1'b0;
         cancel_reg      <= 1'b0;
         aborted_reg     <= 1'b0;
@@ -159,7 +154,6 @@ module vmd_job_slot #(
   assign seq = seq_reg;
   assign first = first_reg;
   assign prbs = prbs_reg;
-  assign last = last_reg;
   assign fail = read_failed_reg || cancel_reg;
   assign cancelled = cancel_reg;
   assign end_llr_bytes = llr_bytes_reg;
