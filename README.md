@@ -130,7 +130,7 @@ Other targets:
 | Figure | Result | Target | Make target (test) |
 |---|---|---|---|
 | Slot span, 273 PRBs, 64 x 16, 256QAM, 13 data symbols, direct, two back-to-back slots, write responses 300 cycles after WLAST | 204,754 and 205,066 cycles (on def71e9, before the conditioner, demapper and solver changes were merged) | 245,760 each | `make throughput` (top_throughput) |
-| Four contexts of 68 PRBs each, 64 x 16, 256QAM, 13 data symbols, direct, SLICE_PRBS 16, WEIGHT 1, two back-to-back slots | 204,333 and 213,549 cycles, 0.03 and 4.54 percent above one 272-PRB job (204,273) | 245,760 each, within 2 percent | `make contexts` (top_ctx_throughput) |
+| Four contexts of 68 PRBs each, 64 x 16, 256QAM, 13 data symbols, direct, SLICE_PRBS 16, WEIGHT 1, two back-to-back slots | 204,333 and 204,632 cycles, 0.03 and 0.18 percent above one 272-PRB job (204,273) | 245,760 each, within 2 percent | `make contexts` (top_ctx_throughput) |
 | Start of a job posted to context 1 while context 0 runs 273 PRBs at SLICE_PRBS 16, doorbell to first sample read, eight jobs | 4,169 to 14,681 cycles | about 13,300 | `make contexts` (top_ctx_start_latency) |
 | One context at SLICE_PRBS 0, the top_throughput case | 407,862 cycles for both slots, 0.003 percent from release 1.0's 407,848 | 0.5 percent | `make contexts` (top_ctx_single_span) |
 | Fast fading: 150 PRBs x 13 symbols, 64 x 16, 256QAM, ITERS 2, per-symbol channel | 233,293 cycles, 119.6 per item (release 1.0 RTL, write responses 50 cycles after WLAST) | 245,760 | `make long` (top_fast_fading) |
@@ -329,17 +329,17 @@ passed and 0 failed, plus the two waived mutants. The same run on
   FIFO were filled by `top_fifo_fill` with write responses 50 cycles
   after WLAST and are no longer at 300. The required full covers of the
   ten queues it does fill depend on the timing of one seed.
-- Two targets of component-carrier contexts miss (`make contexts`,
-  listed in `dv/known_failures.txt`). Four contexts of 68 PRBs at
-  SLICE_PRBS 16 fit each slot, but the second slot spans 213,549 cycles,
-  4.54 percent above one 272-PRB job (204,273) against 2 percent. Each
-  of its four jobs gives about 204,380 cycles in its record, so they
-  start up to about 9,200 cycles apart. A job posted
-  to context 1 while context 0 runs a 273-PRB job starts within 4,169 to
-  13,237 cycles of its doorbell in seven of eight cases and 14,681 in the
-  eighth, against about 13,300, measured at its first sample read rather
-  than its first array pass. The scheduler and register file have not
-  been synthesized or laid out with contexts.
+- The start-latency target of component-carrier contexts misses after
+  two attempts (`make contexts`, listed in `dv/known_failures.txt`). A
+  job posted to context 1 while context 0 runs a 273-PRB job has its
+  first sample read within 4,169 to 13,237 cycles of its doorbell in
+  seven of eight cases and 14,681 in the eighth, against about 13,300,
+  and its first array pass comes 10 cycles after its first sample read.
+  A job that becomes ready just after a pick waits one whole slice, and
+  its pick comes about 2,400 cycles before its first array pass, not two
+  blocks, because the pick is made at the sequencer's channel look-ahead
+  point. The scheduler and register file have not been synthesized or
+  laid out with contexts.
 - The requirements' other later work (interference-rejection combining,
   a K-best detector and beamspace
   reduction) is not in this release.
