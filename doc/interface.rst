@@ -575,7 +575,7 @@ when all of these hold:
 * it has fewer than two jobs in flight, and every slice of its jobs has
   been picked (the job fetched last has left its context store),
 * its completion ring has more free entries than it has jobs in flight,
-* it has been at its fetch point since its last fetch request.
+* it has been at its fetch point since reset or its last fetch request.
 
 Once every slice of its jobs has been picked, a context is at its fetch
 point while either of these holds:
