@@ -27,5 +27,12 @@ bind vmd_chan_cond vmd_chan_cond_checker u_chan_cond_checker (
     .scan_start(u_peak.scan_start),
     .scan_job(u_peak.next_job),
     .job_ready(job_ready),
-    .job_weights(job_weights)
+    .job_weights(job_weights),
+    .norm_valid(read_valid_reg),
+    .norm_layer_mask(read_mask_reg),
+    .norm_exp(read_exp_reg),
+    .norm_weight(read_weight_reg),
+    .norm_pair(read_pair_reg),
+    .norm_data0(buf_rd_data0),
+    .norm_data1(buf_rd_data1)
 );

@@ -29,7 +29,14 @@ module vmd_chan_cond_checker (
     input logic          scan_start,
     input logic [   1:0] scan_job,
     input logic [   2:0] job_ready,
-    input logic [3263:0] job_weights
+    input logic [3263:0] job_weights,
+    input logic          norm_valid,
+    input logic [  15:0] norm_layer_mask,
+    input logic [   3:0] norm_exp,
+    input logic [  16:0] norm_weight,
+    input logic          norm_pair,
+    input logic [ 511:0] norm_data0,
+    input logic [ 511:0] norm_data1
 );
 
   wire [9:0] payload = {
@@ -95,6 +102,26 @@ module vmd_chan_cond_checker (
         job_weights[64*17*slot+:64*17]
     ));
   end
+
+  // Whitened entries of a row stay within the block exponent's range
+  function automatic bit peak_bounded(input logic [511:0] data, input logic [15:0] mask,
+                                      input logic [16:0] weight, input logic [3:0] exponent);
+    longint limit = 64'sd1 <<< (31 - exponent);
+    longint product;
+    peak_bounded = 1'b1;
+    for (int part = 0; part < 32; part++) begin
+      product = longint'($signed(data[16*part+:16])) * longint'({1'b0, weight});
+      if (mask[part/2] && (product > limit || product < -limit)) peak_bounded = 1'b0;
+    end
+  endfunction
+
+  // The normalizer's negative clamp is unreachable while this holds, because
+  // rnd(P, 16 - e) is then never below -2^15
+  a_norm_peak_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      norm_valid |-> norm_weight <= 17'h1_0000
+      && peak_bounded(norm_data0, norm_layer_mask, norm_weight, norm_exp)
+      && (!norm_pair || peak_bounded(norm_data1, norm_layer_mask, norm_weight, norm_exp)));
 
   // The writer and the reader never share a block slot, so no bank sees two accesses
   a_bank_conflict :
