@@ -1469,8 +1469,9 @@ random source, half of them from lines that it classes as control. Each
 line's fault is the first operator of a fixed list that applies to it.
 A draw can be limited to some files of the units (``--files``) and to the
 lines changed since a commit (``--since``). A draw only appends rows, and
-the table is committed before any new row is run. A row leaves the table
-only when its line is gone from the RTL or its fault does not build.
+the table is committed before any new row is run. A row follows its
+fault to the line that now does the same job, and it leaves the table
+only when that job is gone from the RTL or its fault does not build.
 
 ============ ============ ================================================================
 Draw         Rows         Lines drawn from
@@ -1489,14 +1490,38 @@ Fifth        M62 to M77   Lines of the scheduler (10) and the register file (6) 
                           seed velletri
 ============ ============ ================================================================
 
-Five rows have left the table. The lines of M19 (conditioner), M35
-(the write engine's cut end, gone with the gather lanes), M57 (the
-demapper's item buffer, taken out of the RTL again) and M21 (the release
-scheduler's descriptor read halt, now one halt per context) no longer
-exist, and M32 turned a nonblocking assignment into a comparison and did
-not build. M00, M24 and M27 follow their lines into ``vmd_regs_page.v``,
-and M17 and M58 name the occurrence of their text, which now stands more
-than once in its file, on which they were drawn.
+Only M32 has left the table: it turned a nonblocking assignment into a
+comparison and did not build, and ``draw.py`` now masks such lines. Four
+other rows left earlier when their lines were rewritten, although the job
+that each faulted stayed in the RTL. They are back with their first
+faults on the lines that now do those jobs:
+
+===== ======= ================================== ================================ =========================
+Row   Left at Fault                              Line now                         Outcome then and now
+===== ======= ================================== ================================ =========================
+M19   dece7a7 Negative clamp of a normalized     The clamp function of            Survived then and now
+              channel entry gives zero           ``vmd_chan_norm.v``
+M21   a237781 Descriptor read halt not held      The per-context halt in          Killed then and now
+                                                 ``vmd_job_fetch.v``              (job_sched_desc_read_error)
+M35   58d4780 Segment end taken with ``<=`` in   The segment end of the decode    Proved then and now
+              place of ``<``                     lanes in ``vmd_wr_stage.v``      (equiv_M35)
+M57   bc10401 Iterative item taken on either     The drain of the demapper's      Killed then and now
+              term instead of both               iterative item stage             (demapper_iter_items)
+===== ======= ================================== ================================ =========================
+
+No row was redrawn and no fault was rewritten. The old and new text of
+M01 follow its register's rename from ``gram_ptr_reg`` to ``gram_ptr``
+(the fault, ``==`` for ``!=``, is the same), and those of M18 a change of
+spacing. Rows were repointed to new line numbers and files as their
+lines moved, and some were given a test that reaches them: M02, M04, M06,
+M08, M09, M14, M15, M16, M18, M19, M21 and M23 after the first run; M02,
+M08, M09 and M14 then directed tests; M03 wr_limit; M04
+array_seq_direct_then_iter; M31 mutant_gram_flush; M60
+ldl_solver_reset_load; M63 job_sched_cpl_write_error; and M06, M18,
+M23, M29, M33, M34, M35, M42, M50, M55 and M61 their proofs. M00, M24
+and M27 follow their lines into ``vmd_regs_page.v``, and M17 and M58
+name the occurrence of their text, which now stands more than once in
+its file, on which they were drawn.
 
 All sixteen rows of the fifth draw and the five moved rows were run, one
 at a time, on the shared machine in 37 to 146 s each. M63 (the failed
@@ -1532,6 +1557,7 @@ M23   vmd_seq_items      Block index, once started, and ``item_data`` with ``ite
 M29   vmd_ldl_diag       MSE stage output, for a scale held within [4, 25] (eqy, depth 4)
 M33   vmd_iter_gram      Last flags, with their valid flags
 M34   vmd_rd_engine      Everything (the mutated bit feeds only a lint sink)
+M35   vmd_wr_stage       Everything (the smaller of two layers is the same with ``<=``)
 M42   vmd_iter_lane      Everything (the longer sign extension is cut back)
 M50   vmd_seq_equalize   ``grp_drop``, for a valid group command but not an end marker
 M55   vmd_iter_update    Operand lanes below the layer count of the last read
@@ -1608,27 +1634,34 @@ flag is read only for an item whose register is busy. Both hold as long
 as no release reaches a register that is not busy, which
 ``a_release_busy`` checks in every simulation.
 
-Of the 58 rows, 46 are killed by their tests and 10 are proved
-equivalent. M16 (the sequencer's H register loaded flag set on release)
-and M40 (the reset value of the iterative control's current-X flag)
-survive and are waived, the two that are allowed, with their reasons in
-``dv/known_failures.txt``. Neither is proved. For M16 an induction needs
-invariants that tie the 16-entry release record, the idle release and
-the item ring to ``hreg_busy``. For M40 the array names only busy
-contexts in the sums and operand reads of passes accepted since the last
-flush (``a_sum_busy`` and ``a_read_busy`` in ``vmd_iter_ctrl_checker``),
-and a context's flag is cleared when it is taken. Before that take the
-flag still steers the row select of the 16 update lanes for beats that
-are not valid, so a proof would have to hold every lane's pipeline
-registers equal only under their stage's valid bit. Flattening
-``vmd_iter_ctrl`` for the miter took 9 minutes and wrote a 264 MB netlist
-for one copy, in which the lanes' pipeline arrays become memories with
-generated names, so that proof was not attempted. Every row of the write
-engine, sequencer, array, iterative control and solver was run after the
-changes of b3e2798 to 8383511, and M16, M40, M60 and M61 again on this
-change. The rows of the register unit, the
-conditioner, the read engine, the demapper, the SINR report and the
-scheduler were last run before them.
+Of the 77 rows, 63 are killed by their tests and 11 are proved
+equivalent, and three survive. M16 (the sequencer's H register loaded
+flag set on release) and M40 (the reset value of the iterative
+control's current-X flag) are waived, the two that are allowed, with
+their reasons in ``dv/known_failures.txt``. M19 (the conditioner's
+negative clamp) is the third and is listed there as a known issue. It
+cannot be reached: the block exponent keeps ``|H w| <= 2^(31 - e)`` for
+every entry of a valid row, which ``a_norm_peak_bound`` in
+``vmd_chan_cond_checker`` checks in every simulation with the
+conditioner, so ``rnd(P, 16 - e)`` never falls below ``-2^15``. An
+induction proof on ``vmd_chan_norm`` under that contract did not close
+at 16 layers, because holding the interpolation stage's registers equal
+under their valid bits ran 20 minutes without a result.
+
+None of the three is proved. For M16 an induction needs invariants that
+tie the 16-entry release record, the idle release and the item ring to
+``hreg_busy``. For M40 the array names only busy contexts in the sums
+and operand reads of passes accepted since the last flush
+(``a_sum_busy`` and ``a_read_busy`` in ``vmd_iter_ctrl_checker``), and a
+context's flag is cleared when it is taken. A miter of the whole
+iterative control is too large (a 264 MB netlist for one copy). A proof
+in four parts on smaller modules closed each part but left an operand
+read in a reset cycle open, where ``a_read_busy`` is disabled, so it is
+not used.
+
+``make mutants`` and CI run every row and end with a count of the rows
+by outcome (``mutant table: 77 of 77 rows run, ...``), and a run of the
+whole suite fails if a row has no test.
 
 Continuous integration
 ----------------------
