@@ -1660,7 +1660,7 @@ read in a reset cycle open, where ``a_read_busy`` is disabled, so it is
 not used.
 
 ``make mutants`` and CI run every row and end with a count of the rows
-by outcome (``mutant table: 77 of 77 rows run, ...``), and a run of the
+by outcome (``mutant table: 77 of 77 rows run, 63 killed by their tests, ...``), and a run of the
 whole suite fails if a row has no test.
 
 Continuous integration

@@ -201,10 +201,12 @@ def mutant_tally(results, known, whole):
     ran = [mutant for mutant in rows if mutant in outcome]
     killed = sum(1 for m in ran if outcome[m] and not rows[m].startswith("equiv_"))
     proved = sum(1 for m in ran if outcome[m] and rows[m].startswith("equiv_"))
-    waived = sum(1 for m in ran if not outcome[m] and f"mutant_{m}" in known)
-    survived = len(ran) - killed - proved - waived
+    listed = [m for m in ran if not outcome[m] and f"mutant_{m}" in known]
+    waived = sum(1 for m in listed if known[f"mutant_{m}"].startswith("Waived"))
+    survived = len(ran) - killed - proved - len(listed)
     print(f"mutant table: {len(ran)} of {len(rows)} rows run, {killed} killed by their tests, "
-          f"{proved} proved equivalent, {waived} waived, {survived} surviving unlisted")
+          f"{proved} proved equivalent, {waived} waived, {len(listed) - waived} surviving and "
+          f"listed as known, {survived} surviving unlisted")
     missing = sorted(set(rows) - set(ran))
     if whole and missing:
         print("FAIL: rows of the mutant table without a test: " + ", ".join(missing))
