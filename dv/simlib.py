@@ -20,7 +20,9 @@ WARN_OFF = [
 # Compile the model's C++ at -O1 and one file per compiler run. Verilator's
 # default groups the files of a -j 4 build into four translation units and
 # compiles them at -Os, which costs many times the CPU for models this size.
-OPT_FAST = "-O1"
+# VMD_OPT_FAST replaces the level for a tree whose every build runs briefly,
+# as a mutant's copy does (dv/mutants/run.py).
+OPT_FAST = os.environ.get("VMD_OPT_FAST", "-O1")
 
 
 def read_filelist(path, options=None):
@@ -76,10 +78,22 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
     watch = expanded + [os.path.join(ROOT, "rtl", "vmd_defs.vh")]
     watch += [os.path.join(ROOT, "dv", "checkers", f)
               for f in os.listdir(os.path.join(ROOT, "dv", "checkers"))]
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-O2",
+           "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
+           "--x-initial", "unique", "--x-assign", "unique",
+           "-I" + os.path.join(ROOT, "rtl"), "-I" + os.path.join(ROOT, "dv", "checkers"),
+           "--top-module", top, "--Mdir", mdir, "-Wno-fatal"]
+    cmd += ["-Wno-" + w for w in WARN_OFF]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    cmd += [f"+define+{k}={v}" for k, v in defines.items()]
+    cmd += options
+    cmd += flags or []
+    cmd += expanded
     with open(os.path.join(mdir, ".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = os.path.join(mdir, "stamp")
-        key = repr((top, expanded, options, sorted(defines.items()), flags, coverage))
+        key = repr(cmd)
         fresh = os.path.exists(binary) and os.path.exists(stamp)
         if fresh:
             with open(stamp) as handle:
@@ -89,18 +103,6 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
             fresh = all(os.path.getmtime(f) <= built for f in watch if os.path.exists(f))
         if not fresh:
             print(f"building {name}", flush=True)
-            cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-O2",
-                   "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
-                   "--x-initial", "unique", "--x-assign", "unique",
-                   "-I" + os.path.join(ROOT, "rtl"), "-I" + os.path.join(ROOT, "dv", "checkers"),
-                   "--top-module", top, "--Mdir", mdir, "-Wno-fatal"]
-            cmd += ["-Wno-" + w for w in WARN_OFF]
-            if coverage:
-                cmd += ["--coverage-line", "--coverage-user"]
-            cmd += [f"+define+{k}={v}" for k, v in defines.items()]
-            cmd += options
-            cmd += flags or []
-            cmd += expanded
             # Date the binary from the start of its build, so that a source edited
             # during the build makes it stale
             started = time.time()

@@ -123,6 +123,10 @@ def main():
                VMD_MUTANT_FILE=where)
     # Mutant runs need no coverage data
     env.pop("VMD_COVERAGE", None)
+    # Compile the copy's model at -O0. Its one build is used by one test, which
+    # mostly stops at its first failure, and -O1 takes about twice the compile
+    # time for runs that are about seven times faster.
+    env.setdefault("VMD_OPT_FAST", "-O0")
     command = test_command(row["test"])
     proof = row["test"].startswith("equiv_")
     output, code, expired = run_test(command, work, env, 1500)
