@@ -57,12 +57,14 @@ def coverage_file(tag):
     return os.path.join(folder, tag + ".dat")
 
 
-def build(name, top, sources, defines=None, flags=None, coverage=False):
+def build(name, top, sources, defines=None, flags=None, coverage=False, brief=False):
     """Build a Verilator binary once per source set and return its path.
 
     A build that VMD_COVERAGE names gets line, branch and cover-property
-    coverage and its own folder."""
+    coverage and its own folder. A brief build, whose every run takes a few
+    seconds, compiles at -O0, which halves its compile time."""
     defines = defines or {}
+    level = "-O0" if brief else OPT_FAST
     if coverage or coverage_on(name):
         coverage = True
         name += "_cov"
@@ -79,7 +81,7 @@ def build(name, top, sources, defines=None, flags=None, coverage=False):
     watch += [os.path.join(ROOT, "dv", "checkers", f)
               for f in os.listdir(os.path.join(ROOT, "dv", "checkers"))]
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-O2",
-           "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
+           "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=" + level,
            "--x-initial", "unique", "--x-assign", "unique",
            "-I" + os.path.join(ROOT, "rtl"), "-I" + os.path.join(ROOT, "dv", "checkers"),
            "--top-module", top, "--Mdir", mdir, "-Wno-fatal"]

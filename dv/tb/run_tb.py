@@ -189,8 +189,9 @@ def main():
     # Keep the coverage data of each run when the build is instrumented
     if args.build:
         print(f"reduced build {args.build}", flush=True)
+        # Compile the reduced builds at -O0, because each runs two short cases
         binary = simlib.build(f"tb_top_{args.build}", "vmd_tb_top",
-                              top_sources(VARIANTS[args.build][0]))
+                              top_sources(VARIANTS[args.build][0]), brief=True)
         return simlib.run(binary, plusargs, seed=args.seed)
     binary = simlib.build("tb_top", "vmd_tb_top", top_sources())
     if simlib.coverage_on("tb_top"):
