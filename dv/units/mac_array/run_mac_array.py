@@ -195,9 +195,10 @@ def main():
 
     sources = ["rtl/vmd_mac_array.f", "rtl/vmd_data_lane.v", "dv/checkers/vmd_mac_array.f",
                "dv/units/mac_array/tb_mac_array.sv"]
-    # Keep the PEs as separate classes; inlining 64 of them makes the C++ huge
+    # Keep the PEs as separate classes; inlining 64 of them makes the C++ huge.
+    # Compile at -O0, because each run takes under a second at -O1.
     binary = simlib.build(f"mac_array_pe{args.pe}", "tb_mac_array", sources,
-                          defines={"PE_COUNT": args.pe}, flags=["-fno-inline"])
+                          defines={"PE_COUNT": args.pe}, flags=["-fno-inline"], brief=True)
     workdir = os.path.dirname(binary)
     failures = 0
     for seed in [int(s) for s in args.seeds.split(",")]:

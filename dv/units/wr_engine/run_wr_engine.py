@@ -28,10 +28,11 @@ def main():
                         help="4-beat bursts and 4 outstanding")
     args = parser.parse_args()
 
+    # Compile at -O0, because the runs take seconds and the compile at -O1 minutes
     if args.small:
-        binary = simlib.build("wr_engine_small", "tb_wr_engine", SOURCES, {"WR_SMALL": 1})
+        binary = simlib.build("wr_engine_small", "tb_wr_engine", SOURCES, {"WR_SMALL": 1}, brief=True)
     else:
-        binary = simlib.build("wr_engine", "tb_wr_engine", SOURCES)
+        binary = simlib.build("wr_engine", "tb_wr_engine", SOURCES, brief=True)
     failed = 0
     seeds = [int(s) for s in args.seeds.split(",")]
     for seed in seeds:
