@@ -1638,23 +1638,52 @@ wall-clock time of all of it. The runner adopts the processes that a
 mutant run leaves when it stops its test at the first failure, so their
 CPU time is counted too. Verilator's C++ compiles go through ccache
 when it is on the path (``.ci/run`` installs it from Debian's packages),
-with one cache for the run in the build folder. Each mutant rebuilds its
-unit testbench from a copy of the tree, and most of that build's objects
-are those of the unmutated build, so a mutant run costs about a quarter
-of the compile time of its testbench.
+with one cache for the run in the build folder. It mostly serves the
+Verilator runtime library, which every build compiles alike. Each mutant
+rebuilds its unit testbench from a copy of the tree, and because the
+mutated module is inlined, nearly every generated file changes (the copy
+for ``mutant_M46`` found 3 of its 39 objects in the cache). The copy is
+therefore compiled at ``-O0``, which ``dv/mutants/run.py`` sets through
+``VMD_OPT_FAST``. Its test runs the same seeds and mostly stops at its
+first failure, and ``mutant_M46`` took 84 CPU-s at ``-O0`` against 204
+CPU-s at ``-O1``.
 
 ``dv/simlib.py`` builds every model with ``--output-groups 0`` and
 ``OPT_FAST=-O1``. Given ``-j 4``, Verilator otherwise concatenates the
 generated C++ into four translation units of each kind and compiles the
 fast ones at ``-Os``, and for the top level's coverage model those units
-hold about 10 MB of C++ each. Ungrouped files also let ccache reuse every
-unchanged object of a mutant's rebuild. The C++ of the coverage model,
+hold about 10 MB of C++ each. The C++ of the coverage model,
 compiled one file at a time with ``make -j 1`` at a load of about 20 on
 8 cores, took 682 CPU-s at ``-O1`` and 2,607 CPU-s at ``-Os``, and the
 first of the four grouped units at ``-Os`` alone had used 500 CPU-s when
 it was stopped. The simulation of ``top_random_1`` on that model took
 2.3 to 2.6 s of CPU at ``-O1`` and 2.1 s at ``-Os``, so the slower code
 costs far less than the compile saves.
+
+A build whose runs take seconds is compiled at ``-O0`` instead
+(``simlib.build`` with ``brief=True``). These are the 16-PE top-level
+build and the MAC array and write engine testbenches. ``-O0`` halves the
+compile and makes the simulation about seven times slower, as the table
+shows for one run of each test on the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - CPU-s at ``-O1``
+     - CPU-s at ``-O0``
+   * - ``top_pe16_limit`` and ``top_pe16_over``, with their build
+     - 437
+     - 224
+   * - ``mac_array_pe64`` and its three companions, with their build
+     - 173
+     - 133
+   * - The write engine's thirteen test-suite tests, simulations only
+     - 12
+     - 77
+   * - The write engine testbench's build alone
+     - 224
+     - 113
 
 ``.ci/run`` on a clean clone of commit 261e9cc, with CI set, an empty
 HOME and the 8 cores of a machine shared with other builds and
