@@ -291,7 +291,13 @@ passed and 0 failed, plus the two waived mutants. The same run on
   about 19), the other mutant runs 27.2 and the top-level tests 33.9
   with the coverage build. Contexts added 75 unit, top-level, proof and
   mutant tests. No check was dropped
-  or moved to `make long` to reach the aim.
+  or moved to `make long` to reach the aim. With the mutant copies and
+  the brief unit and 16-PE builds compiled at `-O0`
+  (`doc/verification.rst`), a run on a clean clone of 78cccab with
+  `JOBS=4` took 165.4 CPU-minutes and 42.3 minutes at a load of 8 to
+  19, and closed with 428 passed and 2 failed: mutants M19 and M35
+  survived their tests, as M19 also does at `-O1`, and M35 turns
+  `a < b ? a : b` into `a <= b ? a : b`, which selects the same value.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
