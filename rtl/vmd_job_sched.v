@@ -334,6 +334,12 @@ module vmd_job_sched #(
   wire [SLOT_W-1:0] free_slot = slot_free_vec[0] ? 2'd0 : slot_free_vec[1] ? 2'd1 : 2'd2;
 
   // Track whether the entry picked last has given its fetch hint
+  wire [2:0] newest_state = slot_state[newest_slot_reg];
+  wire newest_flushed = flush_reg && (newest_state == SLOT_READY || newest_state == SLOT_RUN);
+  // A failed, ended or freed entry gives no hint, so it counts as hinted
+  wire newest_done = newest_state == SLOT_FREE || newest_state == SLOT_END ||
+      job_fail[newest_slot_reg];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       newest_slot_reg   <= {SLOT_W{1'b0}};
@@ -341,7 +347,10 @@ module vmd_job_sched #(
     end else if (pick_commit) begin
       newest_slot_reg   <= free_slot;
       newest_hinted_reg <= 1'b0;
-    end else if (fetch_hint && fetch_hint_slot == newest_slot_reg) begin
+    end else if (newest_flushed) begin
+      // Clear at a flush; a replayed slice hints again, and an ended one sets it a cycle later
+      newest_hinted_reg <= 1'b0;
+    end else if ((fetch_hint && fetch_hint_slot == newest_slot_reg) || newest_done) begin
       newest_hinted_reg <= 1'b1;
     end
   end

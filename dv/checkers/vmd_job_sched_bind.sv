@@ -97,5 +97,13 @@ bind vmd_job_sched vmd_job_sched_checker #(
     .copy_read_beat   (u_store.read_beat_reg),
     .copy_land_valid  (u_store.land_valid_reg),
     .copy_land_beat   (u_store.land_beat_reg),
-    .fetch_beat       (u_fetch.beat_count_reg)
+    .fetch_beat       (u_fetch.beat_count_reg),
+    .fetch_alloc      (fetch_alloc),
+    .alloc_ctx        (u_fetch.alloc_ctx),
+    .pick_skip        (pick_skip),
+    .slice_ready      (slice_ready),
+    .newest_slot      (newest_slot_reg),
+    .newest_hinted    (newest_hinted_reg),
+    .fetch_hint       (fetch_hint),
+    .fetch_hint_slot  (fetch_hint_slot)
 );

@@ -99,7 +99,15 @@ module vmd_job_sched_checker #(
     input logic [              3:0] copy_read_beat,
     input logic                     copy_land_valid,
     input logic [              2:0] copy_land_beat,
-    input logic [              2:0] fetch_beat
+    input logic [              2:0] fetch_beat,
+    input logic                     fetch_alloc,
+    input logic [        CTX_W-1:0] alloc_ctx,
+    input logic [     CONTEXTS-1:0] pick_skip,
+    input logic [     CONTEXTS-1:0] slice_ready,
+    input logic [              1:0] newest_slot,
+    input logic                     newest_hinted,
+    input logic                     fetch_hint,
+    input logic [              1:0] fetch_hint_slot
 );
 
   localparam logic [2:0] SLOT_FREE = 3'd0;
@@ -511,5 +519,43 @@ module vmd_job_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) desc_beat_valid |-> fetch_beats);
+
+  // The newest entry counts as hinted once it has failed, ended or been freed
+  wire [2:0] newest_state = state_of(newest_slot);
+  wire newest_done = newest_state == SLOT_FREE || newest_state == SLOT_END || job_fail[newest_slot];
+
+  a_newest_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_commit |=> !newest_hinted);
+  a_newest_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pick_commit && !flush && (newest_done || (fetch_hint && fetch_hint_slot == newest_slot))
+      |=> newest_hinted);
+  a_newest_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush && (newest_state == SLOT_READY || newest_state == SLOT_RUN) |=> !newest_hinted);
+
+  // A context fetches only after it has been at its fetch point since reset or its last request
+  wire table_idle = (state_of(2'd0) == SLOT_FREE || state_of(2'd0) == SLOT_END) &&
+      (state_of(2'd1) == SLOT_FREE || state_of(2'd1) == SLOT_END) &&
+      (state_of(2'd2) == SLOT_FREE || state_of(2'd2) == SLOT_END);
+  wire work_ending = slice_ready == '0 && (newest_hinted || table_idle);
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : gen_point
+    wire at_point = store_state[2*c+:2] == STORE_EMPTY && (pick_skip[c] || work_ending);
+    logic point_seen;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) point_seen <= 1'b1;
+      else if (fetch_alloc && int'(alloc_ctx) == c) point_seen <= 1'b0;
+      else if (at_point) point_seen <= 1'b1;
+    end
+
+    a_fetch_point :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_alloc && int'(alloc_ctx) == c |-> point_seen);
+    a_fetch_point_store :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_alloc && int'(alloc_ctx) == c |=> store_state[2*c+:2] == STORE_FETCH);
+  end
 
 endmodule

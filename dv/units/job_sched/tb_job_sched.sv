@@ -1803,12 +1803,15 @@ module tb_job_sched;
     int end_at;
     int pivots_left;
     bit rd_err_sent;
+    bit hinted;
   } active_t;
 
   active_t seq_active[$];
   active_t wr_queue[$];
   int wr_wait;
   bit seq_hold;
+  bit fail_hint_drop;         // a slice whose read error comes before its hint gives none
+  int early_fetches;
   int slot_owner[SLOTS];
 
   function automatic int serial_of_slot(int slot);
@@ -1862,6 +1865,7 @@ module tb_job_sched;
           a.end_at = a.hint_at + $urandom_range(0, 150);
           a.pivots_left = jobs[a.serial].plan_pivots;
           a.rd_err_sent = 0;
+          a.hinted = 0;
           if (!in_abort) seq_active.push_back(a);
         end
       end
@@ -1871,9 +1875,10 @@ module tb_job_sched;
       if (!in_abort && seq_active.size() > 0) begin
         active_t a;
         a = seq_active[0];
-        if (cycle == a.hint_at) begin
+        if (cycle == a.hint_at && !(fail_hint_drop && a.rd_err_sent)) begin
           fetch_hint      <= 1'b1;
           fetch_hint_slot <= 2'(a.slot);
+          seq_active[0].hinted = 1;
         end
         if (a.pivots_left > 0 && $urandom_range(0, 7) == 0) begin
           pivot_valid <= 1'b1;
@@ -1956,6 +1961,21 @@ module tb_job_sched;
         jobs[serial].wrote = 1;
         jobs[serial].resp_cycle = cycle;
       end
+    end
+  end
+
+  // Count fetches made while a failed job without a hint still has its entry
+  always @(posedge clk) begin
+    if (rst_n && u_sched.fetch_alloc) begin
+      bit early;
+      early = 0;
+      foreach (seq_active[i])
+        if (jobs[seq_active[i].serial].rd_err && !seq_active[i].hinted && job_fail[seq_active[i].slot])
+          early = 1;
+      foreach (wr_queue[i])
+        if (jobs[wr_queue[i].serial].rd_err && !wr_queue[i].hinted && job_fail[wr_queue[i].slot])
+          early = 1;
+      if (early) early_fetches++;
     end
   end
 
@@ -2381,6 +2401,8 @@ module tb_job_sched;
     abort_count = 0;
     reset_count = 0;
     hold_permille = 0;
+    fail_hint_drop = 0;
+    early_fetches = 0;
     watchdog = 400000;
     fatal_expected_cause = 0;
     if (scenario == "desc_err") desc_err_job = $urandom_range(5, 40);
@@ -2398,6 +2420,13 @@ module tb_job_sched;
       cpl_log2 = 1;
       desc_log2 = 1;
       stall_pct = 50;
+    end
+    if (scenario == "fail_fetch") begin
+      // Read errors ahead of the hint, which the sequencer then never gives
+      fail_hint_drop = 1;
+      rd_err_pct = 50;
+      invalid_pct = 5;
+      cpl_log2 = 3;
     end
     $display("scenario %s seed %0d jobs %0d", scenario, seed, job_total);
 
@@ -2522,6 +2551,10 @@ module tb_job_sched;
 
     $display("largest CYCLES difference from the request and end cycles: %0d", cycles_worst);
     $display("aborted jobs that had written data: %0d", aborted_with_data);
+    if (fail_hint_drop) begin
+      $display("fetches while a failed job without a hint held its entry: %0d", early_fetches);
+      if (early_fetches == 0) fail("no fetch came before a failed job without a hint had drained");
+    end
     $display("records %0d: ok %0d invalid %0d read_err %0d write_err %0d aborted %0d, pivots %0d, cycles %0d",
              records, records_by_status[0], records_by_status[1], records_by_status[2],
              records_by_status[3], records_by_status[4], pivot_total, cycle);
