@@ -694,3 +694,91 @@ and top_ctx_throughput fail for the lack of slices
        complete, and only the other slices run again.
      - top_ctx_abort_drain_finish (an abort of one context timed while
        another context's last slice is in write-back)
+   * - 44
+     - The chapter did not say that the gate's close wins in the cycle of
+       the fetch request, nor that the store is not empty while a fetch
+       is in progress. Read so, the gate reopens at once after a request,
+       and one context fetches job B at job A's pick, which doubles
+       CYCLES.
+     - Low
+     - The RTL already gave the close priority and moved the store to
+       FETCH the cycle after the request. The interface (Scheduling) and
+       the microarchitecture chapter (Fetch) now say so.
+     - a_fetch_point and a_fetch_point_store in
+       ``vmd_job_sched_checker``, run in every scheduler unit test
+   * - 45
+     - The text did not say which of a pick commit and the newest entry's
+       hint wins when both fall in one cycle, nor what a dropped pick
+       does to ``newest_hinted_reg``.
+     - Low
+     - The RTL already gave the committed pick priority, and a dropped
+       pick commits nothing and leaves both registers unchanged. The
+       Fetch section lists the priority order.
+     - a_newest_pick and a_newest_done in ``vmd_job_sched_checker``; no
+       test forces a hint and a commit into one cycle
+   * - 46
+     - A newest slice that never gives its hint (cancelled or aborted
+       before dispatch, ended by an abort) left the fetch point to "every
+       entry FREE or END", so one context at SLICE_PRBS 0 fetched its next
+       job only after the failed job's writes drained, where the release
+       rule fetched at once. A read error of a slice in the sequencer's
+       data walk was already followed by a hint from the sequencer. A
+       hinted newest entry replayed after a flush kept the flag set.
+     - Medium
+     - RTL: ``newest_hinted_reg`` is also set when the newest entry has
+       ``job_fail`` high or is END or FREE, and a flush clears it when
+       that entry is READY or RUN. The interface defines when a slice has
+       ended.
+     - job_sched_fail_fetch (new: the sequencer model drops the hint after
+       a read error, and fetches before the drain are counted, 22 to 28
+       per seed, none with the previous rule); a_newest_done and
+       a_newest_replay
+   * - 47
+     - With WEIGHT above 1 a turn holder with an empty store is passed by
+       the pick's search, so ``pick_skip`` names it and it fetches right
+       after picking its last slice. Its next job's CYCLES then include
+       the current job's slices still computing, the whole job at
+       SLICE_PRBS 0.
+     - Low
+     - Kept in the RTL, because the early fetch lets the next job take
+       the rest of the turn that the WEIGHT rule gives. The interface
+       states the CYCLES exception and the chapter gives the reason.
+     - job_sched_ctx_turns (WEIGHT 1 to 6 over four contexts) runs the
+       case with the checker's a_fetch_point; no test measures the
+       CYCLES it adds
+   * - 48
+     - The interface no longer defined when a slice has ended, the first
+       case lacked "when some context has a slice ready", the reset state
+       was not given, and "since its last fetch request" left the request
+       cycle open.
+     - Low
+     - The interface defines an ended slice (a replayed one has not
+       ended), adds the condition, states that every context is at its
+       fetch point after reset through the second case, and reads "in a
+       cycle after".
+     - Text only; a_fetch_point starts from the reset state in every
+       scheduler unit test
+   * - 49
+     - No checker covered the fetch rule, and the gate,
+       ``newest_slot_reg`` and ``newest_hinted_reg`` were in no table.
+     - Low
+     - The scheduler's bound checker asserts the rule (a_fetch_point) and
+       the flag's updates, and the Fetch section tables the three
+       registers with their reset values.
+     - Every scheduler unit test and the ``top_ctx`` tests, which bind
+       the checker
+   * - 50
+     - Notes. The hint path adds a cycle against the release rule, and
+       the hint leaves flops in ``vmd_seq_data_req``. A lead of one slice
+       is too short for slices shorter than a descriptor fetch, and a
+       round is lost. The second case opens every empty-store gate at
+       once, also during another context's fetch, so the CYCLES claim
+       holds only for slices picked before the context's own last slice.
+       The fetch order follows the context that fetched last, not the
+       pick's turn. The start-latency bound's fetch term is the whole
+       fetch, not the read latency.
+     - Low
+     - Each is stated in the interface (Scheduling) or the chapter
+       (Fetch). The bound keeps its figure.
+     - Text only; top_ctx_single_span and top_ctx_throughput measure the
+       one-cycle hint path, top_ctx_start_latency the fetch term

@@ -575,16 +575,31 @@ when all of these hold:
 * it has fewer than two jobs in flight, and every slice of its jobs has
   been picked (the job fetched last has left its context store),
 * its completion ring has more free entries than it has jobs in flight,
-* it has been at its fetch point since reset or its last fetch request.
+* it has been at its fetch point in a cycle after reset or after its last
+  fetch request.
 
 Once every slice of its jobs has been picked, a context is at its fetch
 point while either of these holds:
 
-* in the order in which the next pick looks at the contexts (see below),
-  it comes before the first context that has a slice ready,
+* some context has a slice ready, and in the order in which the next pick
+  looks at the contexts (see below) this context comes before the first
+  context that has one,
 * no context has a slice ready, and either the slice picked last has
-  issued the first sample read of its last channel block or every picked
-  slice has ended.
+  issued the first sample read of its last channel block or has ended, or
+  every picked slice has ended.
+
+A picked slice has ended when it has finished its writes, has taken a
+read error, has been cancelled by an error of an earlier slice of its
+job, or has been ended by an abort of its context, whether or not it had
+started computing. A slice
+that runs again after an abort drain has not ended, and it must issue the
+first sample read of its last channel block again. After reset every
+context is at its fetch point through the second case.
+
+The fetch request takes the context away from its fetch point in the
+same cycle, even if a term above still holds, and the job then sits in
+the context's store until its last slice is picked, so a context makes
+one request per fetch point.
 
 In the first case the context's next job is fetched in time to compete
 for the next pick, which is also how an idle context that is next in
@@ -593,7 +608,25 @@ hand ends, and with one context it is the first sample read of the job's
 last channel block, as in version 1.0. A context whose last slice was
 picked ahead of other contexts' slices therefore fetches its next
 descriptor only when its turn comes near, and the CYCLES of its next job
-do not include the wait for those slices.
+do not include the wait for the slices picked before its last one.
+
+Two exceptions apply to CYCLES:
+
+* With a WEIGHT above 1 the pick looks first at the context that holds
+  the turn while it has slices left in its turn. A context that has just
+  picked its last slice is then at its fetch point through the first
+  case, so its next job can continue the turn, and that job's CYCLES
+  include the slices of the job before it that still compute (with
+  SLICE_PRBS 0, the whole of that job).
+* In the second case every context with an empty store is at its fetch
+  point at once, and the contexts fetch one after another. A job fetched
+  there waits for the slices that contexts ahead of it in the turn take,
+  and its CYCLES include that wait.
+
+The first case gives a fetch the lead of one slice. A slice shorter than
+a descriptor fetch and its validation is not long enough, so the context
+has no slice ready at the pick it was fetched for, and it waits for its
+next turn.
 
 Of the contexts that may fetch, the first after the context that fetched
 last, in context order, fetches next. No fetch starts while an abort
@@ -624,8 +657,9 @@ Within a context, slices are picked in PRB order and jobs in descriptor
 order, and the first slice of a job is picked after the last slice of the
 job before it. A job posted to an idle context while other contexts
 compute therefore starts computing within one slice period of the
-computing context, plus two channel blocks, plus its descriptor fetch,
-for WEIGHT 1 and one other busy context. At 64 x 16, 13 data symbols,
+computing context, plus two channel blocks, plus its descriptor fetch
+from the doorbell to the end of validation, for WEIGHT 1 and one other
+busy context. At 64 x 16, 13 data symbols,
 1-PRB blocks and SLICE_PRBS 16 that is about 16 x 722 + 1,444 + 300, or
 13,300 cycles.
 

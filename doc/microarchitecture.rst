@@ -1870,19 +1870,73 @@ The fetch gate of a context closes at its fetch request and opens while
 the context's store is empty and either ``pick_skip`` of ``vmd_job_pick``
 names the context or no context has a slice ready and the work in hand
 ends. The work ends when the entry picked last has given its
-``fetch_hint`` (``newest_hinted_reg``, set when ``fetch_hint_slot`` names
-``newest_slot_reg`` and cleared at every pick) or when every entry is FREE
-or END. With one context the entry picked last holds the job's last
-slice, so one context with SLICE_PRBS 0 fetches at the same cycles as
-before. The gate stays open until the fetch request, so a context that
-reaches its fetch point with nothing posted fetches at once when
-DESC_PROD moves.
+``fetch_hint`` or can give none, or when every entry is FREE or END
+(``table_idle``). With one context the entry picked last holds the job's
+last slice, so one context with SLICE_PRBS 0 fetches as the release rule
+of version 1.0 did, one cycle later at the hint. The gate stays open
+until the fetch request, so a context that reaches its fetch point with
+nothing posted fetches at once when DESC_PROD moves.
+
+================== ===== ===== ================================================
+Register           Bits  Reset Meaning
+================== ===== ===== ================================================
+gate_reg           1 per 1     The context has been at its fetch point since
+                   ctx         its last fetch request (``vmd_job_fetch``)
+newest_slot_reg    2     0     Entry of the last committed pick
+                               (``vmd_job_sched``)
+newest_hinted_reg  1     1     That entry has given its hint or can give none
+================== ===== ===== ================================================
+
+The close has priority: in the cycle of the request (``fetch_alloc``) the
+gate closes even if the fetch point holds, and from the next cycle the
+store is in FETCH, so the gate cannot open again before the job has been
+validated and its last slice picked. ``gate_reg`` feeds the registered
+candidate term, so a fetch point reaches ``fetch_alloc`` two cycles later.
+
+``newest_hinted_reg`` is updated in this order of priority:
+
+* a committed pick clears it and loads ``newest_slot_reg`` with the free
+  entry that takes the pick, also when the entry picked before gives its
+  hint in the same cycle, because that entry is no longer the newest,
+* a flush clears it when the newest entry is READY or RUN, because a
+  replayed slice gives its hint again, and an entry that the flush ends
+  sets it in the next cycle,
+* ``fetch_hint`` with ``fetch_hint_slot`` equal to ``newest_slot_reg``
+  sets it, and so does a newest entry that has ``job_fail`` high (a read
+  error or a cancel) or is END or FREE, since such an entry gives no hint.
+
+A dropped pick (the slicer finds the context no longer ready) commits
+nothing, so it leaves both registers unchanged. The sequencer drives
+``fetch_hint`` and ``fetch_hint_slot`` from flops in ``vmd_seq_data_req``,
+and a slice whose reads stop on ``job_fail`` gives its hint as it leaves
+the data walk, if it has not given one. The hint passes through
+``newest_hinted_reg`` before it reaches the gate, one cycle more than the
+release rule's direct path.
 
 The gate does not open at the hint of the context's own last slice, nor
 when its jobs end. With several contexts that slice is often picked
 several slices before the context's turn comes back, and a fetch then
 would count the wait for those slices in the next job's CYCLES and in the
-span of the next slot.
+span of the next slot. When the work ends, every context with an empty
+store opens its gate at once, also while another context's fetch is in
+progress, and they fetch one after another in the arbiter's order, which
+starts after the context that fetched last and not at the pick's turn.
+
+With a WEIGHT above 1 the search of the pick starts at the turn holder
+while it keeps the turn, so a turn holder with an empty store is in
+``pick_skip`` whenever another context is ready. It fetches right after
+picking its last slice, and its next job can take the rest of its turn.
+This is kept rather than leaving the turn holder out of ``pick_skip``,
+because the WEIGHT rule of the interface chapter gives the turn holder
+every slice of its turn that it has ready, and the interface states the
+CYCLES that the early fetch adds.
+
+``vmd_job_sched_checker`` asserts that a context fetches only after it was
+at its fetch point in a cycle after reset or its previous request
+(``a_fetch_point``), that the store is in FETCH the cycle after the
+request (``a_fetch_point_store``), and the updates of
+``newest_hinted_reg`` above (``a_newest_pick``, ``a_newest_done``,
+``a_newest_replay``).
 
 ``desc_req_slot`` carries the context, and a descriptor read error
 (``rd_err_stream`` 0) belongs to the context of the fetch in progress.
