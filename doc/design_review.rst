@@ -742,7 +742,8 @@ and top_ctx_throughput fail for the lack of slices
      - Low
      - Kept in the RTL, because the early fetch lets the next job take
        the rest of the turn that the WEIGHT rule gives. The interface
-       states the CYCLES exception and the chapter gives the reason.
+       states the CYCLES exception, the chapter gives the reason, and
+       ``dv/known_failures.txt`` lists it (ctx_fetch_weight_cycles).
      - job_sched_ctx_turns (WEIGHT 1 to 6 over four contexts) runs the
        case with the checker's a_fetch_point; no test measures the
        CYCLES it adds
@@ -779,6 +780,8 @@ and top_ctx_throughput fail for the lack of slices
        fetch, not the read latency.
      - Low
      - Each is stated in the interface (Scheduling) or the chapter
-       (Fetch). The bound keeps its figure.
+       (Fetch). The bound keeps its figure. The short-slice round and the
+       CYCLES of the contexts that fetch when the work ends are listed in
+       ``dv/known_failures.txt``.
      - Text only; top_ctx_single_span and top_ctx_throughput measure the
        one-cycle hint path, top_ctx_start_latency the fetch term
