@@ -1880,8 +1880,9 @@ nothing posted fetches at once when DESC_PROD moves.
 ================== ===== ===== ================================================
 Register           Bits  Reset Meaning
 ================== ===== ===== ================================================
-gate_reg           1 per 1     The context has been at its fetch point since
-                   ctx         its last fetch request (``vmd_job_fetch``)
+gate_reg           1     1     Per context, the context has been at its fetch
+                               point since reset or its last fetch request
+                               (``vmd_job_fetch``)
 newest_slot_reg    2     0     Entry of the last committed pick
                                (``vmd_job_sched``)
 newest_hinted_reg  1     1     That entry has given its hint or can give none
