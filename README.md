@@ -356,6 +356,14 @@ passed and 0 failed, plus the two waived mutants. The same run on
   blocks, because the pick is made at the sequencer's channel look-ahead
   point. The scheduler and register file have not been synthesized or
   laid out with contexts.
+- The contexts fetch rule has three weaknesses found by reasoning and
+  listed in `dv/known_failures.txt`, none measured by a test: a slice
+  shorter than a descriptor fetch leaves the next job unvalidated at the
+  pick it should compete for, so its context loses a round; with WEIGHT
+  above 1 a context fetches its next job right after picking its last
+  slice, so that job's CYCLES include the previous job's slices; and
+  when the work in hand ends, the contexts that then fetch together wait
+  for each other's slices, which their CYCLES include.
 - The requirements' other later work (interference-rejection combining,
   a K-best detector and beamspace
   reduction) is not in this release.
