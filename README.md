@@ -212,11 +212,11 @@ cover properties is hit, among them the full covers of ten queues that
 `top_fifo_fill` fills and the aborts with a FILTER pass in flight
 (top_coverage). `doc/verification.rst` lists the least covered files and
 the unit covers that no top-level test reaches. `.ci/run` on a clean
-clone of 9122ea5, on 8 cores shared with a synthesis run and other
-simulations, took 32.5 minutes and 198.8 CPU-minutes and closed with 426
-passed and 0 failed, plus the two waived mutants. The same run on
-261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
-351 tests.
+clone of e80e93a, on 8 cores shared with a layout run and other
+simulations, took 33.3 minutes and 170.0 CPU-minutes and closed with 432
+passed and 0 failed, with the mutant table counted as 63 rows killed,
+11 proved, 2 waived and 1 listed. The same run on 261e9cc, before
+contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
 
 ## Known issues
 
@@ -290,20 +290,16 @@ passed and 0 failed, plus the two waived mutants. The same run on
 - The 16-PE layout build is run at the top level only at its antenna
   limit and above it (`top_pe16_limit`, `top_pe16_over`). Interpolation,
   multi-PRB blocks, whitening, errors and abort are not run on it.
-- `.ci/run` took 198.8 CPU-minutes on the loaded 8-core machine (the
-  last run, 32.5 minutes of wall time), against about 120 aimed at for a
-  2-core machine. Before contexts it took 129.9 CPU-minutes, of which
-  the proofs took 21.2, the mutants' proofs 24.4 (`equiv_M55` alone
-  about 19), the other mutant runs 27.2 and the top-level tests 33.9
-  with the coverage build. Contexts added 75 unit, top-level, proof and
-  mutant tests. No check was dropped
-  or moved to `make long` to reach the aim. With the mutant copies and
-  the brief unit and 16-PE builds compiled at `-O0`
-  (`doc/verification.rst`), a run on a clean clone of 78cccab with
-  `JOBS=4` took 165.4 CPU-minutes and 42.3 minutes at a load of 8 to
-  19, and closed with 428 passed and 2 failed: mutants M19 and M35
-  survived their tests, as M19 also does at `-O1`, and M35 turns
-  `a < b ? a : b` into `a <= b ? a : b`, which selects the same value.
+- `.ci/run` took 170.0 CPU-minutes on a clean clone of e80e93a (33.3
+  minutes of wall time on the shared 8-core machine), against about 120
+  aimed at for a 2-core machine. Before contexts it took 129.9
+  CPU-minutes, and contexts added 75 unit, top-level, proof and mutant
+  tests, which brought it to 198.8. Compiling the mutant copies and the
+  unit and 16-PE builds whose runs are brief at `-O0` took it back to
+  170.0 (`doc/verification.rst`). The largest items are `equiv_M55`
+  (about 20 CPU-minutes, mostly flattening and reading its two copies),
+  the top-level coverage build (about 15) and `top_accuracy` (about 8).
+  No check was dropped or moved to `make long` to reach the aim.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
