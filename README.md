@@ -268,13 +268,14 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
 - Layout (`make pnr`) passes every check for the register file, the
   array control and the adder tree (earlier RTL), and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
-  setup slack at WC, `syn/README.rst`). The sample buffer's layout
+  setup slack at WC, `syn/README.rst`) and for the solver's split
+  product (`vmd_ldl_mul`, 14,140 cells, 237.9 ps). The sample buffer's layout
   (16,717 cells and eight RAM macros) was stopped in detailed routing by
   the machine's memory limit at 14.7 GB, with 2,470 violations left in
   the router's first pass. The scheduler, the read engine, the
   sequencer, the write engine and the iterative control were not laid
-  out, and the demapper, conditioner and solver have reduced layout
-  sizes in `syn/Makefile` that were not run.
+  out, and the reduced layout sizes of the demapper (`vmd_llr_calc`)
+  and the conditioner (`vmd_chan_norm_layer1`) have not finished a run.
 - `make gate` runs the register file, scheduler, engines and sample
   buffer as ASAP7 gates with the datapath units behavioral, and on the
   16-PE build, because a flat netlist of the whole block does not fit
