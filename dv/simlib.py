@@ -119,6 +119,15 @@ def build(name, top, sources, defines=None, flags=None, coverage=False, brief=Fa
             with open(stamp, "w") as handle:
                 handle.write(key)
             os.utime(binary, (started, started))
+            # Keep the binary, its stamp and log; the generated C++, objects and
+            # precompiled headers (up to 300 MB a build) are not used again
+            for entry in os.listdir(mdir):
+                if entry not in (os.path.basename(binary), "stamp", "build.log", ".lock"):
+                    path = os.path.join(mdir, entry)
+                    if os.path.isdir(path):
+                        shutil.rmtree(path)
+                    else:
+                        os.remove(path)
     return binary
 
 

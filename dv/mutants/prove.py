@@ -202,8 +202,11 @@ def flatten_side(side, proof, mutated, tree, work):
         raise SystemExit(f"FAIL: yosys could not flatten the {side} copy of {proof['module']}")
     ports = {}
     for name, suffix in (("original", "_ports.json"), ("everted", ".json")):
+        # The netlists in JSON run to hundreds of megabytes on the larger
+        # units: each is read once and removed
         with open(os.path.join(work, side + suffix)) as handle:
             modules = json.load(handle)["modules"]
+        os.remove(os.path.join(work, side + suffix))
         module = modules.get(proof["module"]) or modules[proof["module"] + "_" + side]
         ports[name] = {port: (info["direction"], len(info["bits"]))
                        for port, info in module["ports"].items()}
@@ -321,12 +324,14 @@ def prove_induction(mutant, proof, gold, gate, tree, work):
         print(f"  {name} where {condition}", flush=True)
     config = ["[options]", "mode prove", f"depth {proof['depth']}", "",
               "[engines]", proof["engine"], "",
-              "[script]", "read_rtlil gold.il", "read_rtlil gate.il",
+              "[script]", f"read_rtlil {os.path.join(work, 'gold.il')}",
+              f"read_rtlil {os.path.join(work, 'gate.il')}",
               "read_verilog -formal miter.sv", "prep -flatten -top vmd_mutant_miter", "",
-              "[files]", "gold.il", "gate.il", "miter.sv", ""]
+              "[files]", "miter.sv", ""]
     with open(os.path.join(work, mutant + ".sby"), "w") as handle:
         handle.write("\n".join(config))
     code, output = run_prover(["sby", "-f", mutant + ".sby"], work)
+    tidy(work)
     if output is None:
         return 1
     status = re.findall(r"DONE \((\w+), rc=", output)
@@ -339,6 +344,15 @@ def prove_induction(mutant, proof, gold, gate, tree, work):
         return 1
     print(f"PASS: {mutant} proved equivalent, k-induction to depth {proof['depth']}")
     return 0
+
+
+def tidy(work):
+    """Remove the netlists and models of a finished proof, which take
+    gigabytes on the larger units, and keep its logs and reports."""
+    for folder, _, files in os.walk(work):
+        for name in files:
+            if name.endswith((".il", ".json", ".smt2", ".aig", ".aim", ".btor", ".ywa")):
+                os.remove(os.path.join(folder, name))
 
 
 def proof_key(mutant, proof, gold, gate, tree, relative):
