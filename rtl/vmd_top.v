@@ -454,9 +454,7 @@ module vmd_top #(
       .fatal_index           (fatal_index)
   );
 
-  // Whole jobs: until the sequencer and write engine take slices, SLICE_PRBS is held
-  // at 0 towards the scheduler, and their contract inputs are tied as the chapter of
-  // contexts allows
+  // Job scheduler
   vmd_job_sched #(
       .FEATURES    (FEATURES),
       .MAX_ANTENNAS(MAX_ANTENNAS),

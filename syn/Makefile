@@ -59,6 +59,7 @@ vmd_ldl_solver_ARGS  := SYNTH_HIERARCHICAL=1
 vmd_mac_pe_LISTS     := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_adder_tree_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_array_ctrl_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
+vmd_job_sched_PARAMS := FEATURES 31 CONTEXTS 4
 vmd_top_pe16_DESIGN  := vmd_top
 vmd_top_pe16_VARIANT := pe16
 vmd_top_pe16_PARAMS  := PE_COUNT 16
