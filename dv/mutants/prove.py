@@ -21,6 +21,103 @@ sys.path.insert(0, HERE)
 import run  # noqa: E402
 import simlib  # noqa: E402
 
+
+def item_define(name):
+    """A value of the sequencer's item record header, such as a field's bit."""
+    with open(os.path.join(HERE, "..", "..", "rtl", "vmd_seq_item.vh")) as handle:
+        return int(re.search(rf"`define {name} (\d+)", handle.read()).group(1))
+
+
+def hreg_owner_invariants():
+    """Invariants of vmd_seq_issue that give every busy H register exactly one
+    owner: the H load in progress, an item of the ring, the pass record of a
+    taken pass not yet accepted, an entry of the 16-entry release record
+    between its head and its fill, or the idle release. A free register has
+    none. The ring runs from re_ptr to the Gram stage (items past their Gram),
+    to the load stage (loaded items) and to write_ptr."""
+    end_bit = item_define("VMD_SEQ_F_END")
+    item_bits = item_define("VMD_SEQ_ITEM_W")
+    # Release record: H registers, A^-1 buffers, then two masks of the four W slots
+    record_w = 2 + 2 + 2 * 4
+    re_idle, re_filter, re_group, re_grp, re_pass, re_item_group = 0, 1, 2, 3, 4, 6
+    g_idle = 0
+
+    re_ptr = "{gold:re_ptr_reg}"
+    past_gram = "{{gold:gram_ptr} - {gold:re_ptr_reg}}"
+    past_load = "{{gold:load_ptr_reg} - {gold:re_ptr_reg}}"
+    past_write = "{{gold:write_ptr_reg} - {gold:re_ptr_reg}}"
+    re_state = "{gold:equalize.re_state_reg}"
+    gram_index = "{gold:gram_ptr}[1:0]"
+
+    def place(slot):
+        return "{1'b0, {2'd%d - %s[1:0]}}" % (slot, re_ptr)
+
+    def bit(name, slot):
+        return "{gold:%s}[%d]" % (name, slot)
+
+    def in_gram(slot):
+        return f"({place(slot)} < {past_gram})"
+
+    def in_load(slot):
+        return f"({place(slot)} >= {past_gram} && {place(slot)} < {past_load})"
+
+    def re_owns(slot):
+        return (f"({re_state} == 3'd{re_idle} || {re_state} == 3'd{re_filter} || "
+                f"({bit('item_iter', slot)} && ({re_state} == 3'd{re_group} || {re_state} == 3'd{re_grp} || "
+                f"{re_state} == 3'd{re_pass} || {re_state} == 3'd{re_item_group})))")
+
+    def ring_end(slot):
+        return "{gold:ring_reg}[%d]" % (slot * item_bits + end_bit)
+
+    invariants = [
+        # Ring pointers in order
+        f"{past_gram} <= {past_load} && {past_load} <= {past_write} && {past_write} <= 3'd4",
+        f"!{{gold:hload_valid}} || {past_load} < {past_write}",
+        # Gram and RE stage states against their items
+        f"{{gold:gram.state_reg}} == 2'd{g_idle} || ({past_gram} < {past_load} && "
+        f"{{gold:loaded_item_reg}}[{gram_index}] && {{gold:solved_item}}[{gram_index}])",
+        f"{re_state} == 3'd{re_idle} || {past_gram} != 3'd0",
+        f"{re_state} != 3'd{re_filter} || ({{gold:solved_item}}[{re_ptr}[1:0]] && "
+        f"!{{gold:item_iter}}[{re_ptr}[1:0]])",
+        "{gold:slots.flight_fill_reg} <= 5'd16",
+    ]
+    for slot in range(4):
+        invariants += [
+            f"!{in_gram(slot)} || ((!{bit('item_iter', slot)} || {bit('solved_item', slot)}) && "
+            f"(!{bit('solved_item', slot)} || !{ring_end(slot)}))",
+            f"!{in_load(slot)} || !{bit('loaded_item_reg', slot)} || !{ring_end(slot)}",
+            f"!{{gold:hload_valid}} || {place(slot)} != {past_load} || !{ring_end(slot)}",
+        ]
+
+    # Owners of each register
+    for hreg in range(2):
+        owners = [f"({{gold:hload_valid}} && {{gold:hload_hreg}} == 1'b{hreg})",
+                  f"({{gold:pass.pass_valid_reg}} && {{gold:slots.pass_record_reg}}[{record_w - 2 + hreg}])",
+                  f"{{gold:slots.idle_hreg_reg}}[{hreg}]"]
+        for slot in range(4):
+            named = f"{bit('item_hreg_reg', slot)} == 1'b{hreg}"
+            owners += [f"({in_gram(slot)} && {bit('solved_item', slot)} && {named} && "
+                       f"({place(slot)} != 3'd0 || {re_owns(slot)}))",
+                       f"({in_load(slot)} && {bit('loaded_item_reg', slot)} && {named})"]
+        for entry in range(16):
+            owners += [f"({{1'b0, {{4'd{entry} - {{gold:slots.flight_head_reg}}}}}} < "
+                       f"{{gold:slots.flight_fill_reg}} && "
+                       f"{{gold:slots.flight_record_reg}}[{entry * record_w + record_w - 2 + hreg}])"]
+        count = "(" + " + ".join("{4'd0, " + owner + "}" for owner in owners) + ")"
+        invariants += [f"{count} <= 5'd1",
+                       f"{{gold:hreg_busy_reg}}[{hreg}] == ({count} != 5'd0)"]
+
+    # Copies of one register under the names of its submodules
+    for name, alias in (("gram_ptr", "gram.gram_ptr"), ("re_ptr_reg", "gram.re_ptr"),
+                        ("load_ptr_reg", "gram.load_ptr"), ("loaded_item_reg", "gram.loaded_item"),
+                        ("item_hreg_reg", "gram.item_hreg"), ("solved_item", "gram.solved_item"),
+                        ("item_iter", "gram.item_iter"), ("slots.flight_fill_reg", "slots.flight_fill"),
+                        ("slots.flight_fill_reg", "flight_fill")):
+        invariants += [f"{{gold:{name}}} == {{gold:{alias}}}"]
+    for side in ("gold", "gate"):
+        invariants += [f"{{{side}:hreg_loaded_reg}} == {{{side}:gram.hreg_loaded}}"]
+    return invariants
+
 # Each eqy proof names the module, its other RTL sources and, where its ports
 # need conditioning, a harness in proofs/ that holds the module as an instance.
 # Every other net of the same name in gold and gate is a cut point, so a proof
@@ -59,6 +156,19 @@ INDUCTION = {
                 holds={"grp_drop": "!{gold:grp_valid} || {gold:grp_job_end} || {gold:grp_drop} == {gate:grp_drop}"},
                 outputs={"grp_drop": "{gold:grp_valid} && !{gold:grp_job_end}"},
                 engine="smtbmc bitwuzla", depth=2),
+    # The H register loaded flag is read only for the loaded item at the Gram stage,
+    # whose register is busy, and a load clears the flag of the free register it
+    # takes. The array reports pass_done only for a pass in flight and keeps at most
+    # 16 in flight, as a_flight_done and a_flight_bound of vmd_array_seq_checker
+    # assert in every top-level testbench run.
+    "M16": dict(module="vmd_seq_issue", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
+                holds={"hreg_loaded_reg":
+                       "(!{gold:hreg_busy_reg}[0] || {gold:hreg_loaded_reg}[0] == {gate:hreg_loaded_reg}[0])"
+                       " && {gold:hreg_loaded_reg}[1] == {gate:hreg_loaded_reg}[1]"},
+                assumes=["!{gold:rst_n} || !{gold:pass_done_valid} || {gold:slots.flight_fill_reg} != 5'd0",
+                         "!{gold:rst_n} || !({gold:pass_valid} && {gold:pass_ready} && !{gold:pass_done_valid}) || "
+                         "{gold:slots.flight_fill_reg} != 5'd16"],
+                invariants=hreg_owner_invariants(), engine="smtbmc bitwuzla", depth=2),
     # The scheduler starts jobs in slots 0 to 2, and a queue entry read while
     # invalid (slot 3 in the gate) would select an undefined bit of job_fail
     "M06": dict(module="vmd_array_seq", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
