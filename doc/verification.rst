@@ -1517,8 +1517,8 @@ lines moved, and some were given a test that reaches them: M02, M04, M06,
 M08, M09, M14, M15, M16, M18, M19, M21 and M23 after the first run; M02,
 M08, M09 and M14 then directed tests; M03 wr_limit; M04
 array_seq_direct_then_iter; M31 mutant_gram_flush; M60
-ldl_solver_reset_load; M63 job_sched_cpl_write_error; and M06, M18,
-M23, M29, M33, M34, M35, M42, M50, M55 and M61 their proofs. M00, M24
+ldl_solver_reset_load; M63 job_sched_cpl_write_error; and M06, M16,
+M18, M23, M29, M33, M34, M35, M42, M50, M55 and M61 their proofs. M00, M24
 and M27 follow their lines into ``vmd_regs_page.v``, and M17 and M58
 name the occurrence of their text, which now stands more than once in
 its file, on which they were drawn.
@@ -1552,6 +1552,7 @@ under the condition given below, wherever their consumers read them.
 Row   Module             Condition under which the copies must agree
 ===== ================== =====================================================================
 M06   vmd_array_seq      Queue entry slot, while the entry is valid
+M16   vmd_seq_issue      H register 0 loaded flag, while the register is busy
 M18   vmd_seq_equalize   ``grp_job_end``, while ``grp_valid``
 M23   vmd_seq_items      Block index, once started, and ``item_data`` with ``item_valid``
 M29   vmd_ldl_diag       MSE stage output, for a scale held within [4, 25] (eqy, depth 4)
@@ -1572,6 +1573,34 @@ operand lanes past an item's layer count by Aq entries, which
 M55 compares 4,868 registers of the flattened ``vmd_iter_update`` and
 took 422 s in its mutant run on the shared machine, while the other
 proofs that were rerun (all but M34) took 4 to 85 s.
+
+M16 rests on the array and on invariants of the sequencer. The copies of
+``hreg_loaded_reg[0]`` differ only after a release, which clears the
+register's busy flag, and a load of a free register writes the flag in
+both. The Gram stage reads the flag only for its item once loaded. The
+proof shows that this item's register is busy with invariants, asserted
+and so proved with the equivalence, that give every busy H register
+exactly one owner and a free one none. The owners are listed below.
+
+* The H load in progress.
+* A ring item past its Gram pass that was solved, until the RE stage
+  takes its FILTER pass or its last MF pass or frees it when idle.
+* A loaded ring item that has not left the Gram stage.
+* A taken pass that the array has not yet accepted.
+* An entry of the 16-entry release record between its head and its fill.
+* The idle release.
+
+Further invariants keep the ring pointers in order and the Gram and RE
+stage states consistent with their items. Two assumptions are made about
+the array: ``pass_done_valid`` only while a pass is in flight, and no pass
+accepted that would make a 17th in flight without a ``pass_done``. They
+are checked by ``a_flight_done`` and ``a_flight_bound`` in
+``vmd_array_seq_checker``, which is bound in the unit testbench and in
+every top-level testbench, where the real array drives both ports. The
+proof compares 178 registers of the flattened ``vmd_seq_issue`` and took
+36 to 42 s (``equiv_M16`` and ``mutant_M16``) on the RTL of commit
+3f04342. The copies do differ after every release of register 0, and
+the same miter with the flag held equal at all times fails induction.
 
 M61 rests on the solver core. At a zero shift the mutated line takes the
 rounding path, whose half is zero except in the cycle after the shift
@@ -1627,19 +1656,14 @@ tests loaded a released register again 258 and 132 times (seeds 1 and 2)
 and 51 and 98 times (seeds 511 and 527), closest three cycles from
 ``pass_done`` to ``hload_valid``. Cover 8 was hit 258, 132, 44 and 95
 times, and every check passed on the unmutated sequencer. M16 survives
-both. A release and a new load of one register cannot fall in one cycle
-(``a_load_not_released``), because a load starts only while its
-register is not busy and only the release clears busy, and the mutated
-flag is read only for an item whose register is busy. Both hold as long
-as no release reaches a register that is not busy, which
-``a_release_busy`` checks in every simulation.
+both, as the flag it changes is never read while it differs, and is
+proved equivalent instead (``equiv_M16``, above).
 
-Of the 77 rows, 63 are killed by their tests and 11 are proved
-equivalent, and three survive. M16 (the sequencer's H register loaded
-flag set on release) and M40 (the reset value of the iterative
-control's current-X flag) are waived, the two that are allowed, with
-their reasons in ``dv/known_failures.txt``. M19 (the conditioner's
-negative clamp) is the third and is listed there as a known issue. It
+Of the 77 rows, 63 are killed by their tests and 12 are proved
+equivalent, and two survive, within the two waivers allowed. M40 (the
+reset value of the iterative control's current-X flag) is waived, with
+its reason in ``dv/known_failures.txt``. M19 (the conditioner's
+negative clamp) is listed there as a known issue. It
 cannot be reached: the block exponent keeps ``|H w| <= 2^(31 - e)`` for
 every entry of a valid row, which ``a_norm_peak_bound`` in
 ``vmd_chan_cond_checker`` checks in every simulation with the
@@ -1648,9 +1672,7 @@ induction proof on ``vmd_chan_norm`` under that contract did not close
 at 16 layers, because holding the interpolation stage's registers equal
 under their valid bits ran 20 minutes without a result.
 
-None of the three is proved. For M16 an induction needs invariants that
-tie the 16-entry release record, the idle release and the item ring to
-``hreg_busy``. For M40 the array names only busy contexts in the sums
+Neither is proved. For M40 the array names only busy contexts in the sums
 and operand reads of passes accepted since the last flush
 (``a_sum_busy`` and ``a_read_busy`` in ``vmd_iter_ctrl_checker``), and a
 context's flag is cleared when it is taken. A miter of the whole
