@@ -1660,11 +1660,10 @@ both, as the flag it changes is never read while it differs, and is
 proved equivalent instead (``equiv_M16``, above).
 
 Of the 77 rows, 63 are killed by their tests and 12 are proved
-equivalent, and two survive, within the two waivers allowed. M40 (the
-reset value of the iterative control's current-X flag) is waived, with
-its reason in ``dv/known_failures.txt``. M19 (the conditioner's
-negative clamp) is listed there as a known issue. It
-cannot be reached: the block exponent keeps ``|H w| <= 2^(31 - e)`` for
+equivalent, and two survive, within the two waivers allowed. Both are waived,
+with their reasons in ``dv/known_failures.txt``: M40 (the reset value of
+the iterative control's current-X flag) and M19 (the conditioner's
+negative clamp). M19 cannot be reached: the block exponent keeps ``|H w| <= 2^(31 - e)`` for
 every entry of a valid row, which ``a_norm_peak_bound`` in
 ``vmd_chan_cond_checker`` checks in every simulation with the
 conditioner, so ``rnd(P, 16 - e)`` never falls below ``-2^15``. An

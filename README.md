@@ -150,7 +150,7 @@ Other targets:
 | Write engine, 16 layers, cycles per group with 1, 2, 4, 8 and 16 UEs of 256QAM and 16 UEs of mixed modulation, write responses 50 cycles after WLAST | 25.0, 26.0, 28.0, 32.0, 40.0, 30.0 | 48 (the array's) | `make test` (wr_rate) |
 | The same with write responses 300 cycles after WLAST | 25.0, 26.0, 28.0, 32.0, 40.8, 38.6 | 48 | `make test` (wr_rate_slow_bresp) |
 | Demapper, 16-layer group | 24.0 cycles | 24 (the array's 48 at two REs a cycle) | `make test` (demapper_rate) |
-| Mutants killed or proved equivalent | 63 killed by their tests and 12 proved equivalent of 77; M40 survives and is waived, and M19 survives and is listed | every one, at most 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | 63 killed by their tests and 12 proved equivalent of 77; M40 and M19 survive and are waived | every one, at most 2 waived | `make mutants` |
 | Iterative job hand-over, 16 single-item jobs at ITERS 2, modelled units | 3,516 cycles (4,190 before the hand-over rule) | | `make test` (array_seq_handover_cost) |
 
 Iterative convergence on the RTL, 64 x 8 i.i.d. Rayleigh at 20 dB, 16QAM,
@@ -309,8 +309,7 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
   coefficients up to 7 (none at 30 or 32 bits, `doc/numerics.rst`). The
   channels of the tests and the narrower probe are all flagged.
 - Two of the 77 deliberate faults survive their tests, within the two
-  waivers allowed (`dv/known_failures.txt`). M40 is waived, and M19 is
-  listed as a known issue. M16, which survived its tests, is proved
+  waivers allowed, and both are waived (`dv/known_failures.txt`). M16, which survived its tests, is proved
   equivalent by induction (`equiv_M16`). M40 changes only the update
   lanes' row select for beats that are not valid, before a context is
   first taken. M19, the conditioner's negative clamp, cannot be reached
