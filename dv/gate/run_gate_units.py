@@ -20,6 +20,7 @@ import run_gate as gate  # noqa: E402
 import run_mac_array as mac_array_test  # noqa: E402
 import run_chan_cond as chan_cond_test  # noqa: E402
 from vmd_model import numerics  # noqa: E402
+from vmd_model.fixed import saturate  # noqa: E402
 
 ROOT = gate.ROOT
 BUILD = gate.BUILD
@@ -150,6 +151,15 @@ def synthesize(name, spec, args):
     return netlist, cells
 
 
+def given_netlist(name, spec, folder):
+    """A netlist made elsewhere, in FOLDER/<name>/ as synthesize() lays it out."""
+    netlist = os.path.join(os.path.abspath(folder), name, f"{spec['gate']}.v")
+    if not os.path.exists(netlist):
+        gate.fail(f"{name}: no netlist {spec['gate']}.v in {os.path.join(folder, name)}")
+    say(f"{name}: taking {netlist}")
+    return netlist, cell_count(os.path.dirname(netlist))
+
+
 def cell_count(folder):
     stat = open(os.path.join(folder, "stat.txt")).read()
     cells = re.findall(r"^\s+(\d+)\s+cells$", stat, re.M)
@@ -165,17 +175,18 @@ def cell_models():
     return models + [os.path.join(stdcell, "empty.v")]
 
 
-def compile_bench(name, tops, files, defines, netlist):
+def compile_bench(name, tops, files, defines, netlist, label=None):
     """Icarus build of a testbench with the netlist, or with the RTL when netlist is None."""
-    binary = os.path.join(BUILD, name, f"{name}{'_rtl' if netlist is None else ''}.vvp")
+    label = label or name
+    binary = os.path.join(BUILD, name, f"{label}{'_rtl' if netlist is None else ''}.vvp")
     command = (["iverilog", "-g2012", "-Irtl", "-o", binary]
                + [f"-s{top}" for top in tops]
                + [f"-D{key}={value}" for key, value in defines.items()]
                + files)
     if netlist is not None:
         command += [netlist] + cell_models()
-    seconds = gate.run(command, os.path.join(BUILD, name, "iverilog.log"), 3600)
-    say(f"{name}: compiled in {seconds:.0f} s")
+    seconds = gate.run(command, os.path.join(BUILD, name, f"iverilog_{label}.log"), 3600)
+    say(f"{name}: {label} compiled in {seconds:.0f} s")
     return binary
 
 
@@ -213,7 +224,7 @@ def control_known(name, text, tag):
 def unit_sources(spec, netlist, extra, testbench, watch):
     """Watch first for its time scale, then the wrapper, the RTL and the testbench."""
     rtl = unit_files(spec["lists"]) + extra
-    files = [watch]
+    files = [watch, "dv/gate/tb_gate_watch.v"]
     if netlist is not None:
         rtl = [path for path in rtl if path != spec["source"]]
         if spec["wrapper"]:
@@ -227,7 +238,7 @@ def run_mac_array(name, spec, netlist, args, pe, seeds, items, groups, antennas)
                          "dv/units/mac_array/tb_mac_array.sv",
                          "dv/gate/tb_gate_watch_mac_array.v")
     binary = compile_bench(name, ["tb_mac_array", "tb_gate_watch_mac_array"], files,
-                           {"PE_COUNT": pe}, netlist)
+                           {"PE_COUNT": pe}, netlist, "tb_mac_array")
     results = 0
     cycles = 0
     for seed in seeds:
@@ -256,7 +267,8 @@ def run_chan_cond(name, spec, netlist, args, runs):
     """The conditioner's unit testbench against the model, with the netlists inside."""
     files = unit_sources(spec, netlist, [], "dv/units/chan_cond/tb_chan_cond.sv",
                          "dv/gate/tb_gate_watch_chan_cond.v")
-    binary = compile_bench(name, ["tb_chan_cond", "tb_gate_watch_chan_cond"], files, {}, netlist)
+    binary = compile_bench(name, ["tb_chan_cond", "tb_gate_watch_chan_cond"], files, {}, netlist,
+                           "tb_chan_cond")
     rows = 0
     loads = 0
     cycles = 0
@@ -285,42 +297,64 @@ def run_chan_cond(name, spec, netlist, args, runs):
             f"control outputs known on all {cycles} cycles out of reset")
 
 
-def llr_vectors(path, count, seed):
+def write_vectors(path, rows, in_width, out_width):
+    """One hex line per vector: stimulus, expected response and compare mask, low to high."""
+    digits = (in_width + 2 * out_width + 3) // 4
+    with open(path, "w") as handle:
+        for stimulus, expected, care in rows:
+            value = stimulus | (expected & care) << in_width | care << (in_width + out_width)
+            handle.write(f"{value:0{digits}x}\n")
+
+
+def signed_draw(rng, width):
+    """A signed value of width bits, corners and small values more often than chance."""
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    choice = rng.random()
+    if choice < 0.05:
+        return rng.choice([low, low + 1, -1, 0, 1, high - 1, high])
+    if choice < 0.3:
+        bits = rng.randint(1, width)
+        return rng.randint(-(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+    return rng.randint(low, high)
+
+
+def llr_vectors(count, seed):
     """Random demapper lane inputs with the model's LLR bytes."""
     rng = random.Random(seed)
-    with open(path, "w") as handle:
-        for _ in range(count):
-            mod = rng.randint(1, 4)
-            valid = int(rng.random() < 0.9)
-            zero = int(rng.random() < 0.05)
-            if rng.random() < 0.2:
-                real, imag = rng.randint(-32768, 32767), rng.randint(-32768, 32767)
-            else:
-                real, imag = [max(-32768, min(32767, int(rng.gauss(0, 4096)))) for _ in range(2)]
-            # Gains near 1/d and weights from SINRs, as the demapper's own test draws them
-            if rng.random() < 0.15:
-                unbias = rng.randint(0, (1 << numerics.UNBIAS_W) - 1)
-                scale = rng.randint(0, (1 << 18) - 1)
-            else:
-                unbias = int(numerics.INV_D[mod] / 16 * rng.uniform(0.9, 1.6))
-                if rng.random() < 0.05:
-                    unbias = (1 << numerics.UNBIAS_W) - 1
-                unbias = min(unbias, (1 << numerics.UNBIAS_W) - 1)
-                sinr = int(4096 * 10 ** (rng.uniform(-5, 60) / 10))
-                if rng.random() < 0.03:
-                    sinr = (1 << 32) - 1
-                scale = numerics.llr_scale_from_sinr(sinr, mod)
-            word = 0
-            if valid and not zero:
-                r_re, r_im = numerics.unbiased(np.array([real]), np.array([imag]), unbias)
-                for index, value in enumerate(numerics.llrs(r_re, r_im, scale, mod)[0]):
-                    word |= (int(value) & 0xFF) << (8 * index)
-            value = (valid | zero << 1 | mod << 2 | (real & 0xFFFF) << 5 | (imag & 0xFFFF) << 21
-                     | unbias << 37 | scale << 55 | word << 96)
-            handle.write(f"{value:040x}\n")
+    rows = []
+    for _ in range(count):
+        mod = rng.randint(1, 4)
+        valid = int(rng.random() < 0.9)
+        zero = int(rng.random() < 0.05)
+        if rng.random() < 0.2:
+            real, imag = rng.randint(-32768, 32767), rng.randint(-32768, 32767)
+        else:
+            real, imag = [max(-32768, min(32767, int(rng.gauss(0, 4096)))) for _ in range(2)]
+        # Gains near 1/d and weights from SINRs, as the demapper's own test draws them
+        if rng.random() < 0.15:
+            unbias = rng.randint(0, (1 << numerics.UNBIAS_W) - 1)
+            scale = rng.randint(0, (1 << 18) - 1)
+        else:
+            unbias = int(numerics.INV_D[mod] / 16 * rng.uniform(0.9, 1.6))
+            if rng.random() < 0.05:
+                unbias = (1 << numerics.UNBIAS_W) - 1
+            unbias = min(unbias, (1 << numerics.UNBIAS_W) - 1)
+            sinr = int(4096 * 10 ** (rng.uniform(-5, 60) / 10))
+            if rng.random() < 0.03:
+                sinr = (1 << 32) - 1
+            scale = numerics.llr_scale_from_sinr(sinr, mod)
+        word = 0
+        if valid and not zero:
+            r_re, r_im = numerics.unbiased(np.array([real]), np.array([imag]), unbias)
+            for index, value in enumerate(numerics.llrs(r_re, r_im, scale, mod)[0]):
+                word |= (int(value) & 0xFF) << (8 * index)
+        stimulus = (valid | zero << 1 | mod << 2 | (real & 0xFFFF) << 5 | (imag & 0xFFFF) << 21
+                    | unbias << 37 | scale << 55)
+        rows.append((stimulus, word, (1 << 64) - 1))
+    return rows
 
 
-def product_vectors(path, count, seed):
+def product_vectors(count, seed):
     """Random 33-bit signed operands, corners first, with their exact products."""
     rng = random.Random(seed)
     width = 33
@@ -338,24 +372,292 @@ def product_vectors(path, count, seed):
             pairs.append((rng.randint(-(1 << (bits - 1)), (1 << (bits - 1)) - 1),
                           rng.randint(low, high)))
     mask = (1 << width) - 1
-    with open(path, "w") as handle:
-        for a, b in pairs[:count]:
-            product = (a * b) & ((1 << (2 * width)) - 1)
-            handle.write(f"{(a & mask) | (b & mask) << width | product << (2 * width):033x}\n")
+    full = (1 << (2 * width)) - 1
+    return [((a & mask) | (b & mask) << width, (a * b) & full, full) for a, b in pairs[:count]]
 
 
-def run_vectors(name, spec, netlist, testbench, top, writer, count, seed, args):
-    """A small testbench of one module against a vector file written here."""
-    files = [testbench] + (unit_files(spec["lists"]) if netlist is None else [])
-    binary = compile_bench(name, [top], files, {}, netlist)
+def adder_tree_vectors(count, seed):
+    """Copy sums of 64 lane sums at the array's spans, one input word a cycle."""
+    rng = random.Random(seed)
+    count_in, in_width, sum_width = 64, 33, 39
+    rows = []
+    for number in range(count):
+        span = 3 + number % 4 if number < 64 else rng.randint(3, 6)
+        high = rng.randint(0, 1)
+        # Draw every lane at a corner now and then, so the widest sums are reached
+        if rng.random() < 0.05:
+            corner = rng.choice([-(1 << (in_width - 1)), (1 << (in_width - 1)) - 1])
+            values = [corner] * count_in
+        else:
+            values = [signed_draw(rng, in_width) for _ in range(count_in)]
+        stimulus = span | high << 3
+        for index, value in enumerate(values):
+            stimulus |= (value & ((1 << in_width) - 1)) << (4 + in_width * index)
+        # Spans of 8 give eight copies, and copy_high passes the upper four
+        size = 1 << span
+        copies = count_in >> span
+        expected = 0
+        care = 0
+        for output in range(4):
+            copy = output + (4 if span == 3 and high else 0)
+            if copy >= copies:
+                continue
+            total = sum(values[copy * size:(copy + 1) * size])
+            expected |= (total & ((1 << sum_width) - 1)) << (sum_width * output)
+            care |= ((1 << sum_width) - 1) << (sum_width * output)
+        rows.append((stimulus, expected, care))
+    return rows
+
+
+def chan_norm_vectors(count, seed):
+    """One-layer rows through the model's whitening, normalization and interpolation."""
+    rng = random.Random(seed)
+    latency = 7
+    tag_width = 10
+    draws = []
+    for number in range(count):
+        exponent = rng.randint(0, 15)
+        weight = rng.choice([0, 1, numerics.WEIGHT_ONE]) if rng.random() < 0.05 else \
+            rng.randint(1, numerics.WEIGHT_ONE)
+        # Keep most rows inside the block exponent's bound of |H w| <= 2^(31 - e)
+        if rng.random() < 0.8 and weight:
+            bound = min(32767, (1 << (31 - exponent)) // weight)
+            parts = [rng.randint(-bound, bound) for _ in range(4)]
+        else:
+            parts = [signed_draw(rng, 16) for _ in range(4)]
+        draws.append({
+            "flush": int(number >= 16 and rng.random() < 0.01),
+            "valid": int(rng.random() < 0.85),
+            "tag": rng.randint(0, (1 << tag_width) - 1),
+            "mask": int(rng.random() < 0.9),
+            "exp": exponent,
+            "weight": weight,
+            "pair": int(rng.random() < 0.6),
+            "interp": rng.choice([0, 1 << 15]) if rng.random() < 0.1 else rng.randint(0, 1 << 15),
+            "parts": parts,
+        })
+
+    rows = []
+    for number, draw in enumerate(draws):
+        stimulus = (draw["flush"] | draw["valid"] << 1 | draw["tag"] << 2 | draw["mask"] << 12
+                    | draw["exp"] << 13 | draw["weight"] << 17 | draw["pair"] << 34
+                    | draw["interp"] << 35)
+        for index, part in enumerate(draw["parts"]):
+            stimulus |= (part & 0xFFFF) << (51 + 16 * index)
+
+        # A row is dropped by a flush beside it or in the six cycles after it
+        window = draws[number:number + latency]
+        valid = draw["valid"] and not any(later["flush"] for later in window)
+
+        raw0 = np.array(draw["parts"][:2], dtype=np.int64) * draw["mask"]
+        raw1 = np.array(draw["parts"][2:], dtype=np.int64) * (draw["mask"] & draw["pair"])
+        norm0 = numerics.normalize_entries(*numerics.whiten_entries(raw0[:1], raw0[1:],
+                                                                    [draw["weight"]]),
+                                           draw["exp"])
+        norm1 = numerics.normalize_entries(*numerics.whiten_entries(raw1[:1], raw1[1:],
+                                                                    [draw["weight"]]),
+                                           draw["exp"])
+        interp = draw["interp"] if draw["pair"] else 0
+        out_re, out_im = numerics.interpolate(norm0, norm1, interp)
+        data = (int(out_re[0]) & 0xFFFF) | (int(out_im[0]) & 0xFFFF) << 16
+        expected = int(valid) | draw["tag"] << 1 | data << 11
+        care = 1 | (((1 << 42) - 1) << 1 if valid else 0)
+        rows.append((stimulus, expected, care))
+    return rows
+
+
+# Input fields of the PE lane testbench, low to high, as tb_gate_mac_pe.v packs them
+PE_FIELDS = [("pe_index", 6), ("op_type", 3), ("op_hreg", 1), ("op_row", 4), ("op_col", 4),
+             ("op_wslot", 2), ("op_antennas", 7), ("op_span_log", 3), ("op_ainv", 32),
+             ("op_x", 32), ("mul_conj", 1), ("mul_filter", 1), ("mul_first", 1),
+             ("mul_shift", 6), ("w_write", 1), ("w_write_slot", 2), ("aq_valid", 1),
+             ("aq_wslot", 2), ("aq_col", 4), ("aq_data", 32), ("y_load_lo", 1),
+             ("y_load_hi", 1), ("y_commit", 1), ("y_lo", 32), ("y_hi", 32), ("row_valid", 1),
+             ("row_hreg", 1), ("row_index", 6), ("row_data", 512)]
+PASS_GRAM, PASS_FILTER, PASS_RE, PASS_MF, PASS_ITER = range(5)
+
+
+def complex_word(word):
+    """Signed (real, imag) of a 32-bit word, real in the low half."""
+    return (((word & 0xFFFF) ^ 0x8000) - 0x8000, (((word >> 16) & 0xFFFF) ^ 0x8000) - 0x8000)
+
+
+def complex_product(a, b, conj):
+    """a b, or conj(a) b."""
+    if conj:
+        return (a[0] * b[0] + a[1] * b[1], a[0] * b[1] - a[1] * b[0])
+    return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+
+def mac_pe_vectors(count, seed):
+    """One PE lane's products and filter sums from its H, sample and W registers.
+
+    Register contents are tracked as the ports load them, and a product whose operands
+    were never loaded is left out of the comparison.
+    """
+    rng = random.Random(seed)
+    sum_width = 33
+    steps = [{name: 0 for name, _ in PE_FIELDS} for _ in range(count + 4)]
+    h_regs = [[None] * 16, [None] * 16]
+    w_slots = [None] * 4
+    y_load = None
+    y_use = None
+    total = None
+    terms_left = 0
+    shift = 0
+    filter_end = -8
+    writes = {}
+    rows = []
+    pe_index = rng.randint(0, 63)
+    for step in range(count):
+        fields = steps[step]
+        if step % 500 == 499:
+            pe_index = rng.randint(0, 63)
+        fields["pe_index"] = pe_index
+
+        # Draw the op, a filter term while a filter runs
+        last = step == count - 1
+        if terms_left == 0 and not last and step < count - 24 and step >= filter_end + 2 \
+                and rng.random() < 0.12:
+            terms_left = rng.randint(1, 16)
+            # Shifts past 36 would put the bias outside the 38-bit sum
+            shift = rng.choice([0, 1, 36]) if rng.random() < 0.1 else rng.randint(12, 24)
+            first = True
+        else:
+            first = False
+        kind = PASS_FILTER if terms_left else rng.choice([PASS_GRAM, PASS_RE, PASS_MF, PASS_ITER])
+        fields.update(op_type=kind, op_hreg=rng.randint(0, 1), op_row=rng.randint(0, 15),
+                      op_col=rng.randint(0, 15), op_wslot=rng.randint(0, 3),
+                      op_antennas=rng.choice([64, 8, 16, 24, 32, 40, 48, 56, rng.randint(0, 127)]),
+                      op_span_log=rng.choice([3, 4, 5, 6, rng.randint(0, 7)]),
+                      op_ainv=rng.getrandbits(32), op_x=rng.getrandbits(32))
+        conj = kind in (PASS_GRAM, PASS_FILTER, PASS_MF)
+        if rng.random() < 0.1 and kind != PASS_FILTER:
+            conj = not conj
+        if last:
+            conj = False
+
+        # Combine control of this op, in the next cycle
+        steps[step + 1].update(mul_conj=int(conj), mul_filter=int(kind == PASS_FILTER),
+                               mul_first=int(first), mul_shift=shift)
+
+        # Operands from the registers as the earlier cycles left them
+        copy_mask = ~(0x3F << fields["op_span_log"]) & 0x3F
+        active = (pe_index & copy_mask) < fields["op_antennas"]
+        h_sel = h_regs[fields["op_hreg"]]
+        if not active:
+            a = (0, 0)
+        elif kind in (PASS_RE, PASS_ITER):
+            a = w_slots[fields["op_wslot"]]
+        else:
+            a = h_sel[fields["op_row"]]
+        b = {PASS_RE: y_use, PASS_MF: y_use, PASS_FILTER: complex_word(fields["op_ainv"]),
+             PASS_ITER: complex_word(fields["op_x"])}.get(kind, h_sel[fields["op_col"]])
+        product = None if a is None or b is None else complex_product(a, b, conj)
+
+        # A filter sums its terms on a rounding bias and writes W three cycles after the last
+        if kind == PASS_FILTER:
+            bias = (1 << (shift - 1)) if shift else 0
+            base = (bias, bias) if first else total
+            total = None if base is None or product is None else \
+                (base[0] + product[0], base[1] + product[1])
+            result = total
+            terms_left -= 1
+            if terms_left == 0:
+                filter_end = step
+                value = None if total is None else tuple(
+                    saturate(component >> shift, 16) for component in total)
+                writes[step + 3] = (rng.randint(0, 3), value)
+        else:
+            result = product
+        if result is None:
+            rows.append((0, 0))
+        else:
+            mask = (1 << sum_width) - 1
+            rows.append(((result[0] & mask) | (result[1] & mask) << sum_width,
+                         (1 << (2 * sum_width)) - 1))
+
+        # Register loads at this edge, seen by the ops that follow
+        if step in writes:
+            slot, value = writes.pop(step)
+            fields.update(w_write=1, w_write_slot=slot)
+            w_slots[slot] = value
+        else:
+            slot = None
+        if step < 8 or rng.random() < 0.1:
+            aq_slot = step % 4 if step < 8 else rng.randint(0, 3)
+            if aq_slot != slot:
+                column = pe_index & 15 if step < 8 or rng.random() < 0.6 else rng.randint(0, 15)
+                fields.update(aq_valid=1, aq_wslot=aq_slot, aq_col=column,
+                              aq_data=rng.getrandbits(32))
+                if column == pe_index & 15:
+                    w_slots[aq_slot] = complex_word(fields["aq_data"])
+        fields.update(y_lo=rng.getrandbits(32), y_hi=rng.getrandbits(32))
+        if step in (4, 5) or rng.random() < 0.15:
+            fields["y_commit"] = 1
+            y_use = y_load
+        if step < 4 or rng.random() < 0.2:
+            high = rng.randint(0, 1)
+            fields["y_load_hi" if high else "y_load_lo"] = 1
+            y_load = complex_word(fields["y_hi" if high else "y_lo"])
+        if step < 2 or rng.random() < 0.25:
+            row = pe_index if step < 2 or rng.random() < 0.5 else rng.randint(0, 63)
+            fields.update(row_valid=1, row_hreg=step % 2 if step < 2 else rng.randint(0, 1),
+                          row_index=row, row_data=rng.getrandbits(512))
+            span = row
+            for bit in range(1, 6):
+                span |= row >> bit
+            if pe_index & span == row:
+                h_regs[fields["row_hreg"]] = [complex_word(fields["row_data"] >> (32 * entry))
+                                             for entry in range(16)]
+
+    vectors = []
+    for step in range(count):
+        stimulus = 0
+        offset = 0
+        for name, width in PE_FIELDS:
+            stimulus |= (steps[step][name] & ((1 << width) - 1)) << offset
+            offset += width
+        vectors.append((stimulus, rows[step][0], rows[step][1]))
+    return vectors
+
+
+# Vector testbenches: file, top, writer, input and output widths
+VECTOR_BENCHES = {
+    "mac_pe": ("dv/gate/tb_gate_mac_pe.v", "tb_gate_mac_pe", mac_pe_vectors,
+               sum(width for _, width in PE_FIELDS), 66),
+    "adder_tree": ("dv/gate/tb_gate_adder_tree.v", "tb_gate_adder_tree", adder_tree_vectors,
+                   2116, 156),
+    "chan_norm": ("dv/gate/tb_gate_chan_norm.v", "tb_gate_chan_norm", chan_norm_vectors,
+                  115, 43),
+    "llr_calc": ("dv/gate/tb_gate_llr_calc.v", "tb_gate_llr_calc", llr_vectors, 73, 64),
+    "ldl_mul": ("dv/gate/tb_gate_ldl_mul.v", "tb_gate_ldl_mul", product_vectors, 66, 66),
+}
+
+
+def run_vectors(name, spec, netlist, count, seed, args):
+    """A unit's vector testbench against a vector file written here."""
+    testbench, top, writer, in_width, out_width = VECTOR_BENCHES[name]
+    files = ["dv/gate/tb_gate_vectors.v", "dv/gate/tb_gate_watch.v"]
+    if netlist is None:
+        files += unit_files(spec["lists"])
+    elif spec["wrapper"]:
+        files += [spec["wrapper"]] + [path for path in unit_files(spec["lists"])
+                                      if path != spec["source"]]
+    binary = compile_bench(name, [top], files + [testbench], {}, netlist, top)
     vectors = os.path.join(BUILD, name, "vectors.hex")
-    writer(vectors, count, seed)
+    say(f"{name}: writing {count} vectors, seed {seed}")
+    rows = writer(count, seed)
+    write_vectors(vectors, rows, in_width, out_width)
+    whole = sum(1 for _, _, care in rows if care == (1 << out_width) - 1)
     text = simulate(name, binary, [f"+vectors={vectors}", f"+count={count}"], args.sim_limit,
-                    f"seed{seed}")
-    found = re.search(r"gate: (\d+) vectors checked, 0 mismatches, output unknown", text)
+                    f"vectors{seed}")
+    found = re.search(r"gate: (\d+) vectors checked, 0 mismatches, 0 unknown, output unknown",
+                      text)
     if not found or "gate: finished" not in text or int(found.group(1)) != count:
         gate.fail(f"{name}: the vector run did not finish cleanly")
-    return count
+    control = re.search(r"gate: control outputs checked on (\d+) cycles", text)
+    return count, whole, int(control.group(1)) if control else 0
 
 
 def main():
@@ -367,8 +669,12 @@ def main():
     parser.add_argument("--wait-limit", type=int, default=14400,
                         help="seconds to wait for a running layout flow before a synthesis")
     parser.add_argument("--reuse", action="store_true", help="keep existing netlists")
+    parser.add_argument("--netlists", metavar="FOLDER",
+                        help="take every netlist from FOLDER/<name>/ instead of synthesizing")
+    parser.add_argument("--synth-only", action="store_true",
+                        help="synthesize the netlists and run nothing")
     parser.add_argument("--vectors", type=int, default=20000,
-                        help="vectors of the LLR lane and product testbenches")
+                        help="vectors of each vector testbench")
     parser.add_argument("--rtl", action="store_true",
                         help="run the same testbenches on the RTL, to check them")
     args = parser.parse_args()
@@ -378,6 +684,8 @@ def main():
             gate.fail(f"{tool} not found")
     if not args.rtl and not os.environ.get("FLOW_HOME"):
         gate.fail("FLOW_HOME does not point to the OpenROAD flow scripts")
+    if args.rtl and (args.netlists or args.synth_only):
+        gate.fail("--rtl runs no netlist, so it takes neither --netlists nor --synth-only")
     names = [name for name in args.only.split(",") if name]
     for name in names:
         if name not in NETLISTS:
@@ -387,32 +695,38 @@ def main():
     netlists = {}
     for name in names:
         os.makedirs(os.path.join(BUILD, name), exist_ok=True)
-        netlists[name] = (None, 0) if args.rtl else synthesize(name, NETLISTS[name], args)
+        if args.rtl:
+            netlists[name] = (None, 0)
+        elif args.netlists:
+            netlists[name] = given_netlist(name, NETLISTS[name], args.netlists)
+        else:
+            netlists[name] = synthesize(name, NETLISTS[name], args)
+    if args.synth_only:
+        say(f"{len(names)} netlists written, nothing simulated")
+        return
 
     summary = []
     for name in names:
         spec = NETLISTS[name]
         netlist, cells = netlists[name]
+        results = []
+        if name in VECTOR_BENCHES:
+            count, whole, control = run_vectors(name, spec, netlist, args.vectors, 1, args)
+            top = VECTOR_BENCHES[name][1]
+            known = f", control outputs known on all {control} cycles out of reset" \
+                if control else ""
+            results.append(f"{top}: {count} vectors equal to the expected values, {whole} of "
+                           f"them in every output bit, output unknown at the start{known}")
         if name == "mac_pe":
-            result = run_mac_array(name, spec, netlist, args, 4, [1, 2, 3], 8, 2, [])
+            results.append(run_mac_array(name, spec, netlist, args, 4, [1, 2, 3], 8, 2, []))
         elif name == "adder_tree":
-            result = run_mac_array(name, spec, netlist, args, 64, [1], 8, 2,
-                                   [16, 24, 40, 56, 8, 48, 32, 64])
+            results.append(run_mac_array(name, spec, netlist, args, 64, [1], 8, 2,
+                                         [16, 24, 40, 56, 8, 48, 32, 64]))
         elif name == "chan_norm":
-            result = run_chan_cond(name, spec, netlist, args,
-                                   [("seeds", 1), ("whiten", 11), ("interp", 19)])
-        elif name == "llr_calc":
-            count = run_vectors(name, spec, netlist, "dv/gate/tb_gate_llr_calc.v",
-                                "tb_gate_llr_calc", llr_vectors, args.vectors, 1, args)
-            result = (f"tb_gate_llr_calc: {count} vectors equal to the model's LLR bytes, "
-                      "output unknown before the first result")
-        else:
-            count = run_vectors(name, spec, netlist, "dv/gate/tb_gate_ldl_mul.v",
-                                "tb_gate_ldl_mul", product_vectors, args.vectors, 1, args)
-            result = (f"tb_gate_ldl_mul: {count} vectors equal to the exact products, "
-                      "output unknown before the first result")
+            results.append(run_chan_cond(name, spec, netlist, args,
+                                         [("seeds", 1), ("whiten", 11), ("interp", 19)]))
         level = "RTL" if args.rtl else f"netlist of {cells} cells"
-        summary.append(f"{name} ({level}): {result}")
+        summary.append(f"{name} ({level}): {'; '.join(results)}")
         print(f"PASS: {summary[-1]}", flush=True)
 
     with open(os.path.join(BUILD, "datapath_rtl.txt" if args.rtl else "datapath.txt"), "w") as out:

@@ -4,30 +4,26 @@
 
 module tb_gate_watch_chan_cond;
 
-  integer checked = 0;
-  integer unknown = 0;
+  wire [31:0] checked;
+  wire [31:0] unknown;
 
-  // Check the conditioner's control outputs on every cycle out of reset
-  wire [5:0] control = {
-    tb_chan_cond.hload_ready,
-    tb_chan_cond.hload_done_valid,
-    tb_chan_cond.block_free_valid,
-    tb_chan_cond.h_row_valid,
-    tb_chan_cond.sb_rd_en,
-    tb_chan_cond.lane_valid
-  };
-
-  always @(posedge tb_chan_cond.clk) begin
-    if (tb_chan_cond.rst_n === 1'b1) begin
-      checked = checked + 1;
-      if (^control === 1'bx) begin
-        unknown = unknown + 1;
-        if (unknown <= 10) begin
-          $display("FAIL: unknown control output at %0t: %b", $time, control);
-        end
-      end
-    end
-  end
+  // Watch the conditioner's handshake and valid outputs
+  tb_gate_watch #(
+      .WIDTH(6)
+  ) u_watch (
+      .clk(tb_chan_cond.clk),
+      .rst_n(tb_chan_cond.rst_n),
+      .watched({
+        tb_chan_cond.hload_ready,
+        tb_chan_cond.hload_done_valid,
+        tb_chan_cond.block_free_valid,
+        tb_chan_cond.h_row_valid,
+        tb_chan_cond.sb_rd_en,
+        tb_chan_cond.lane_valid
+      }),
+      .checked(checked),
+      .unknown(unknown)
+  );
 
   final begin
     $display("gate: control outputs checked on %0d cycles out of reset, %0d unknown", checked,

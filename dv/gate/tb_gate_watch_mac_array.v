@@ -4,37 +4,33 @@
 
 module tb_gate_watch_mac_array;
 
-  integer checked = 0;
-  integer unknown = 0;
+  wire [31:0] checked;
+  wire [31:0] unknown;
 
-  // Check the array's control outputs on every cycle out of reset
-  wire [11:0] control = {
-    tb_mac_array.pass_ready,
-    tb_mac_array.pass_done_valid,
-    tb_mac_array.hreg_busy,
-    tb_mac_array.ainv_rd_valid,
-    tb_mac_array.x_rd_valid,
-    tb_mac_array.lane_pop,
-    tb_mac_array.gram_valid,
-    tb_mac_array.est_last,
-    tb_mac_array.sum_last,
-    tb_mac_array.sb_rd_en,
-    tb_mac_array.array_quiet
-  };
-
-  always @(posedge tb_mac_array.clk) begin
-    if (tb_mac_array.rst_n === 1'b1) begin
-      checked = checked + 1;
-      if ((^control === 1'bx) || (^tb_mac_array.est_valid === 1'bx) ||
-          (^tb_mac_array.sum_valid === 1'bx)) begin
-        unknown = unknown + 1;
-        if (unknown <= 10) begin
-          $display("FAIL: unknown control output at %0t: %b %b %b", $time, control,
-                   tb_mac_array.est_valid, tb_mac_array.sum_valid);
-        end
-      end
-    end
-  end
+  // Watch the array's handshake, valid and status outputs
+  tb_gate_watch #(
+      .WIDTH(44)
+  ) u_watch (
+      .clk(tb_mac_array.clk),
+      .rst_n(tb_mac_array.rst_n),
+      .watched({
+        tb_mac_array.pass_ready,
+        tb_mac_array.pass_done_valid,
+        tb_mac_array.hreg_busy,
+        tb_mac_array.ainv_rd_valid,
+        tb_mac_array.x_rd_valid,
+        tb_mac_array.lane_pop,
+        tb_mac_array.gram_valid,
+        tb_mac_array.est_last,
+        tb_mac_array.sum_last,
+        tb_mac_array.sb_rd_en,
+        tb_mac_array.array_quiet,
+        tb_mac_array.est_valid,
+        tb_mac_array.sum_valid
+      }),
+      .checked(checked),
+      .unknown(unknown)
+  );
 
   final begin
     $display("gate: control outputs checked on %0d cycles out of reset, %0d unknown", checked,
