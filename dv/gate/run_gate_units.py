@@ -157,7 +157,14 @@ def given_netlist(name, spec, folder):
     if not os.path.exists(netlist):
         gate.fail(f"{name}: no netlist {spec['gate']}.v in {os.path.join(folder, name)}")
     say(f"{name}: taking {netlist}")
-    return netlist, cell_count(os.path.dirname(netlist))
+    if os.path.exists(os.path.join(os.path.dirname(netlist), "stat.txt")):
+        return netlist, cell_count(os.path.dirname(netlist))
+
+    # Count the cell instances when no Yosys statistics come with the netlist
+    cells = len(re.findall(r"^\s+\w+_ASAP7_75t_\w+\s+[^\s(]+\s*\(", open(netlist).read(), re.M))
+    if cells == 0:
+        gate.fail(f"{name}: {netlist} holds no ASAP7 cell")
+    return netlist, cells
 
 
 def cell_count(folder):
