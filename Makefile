@@ -92,9 +92,10 @@ pnr:
 gate:
 	$(PYTHON) dv/gate/run_gate.py --case gate_small
 
-# Gate-level runs of the datapath units at their layout sizes, outside CI (syn/README.rst)
+# Gate-level runs of the datapath units at their layout sizes, outside CI (syn/README.rst).
+# GATE_NETLISTS names a folder of netlists made elsewhere, to run instead of synthesizing.
 gate-datapath:
-	$(PYTHON) dv/gate/run_gate_units.py
+	$(PYTHON) dv/gate/run_gate_units.py $(if $(GATE_NETLISTS),--netlists $(GATE_NETLISTS))
 
 clean:
 	rm -rf $(BUILD)

@@ -281,13 +281,15 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
   16-PE build, because a flat netlist of the whole block does not fit
   the machine. `make gate-datapath`, which runs the PE, adder tree, LLR
   lane, conditioner row unit and solver product as gates at their layout
-  sizes, passes on the RTL (`--rtl`), but only the solver product's
-  netlist (6,365 cells, 20,000 products) and the LLR lane's (20,245
-  cells, 3,000 of its 20,000 vectors) have been run as gates, and both
-  match. The PE, adder tree and conditioner row
-  unit netlists have not been synthesized or simulated, because the
-  syntheses wait for layout flows and one held the machine for most of
-  the time available.
+  sizes, each in a vector testbench of its own and the PE, adder tree
+  and row unit also in their unit testbenches, passes on the RTL
+  (`--rtl`). Only the solver product's netlist (6,365 cells, 20,000
+  products) and the LLR lane's (20,245 cells, 3,000 of its 20,000
+  vectors) have been run as gates, with the testbenches that came before
+  the shared vector harness, and both match. The PE, adder tree and
+  conditioner row unit netlists have not been synthesized or simulated,
+  because the syntheses wait for layout flows and one held the machine
+  for most of the time available.
 - The 16-PE layout build is run at the top level only at its antenna
   limit and above it (`top_pe16_limit`, `top_pe16_over`). Interpolation,
   multi-PRB blocks, whitening, errors and abort are not run on it.
