@@ -492,6 +492,59 @@ Before the antenna rule, a 24 x 2 QPSK job of one PRB on the 16-PE build
 completed with status OK and 4 of its 140 region bytes (its SINR record)
 different from the model.
 
+The tests below run the other direct-mode features on the 16-PE build,
+with its refusal of iterative mode, errors, abort and contexts. The case
+runs use ``--as-built``, and every byte and completion record is compared
+with the model. Every job is at 8 or 16 antennas unless the row says
+otherwise. Contexts mode has no ``--as-built``, so its case holds only
+jobs that the build runs.
+
+========================== ========================================= ===================================================
+Test                       Case and options                          Covers
+========================== ========================================= ===================================================
+top_pe16_interp            ``pe16_interp``, 10 percent stalls        Interpolation over 2- and 4-PRB blocks with weights
+                                                                     0, 32768 and eight between them, a job on PRBs 270
+                                                                     to 272 at unaligned addresses, and hold over three
+                                                                     DMRS estimates on 4-PRB blocks
+top_pe16_whiten            ``pe16_whiten``                           Whitening with spread variances, a dead antenna at
+                                                                     variance 10,000 whitened and not, a zero-variance
+                                                                     antenna, zero noise, and a rank-deficient channel
+                                                                     at zero noise (pivot flag)
+top_pe16_iterative         ``pe16_iterative``                        Iterative descriptors at 8, 16, 32 and 64 antennas,
+                                                                     one with blocks, interpolation and whitening, each
+                                                                     DESC_INVALID with UNSUPPORTED, and five with an
+                                                                     earlier rule broken (ITERS, BLOCK, ANTENNAS,
+                                                                     LAYER_UE, STRIDE) that must give that rule's code,
+                                                                     between two direct jobs
+top_pe16_iterative_refused ``pe16_iterative_refused``                The ten refused descriptors alone, so that the
+                                                                     testbench requires 8 read beats per descriptor and
+                                                                     no other read
+top_pe16_errors            ``pe16_errors --inject data:1:0x400       SLVERR on the samples of the second of two 16 x 8
+                           --check-partial``, 10 percent stalls      jobs, then an invalid SYMBOL_CFG, a 32-antenna job
+                                                                     (UNSUPPORTED) and an 8 x 4 job with 2-PRB blocks
+top_pe16_abort             ``pe16_abort --abort-at-cycle 2000        Abort 2,000 cycles after the doorbell while a
+                           --check-partial``, 20 percent stalls      16 x 16 job of 4 PRBs computes, then the rest of
+                                                                     the ring
+top_pe16_contexts          ``contexts pe16_ctx_two``, 10 percent     Two contexts at SLICE_PRBS 2 and 4, with 1-, 2- and
+                           stalls                                    4-PRB blocks, interpolation and whitening, each job
+                                                                     against the model of the job run alone
+========================== ========================================= ===================================================
+
+In the runs at the seeds of ``dv/tb/tests.txt``, the abort stopped the
+16 x 16 job after 13,824 of its 79,872 LLR bytes and the next job before
+any. In top_pe16_iterative the master read 240 beats, which are exactly
+the 12 descriptors and the inputs of the two direct jobs. That count was
+taken from the log and is not checked by the testbench. The seven tests
+took 58 s of CPU together on the shared machine, without the build
+(``python3 dv/run_tests.py test -k top_pe16``, a part of ``make test``).
+
+The same cases also passed once by hand with options that are not in the
+suite: aborts at 1,000, 3,000 and 4,500 cycles and after the first record,
+a channel read error, LLR (DECERR on UE 1) and SINR write errors, a
+descriptor read error, a completion write error, reset in mid-traffic,
+both rings starting at entry 6, and 20 or 30 percent stalls on the
+interpolation, whitening and contexts cases.
+
 Abort on a FILTER pass and full queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -288,9 +288,16 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
   unit netlists have not been synthesized or simulated, because the
   syntheses wait for layout flows and one held the machine for most of
   the time available.
-- The 16-PE layout build is run at the top level only at its antenna
-  limit and above it (`top_pe16_limit`, `top_pe16_over`). Interpolation,
-  multi-PRB blocks, whitening, errors and abort are not run on it.
+- The 16-PE layout build is run at the top level on nine short cases
+  (`top_pe16_*`): its antenna limit and above it, interpolation over
+  multi-PRB blocks, whitening, iterative descriptors refused, a sample
+  read error beside an invalid descriptor, an abort in flight and two
+  sliced contexts. Write, descriptor and completion errors, reset in
+  traffic and ring wrap passed on it once by hand but are not in the
+  suite, and random sweeps, contexts with faults or aborts and the rate
+  runs are run only on the 64-PE build. No refused descriptor is run in
+  a context of the 16-PE build, because the contexts mode of
+  `dv/tb/run_tb.py` has no `--as-built`.
 - `.ci/run` took 170.0 CPU-minutes on a clean clone of e80e93a (33.3
   minutes of wall time on the shared 8-core machine), against about 120
   aimed at for a 2-core machine. Before contexts it took 129.9
