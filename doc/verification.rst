@@ -538,8 +538,8 @@ taken from the log and is not checked by the testbench. The seven tests
 took 58 s of CPU together on the shared machine, without the build
 (``python3 dv/run_tests.py test -k top_pe16``, a part of ``make test``).
 
-The same cases also passed once by hand with options that are not in the
-suite: aborts at 1,000, 3,000 and 4,500 cycles and after the first record,
+The same cases also passed in single runs outside the suite, with options
+that are not in it: aborts at 1,000, 3,000 and 4,500 cycles and after the first record,
 a channel read error, LLR (DECERR on UE 1) and SINR write errors, a
 descriptor read error, a completion write error, reset in mid-traffic,
 both rings starting at entry 6, and 20 or 30 percent stalls on the
@@ -918,7 +918,7 @@ SLICE_PRBS and WEIGHT outputs (0 and 1) wired to the scheduler. The two-
 and four-context builds keep the testbench's model of the register file,
 because the real pages would move every ring pointer and CTRL write of the
 model onto the AXI4-Lite port and change the timing the scenarios rely on. Two deliberate faults were
-tried by hand on a copy of the working tree and reverted: a turn that keeps
+tried once on a copy of the working tree, outside the mutant table: a turn that keeps
 one slice too many (caught by job_sched_ctx_turns) and cancellation
 switched off (caught by job_sched_ctx2_cancel). The context tests do not
 cover failed record writes or WEIGHT and SLICE_PRBS written while a
@@ -1514,8 +1514,8 @@ the old and new text and the test that must fail with the fault in place.
 killed when its test fails. A build error or a wall-clock time-out is not
 a kill, but a testbench's cycle watchdog is. The runner finds the line at
 its recorded number, or else by its text where that text stands once in
-the file or in the RTL, so a row whose text has become ambiguous must be
-repointed by hand.
+the file or in the RTL, so a row whose text has become ambiguous must have its line
+number corrected in the table.
 
 Rows are drawn by ``dv/mutants/draw.py`` with ``shuf`` from a seeded
 random source, half of them from lines that it classes as control. Each

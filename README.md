@@ -295,7 +295,7 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
   multi-PRB blocks, whitening, iterative descriptors refused, a sample
   read error beside an invalid descriptor, an abort in flight and two
   sliced contexts. Write, descriptor and completion errors, reset in
-  traffic and ring wrap passed on it once by hand but are not in the
+  traffic and ring wrap passed on it in single runs outside the suite but are not in the
   suite, and random sweeps, contexts with faults or aborts and the rate
   runs are run only on the 64-PE build. No refused descriptor is run in
   a context of the 16-PE build, because the contexts mode of
