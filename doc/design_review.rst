@@ -413,7 +413,8 @@ changed chapter was reviewed before its RTL by a reviewer who was given
 only the requirements, the chapter and the output formats of the
 interface specification. The reviewer checked the gather rule with a
 byte-level script over every listed layout and 3,000 random ones and
-found it correct, and worked the queues and the AXI side by hand.
+found it correct, and worked the queues and the AXI side through cycle
+by cycle.
 
 .. list-table::
    :header-rows: 1
@@ -496,8 +497,8 @@ Back-to-back jobs were allowed to overlap in the array and in
 recurrence at every job boundary. The new subsection of the iterative
 chapter was reviewed before its RTL by a reviewer who was given only the
 requirements and the iterative chapter with the contracts it relies on.
-The reviewer recomputed the cost table by hand and with a small cycle
-model of the schedule rule.
+The reviewer recomputed the cost table, once on paper and once with a
+small cycle model of the schedule rule.
 
 .. list-table::
    :header-rows: 1
