@@ -497,7 +497,7 @@ Back-to-back jobs were allowed to overlap in the array and in
 recurrence at every job boundary. The new subsection of the iterative
 chapter was reviewed before its RTL by a reviewer who was given only the
 requirements and the iterative chapter with the contracts it relies on.
-The reviewer recomputed the cost table, once on paper and once with a
+The reviewer recomputed the cost table from the chapter's figures and with a
 small cycle model of the schedule rule.
 
 .. list-table::
