@@ -77,6 +77,22 @@ def main():
                         help="fail unless a flush comes while an H load waits for its block")
     parser.add_argument("--check-partial", action="store_true",
                         help="compare the written bytes and LLR_BYTES of aborted and failed jobs")
+    parser.add_argument("--check-abort-order", action="store_true",
+                        help="require one run of ABORTED jobs with completed jobs after it")
+    parser.add_argument("--abort-exact", action="store_true",
+                        help="write CTRL.ABORT with no driver delay, so that it lands a fixed "
+                        "time after its cycle")
+    parser.add_argument("--pass-log", default="",
+                        help="write the cycle of every pass, job start, first channel read and "
+                        "slice write-back to this file")
+    parser.add_argument("--pass-reference", default="",
+                        help="the --pass-log file of a run without the abort, named at the abort")
+    parser.add_argument("--ctx-abort-cycle", type=int, default=-1,
+                        help="abort a context at this cycle after the start (contexts)")
+    parser.add_argument("--ctx-abort-ctx", type=int, default=0,
+                        help="the context that --ctx-abort-cycle aborts")
+    parser.add_argument("--ctx-resume", action="store_true",
+                        help="enable an aborted context again once its abort is done (contexts)")
     for channel in ("ar", "r", "aw", "w", "b"):
         parser.add_argument(f"--{channel}-stall", type=int, default=-1,
                             help=f"percent of cycles the {channel.upper()} channel stalls, "
@@ -110,6 +126,14 @@ def main():
         plusargs.append("+dump")
     if args.est_dump:
         plusargs.append(f"+est_dump={os.path.abspath(args.est_dump)}")
+    if args.pass_log:
+        plusargs.append(f"+pass_log={os.path.abspath(args.pass_log)}")
+    if args.pass_reference:
+        plusargs.append(f"+pass_reference={os.path.abspath(args.pass_reference)}")
+    if args.abort_exact:
+        plusargs.append("+abort_exact")
+    if args.check_abort_order:
+        plusargs.append("+check_abort_order")
 
     if args.mode == "selftest":
         binary = simlib.build("tb_selftest", "vmd_tb_selftest",
@@ -127,6 +151,11 @@ def main():
                      f"+case={generate_case(args.case, os.path.join(out, 'cases'), '')}"]
         if args.reset_traffic:
             plusargs.append("+reset_kind=traffic")
+        if args.ctx_abort_cycle >= 0:
+            plusargs += [f"+ctx_abort_cycle={args.ctx_abort_cycle}",
+                         f"+ctx_abort_ctx={args.ctx_abort_ctx}"]
+        if args.ctx_resume:
+            plusargs.append("+ctx_resume")
         for channel in ("ar", "r", "aw", "w", "b"):
             percent = getattr(args, f"{channel}_stall")
             if percent >= 0:

@@ -417,6 +417,8 @@ module vmd_tb_top;
   int              abort_at_filter = -1;
   int              filter_iter_window = -1;
   bit              check_partial = 0;
+  bit              check_abort_order = 0;
+  bit              abort_exact = 0;
   int              contexts_built = 4;
   longint unsigned span_reference = 0;
   int              span_tenths = 0;
@@ -535,6 +537,9 @@ module vmd_tb_top;
     beats = mem.load({case_dir, "/memory.hex"});
     check(beats > 0, "memory image loaded");
     relocate_descriptors();
+    job_chan_base.delete();
+    chan_logged.delete();
+    for (int job = 0; job < jobs; job++) job_chan_base.push_back(descriptor_field(job, 40, 8));
     write_register("DESC_BASE_LO", desc_base[31:0]);
     write_register("DESC_BASE_HI", desc_base[63:32]);
     write_register("DESC_SIZE", desc_log2);
@@ -977,6 +982,33 @@ module vmd_tb_top;
     end
   endtask
 
+  // Jobs before the abort, one run of ABORTED jobs, then at least one job after re-enable
+  task automatic check_aborted_run(int records);
+    int first;
+    int last;
+    first = -1;
+    last  = -1;
+    for (int job = 0; job < records; job++)
+      if (record_byte(job, 4) == ST_ABORTED &&
+          expected.get_byte(cpl_base + 64 * job + 4) != ST_ABORTED) begin
+        logic [63:0] error_address;
+        if (first < 0) first = job;
+        last = job;
+        for (int b = 0; b < 8; b++) error_address[8*b+:8] = record_byte(job, 16 + b);
+        check(record_byte(job, 5) == 0 && error_address == 0,
+              $sformatf("ABORTED job %0d has detail %h and error address %h", job,
+                        record_byte(job, 5), error_address));
+      end
+    if (first < 0) return;
+    for (int job = first; job <= last; job++)
+      check(record_byte(job, 4) == ST_ABORTED,
+            $sformatf("job %0d status %0d between ABORTED jobs %0d and %0d", job,
+                      record_byte(job, 4), first, last));
+    $display("case: jobs 0 to %0d completed before the abort, %0d to %0d ABORTED, %0d after it",
+             first - 1, first, last, records - 1 - last);
+    check(last < records - 1, "no job completed after the abort");
+  endtask
+
   // One case from the generator's folder
   task automatic run_case(bit reset_in_traffic, int abort_outstanding);
     int          records;
@@ -1059,6 +1091,7 @@ module vmd_tb_top;
                  abort_at_filter, filter_iter_window < 0 ? "" :
                  $sformatf(" within %0d cycles of an ITER pass", filter_iter_window),
                  filter_chosen_cycle - doorbell_cycle, mem.reads_outstanding);
+        abort_write_cycle = cycle;
         write_register("CTRL", CTRL_ABORT);
         $display("case: abort written %0d cycles after the FILTER pass was accepted",
                  cycle - filter_chosen_cycle);
@@ -1070,7 +1103,12 @@ module vmd_tb_top;
       while (cycle < doorbell_cycle + abort_at_cycle) @(posedge clk);
       $display("case: abort %0d cycles after the doorbell with %0d reads outstanding",
                cycle - doorbell_cycle, mem.reads_outstanding);
+
+      // Write with no driver delay, so that the abort lands a fixed time after this cycle
+      if (abort_exact) axil.max_delay = 0;
+      abort_write_cycle = cycle;
       write_register("CTRL", CTRL_ABORT);
+      axil.max_delay = 3;
     end
     aborting = abort_after >= 0 || abort_outstanding > 0;
     if (aborting) begin
@@ -1132,6 +1170,7 @@ module vmd_tb_top;
         end
       $display("case: %0d jobs aborted in mid-slot", aborted);
       check(aborted > 0, "the abort in mid-slot stopped no job");
+      if (check_abort_order) check_aborted_run(records);
     end
     if (last_response_cycle > doorbell_cycle) begin
       $display("case: span %0d cycles from the doorbell to the last write response, %0d per job",
@@ -1340,6 +1379,10 @@ module vmd_tb_top;
   int              ctx_expected      [MAX_CONTEXTS];
   bit              ctx_aborted       [MAX_CONTEXTS];
   bit              ctx_abort_done    [MAX_CONTEXTS];
+  bit              ctx_resumed       [MAX_CONTEXTS];
+  bit              ctx_resume = 0;
+  int              ctx_abort_cycle = -1;
+  int              ctx_abort_ctx = 0;
   bit              ctx_halted        [MAX_CONTEXTS];
   int              ctx_halt_job      [MAX_CONTEXTS];
   int              ctx_halt_cause    [MAX_CONTEXTS];
@@ -1778,7 +1821,7 @@ module vmd_tb_top;
 
     // Later jobs wait for every earlier job of every context
     while (!phase_done(0)) @(posedge clk);
-    if (ctx_aborted[c] || ctx_halted[c]) return;
+    if ((ctx_aborted[c] && !ctx_resumed[c]) || ctx_halted[c]) return;
     if (ctx_late_slice[c] >= 0) ctx_write(c, "SLICE_PRBS", ctx_late_slice[c]);
     ctx_post(c, ctx_jobs[c]);
   endtask
@@ -1827,8 +1870,21 @@ module vmd_tb_top;
         for (int waited = 0; waited < 100 && (control & CTRL_ABORT); waited++)
           ctx_read(c, "CTRL", control);
         check(control == 0, $sformatf("context %0d's CTRL %h after ABORT_DONE", c, control));
+
+        // Enable the context again, so that its unfetched and later jobs run
+        if (ctx_resume && ctx_aborted[c] && !ctx_resumed[c]) begin
+          ctx_read(c, "STATUS", consumed);
+          check((consumed & (STATUS_BUSY | STATUS_ABORT_DONE | STATUS_HALTED)) ==
+                    STATUS_ABORT_DONE,
+                $sformatf("context %0d's STATUS %h after its abort", c, consumed));
+          ctx_write(c, "CTRL", CTRL_ENABLE);
+          ctx_resumed[c] = 1;
+          ctx_expected[c] = ctx_jobs[c];
+          $display("ctx: context %0d enabled again after its abort at cycle %0d", c,
+                   cycle - ctx_start_cycle);
+        end
       end
-      if (ctx_aborted[c] && ctx_abort_done[c]) begin
+      if (ctx_aborted[c] && ctx_abort_done[c] && !ctx_resumed[c]) begin
         ctx_read(c, "DESC_CONS", consumed);
         ctx_expected[c] = (consumed - ctx_ring_start[c]) & ((1 << ctx_desc_log2[c]) - 1);
       end
@@ -1865,7 +1921,10 @@ module vmd_tb_top;
     abort_fired[a] = 1;
     $display("ctx: abort of context %0d on %s %0d at cycle %0d, %0d reads outstanding", c,
              abort_event[a], abort_value[a], cycle - ctx_start_cycle, mem.reads_outstanding);
+    if (abort_exact) axil.max_delay = 0;
+    abort_write_cycle = cycle;
     ctx_write(c, "CTRL", CTRL_ABORT);
+    axil.max_delay = 3;
   endtask
 
   // Bytes of a job's LLR regions answered OKAY
@@ -1978,6 +2037,33 @@ module vmd_tb_top;
       check(cycles >= lowest && cycles <= highest,
             $sformatf("CYCLES %0d of job %0d outside %0d to %0d", cycles, g, lowest, highest));
     end
+  endtask
+
+  // An aborted context's records: one run of ABORTED jobs, and jobs after it once enabled again
+  task automatic ctx_check_aborted_run(int c);
+    int first;
+    int last;
+    first = -1;
+    last  = -1;
+    foreach (ctx_collected[c][k])
+      if (ctx_collected[c][k][39:32] == ST_ABORTED && ctx_job_of[c].exists(k) &&
+          job_status[ctx_job_of[c][k]] != ST_ABORTED) begin
+        if (first < 0) first = k;
+        last = k;
+      end
+    if (first < 0) begin
+      $display("ctx: context %0d's abort ended no job", c);
+      return;
+    end
+    for (int k = first; k <= last; k++)
+      check(ctx_collected[c][k][39:32] == ST_ABORTED,
+            $sformatf("context %0d record %0d status %0d between ABORTED records %0d and %0d", c,
+                      k, ctx_collected[c][k][39:32], first, last));
+    $display("ctx: context %0d records 0 to %0d before the abort, %0d to %0d ABORTED, %0d after it",
+             c, first - 1, first, last, ctx_collected[c].size() - 1 - last);
+    if (ctx_resumed[c])
+      check(last < ctx_collected[c].size() - 1,
+            $sformatf("context %0d completed no job after its abort", c));
   endtask
 
   // Compare every region of every job, and the bytes outside
@@ -2102,7 +2188,7 @@ module vmd_tb_top;
       if (ctx_halt_cause[c] == 1)
         check(consumed == job_entry[g], $sformatf("context %0d's DESC_CONS %0d, expected %0d", c,
                                                   consumed, job_entry[g]));
-    end else if (ctx_aborted[c]) begin
+    end else if (ctx_aborted[c] && !ctx_resumed[c]) begin
       check((status & (STATUS_BUSY | STATUS_ABORT_DONE | STATUS_HALTED)) == STATUS_ABORT_DONE,
             $sformatf("context %0d's STATUS %h after its abort", c, status));
       ctx_expect(c, "CTRL", 0);
@@ -2133,6 +2219,7 @@ module vmd_tb_top;
       ctx_records[c] = 0;
       ctx_aborted[c] = 0;
       ctx_abort_done[c] = 0;
+      ctx_resumed[c] = 0;
       ctx_halted[c] = 0;
       ctx_done[c] = !ctx_used[c];
       ctx_irq_seen[c] = 0;
@@ -2151,6 +2238,9 @@ module vmd_tb_top;
     ctx_aw_seen.delete();
     abort_armed.delete();
     foreach (abort_fired[a]) abort_fired[a] = 0;
+    chan_logged.delete();
+    wb_logged.delete();
+    sample_reads.delete();
     ctx_repeats = 0;
     ctx_start_cycle = cycle;
   endtask
@@ -2162,6 +2252,17 @@ module vmd_tb_top;
 
     watchdog = 1_000_000;
     read_ctx_setup({case_dir, "/ctx_setup.txt"});
+
+    // Add an abort of one context at a given cycle, when the case has none
+    if (ctx_abort_cycle >= 0) begin
+      check(abort_ctx.size() == 0, "an abort cycle given for a case with an abort of its own");
+      abort_ctx.push_back(ctx_abort_ctx);
+      abort_event.push_back("cycle");
+      abort_value.push_back(ctx_abort_cycle);
+      abort_job.push_back(-1);
+      abort_slice.push_back(-1);
+      abort_fired.push_back(0);
+    end
     check(expected.load({case_dir, "/expect.hex"}) >= 0, "expected image loaded");
     mem.set_backpressure(backpressure);
     foreach (stall_channels[i]) begin
@@ -2252,6 +2353,7 @@ module vmd_tb_top;
         continue;
       end
       ctx_check_records(c, written_faults);
+      if (check_abort_order && ctx_aborted[c]) ctx_check_aborted_run(c);
       ctx_check_page(c);
     end
     foreach (job_ctx[g]) begin
@@ -2269,6 +2371,9 @@ module vmd_tb_top;
     ctx_check_slices();
     ctx_report_rates();
     $display("ctx: %0d write bursts repeated an earlier burst of their slice", ctx_repeats);
+    foreach (job_ctx[g])
+      $display("ctx: job %0d of context %0d read %0d sample bursts", g, job_ctx[g],
+               sample_reads.exists(g) ? sample_reads[g] : 0);
   endtask
 
   // Reset, then read a page in the first cycle after the release
@@ -2454,6 +2559,142 @@ module vmd_tb_top;
     end
   endtask
 
+  // Pass monitor: every pass and job start at the sequencer, the abort and flush
+  // around them, and the first channel read of each job
+  localparam int PASS_TYPES = 5;
+  string           pass_names           [PASS_TYPES] = '{"GRAM", "FILTER", "RE", "MF", "ITER"};
+  int              pass_log = 0;
+  int              pass_in_flight       [PASS_TYPES];
+  int              pass_order           [$];
+  string           reference_event      [longint unsigned];
+  longint unsigned job_chan_base        [$];
+  bit              chan_logged          [int];
+  bit              wb_logged            [string];
+  int              sample_reads         [int];
+  longint unsigned abort_write_cycle = 0;
+  bit              abort_was_high = 0;
+  int              abort_rises = 0;
+  int              passes_in_abort = 0;
+
+  function automatic longint unsigned monitor_base();
+    return ctx_mode ? ctx_start_cycle : doorbell_cycle;
+  endfunction
+
+  function automatic void log_event(string kind, string detail = "");
+    if (pass_log != 0)
+      $fdisplay(pass_log, "%s %0d%s", kind, cycle - monitor_base(), detail);
+  endfunction
+
+  // Read the events of a reference run of the same case and seed
+  task automatic read_pass_reference(string path);
+    int              file;
+    string           line;
+    string           kind;
+    longint unsigned at;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      line = hex_image::trim(line);
+      if (line.len() == 0) continue;
+      if ($sscanf(line, "%s %d", kind, at) != 2) begin
+        fail($sformatf("%s: cannot parse '%s'", path, line));
+        continue;
+      end
+      if (reference_event.exists(at)) reference_event[at] = {reference_event[at], ",", kind};
+      else reference_event[at] = kind;
+    end
+    $fclose(file);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (pass_in_flight[t]) pass_in_flight[t] = 0;
+      pass_order.delete();
+      abort_was_high = 0;
+    end else begin
+      int    kind;
+      string flight;
+
+      // Passes in flight by type, from acceptance to pass_done, which comes in acceptance order
+      kind = int'(dut.u_array_seq.pass_type);
+      if (dut.u_array_seq.pass_valid && dut.u_array_seq.pass_ready && kind < PASS_TYPES) begin
+        pass_in_flight[kind]++;
+        pass_order.push_back(kind);
+        log_event(pass_names[kind]);
+        if (dut.u_array_seq.abort || dut.u_array_seq.flush) begin
+          passes_in_abort++;
+          fail($sformatf("%s pass accepted with abort %0d and flush %0d", pass_names[kind],
+                         dut.u_array_seq.abort, dut.u_array_seq.flush));
+        end
+      end
+      if (dut.u_array_seq.pass_done_valid && pass_order.size() != 0)
+        pass_in_flight[pass_order.pop_front()]--;
+      if (dut.u_array_seq.job_start_valid && dut.u_array_seq.job_start_ready) log_event("START");
+
+      // The first cycle of every abort, with what the sequencer presents then
+      flight = "";
+      foreach (pass_in_flight[t])
+        if (pass_in_flight[t] > 0)
+          flight = {flight, $sformatf(" %s %0d", pass_names[t], pass_in_flight[t])};
+      if (dut.u_array_seq.abort && !abort_was_high) begin
+        abort_rises++;
+        $display("monitor: abort rose at cycle %0d, %0d cycles after the CTRL write started", cycle -
+                 monitor_base(), cycle - abort_write_cycle);
+        $display("monitor: pass presented %s, in flight:%s", dut.u_array_seq.pass_valid ?
+                 pass_names[int'(dut.u_array_seq.pass_type) % PASS_TYPES] : "none",
+                 flight == "" ? " none" : flight);
+        if (reference_event.exists(cycle - monitor_base()))
+          $display("monitor: in this cycle the reference run had %s",
+                   reference_event[cycle-monitor_base()]);
+        else $display("monitor: in this cycle the reference run had nothing");
+      end
+      if (dut.u_array_seq.flush)
+        $display("monitor: flush at cycle %0d, pass presented %s, in flight:%s", cycle -
+                 monitor_base(), dut.u_array_seq.pass_valid ?
+                 pass_names[int'(dut.u_array_seq.pass_type) % PASS_TYPES] : "none",
+                 flight == "" ? " none" : flight);
+      abort_was_high = dut.u_array_seq.abort;
+
+      // The first channel read of each job, and each slice's first write burst
+      if (m_axi_arvalid && m_axi_arready && !ctx_mode)
+        foreach (job_chan_base[j])
+          if (m_axi_araddr == job_chan_base[j] && !chan_logged.exists(j)) begin
+            chan_logged[j] = 1;
+            log_event("CHAN", $sformatf(" %0d", j));
+          end
+      if (m_axi_arvalid && m_axi_arready && ctx_mode) begin
+        int g;
+        g = sample_job_of(m_axi_araddr);
+        if (g >= 0) sample_reads[g] = sample_reads.exists(g) ? sample_reads[g] + 1 : 1;
+      end
+      if (m_axi_arvalid && m_axi_arready && ctx_mode)
+        foreach (job_ctx[g])
+          if (job_channel_bytes[g] != 0 && m_axi_araddr == job_channel_base[g] &&
+              !chan_logged.exists(g)) begin
+            chan_logged[g] = 1;
+            log_event("CHAN", $sformatf(" %0d", g));
+          end
+      if (m_axi_awvalid && m_axi_awready && ctx_mode) begin
+        int r;
+        r = ctx_region_of(m_axi_awaddr);
+        if (r >= 0 && ctx_region_owner[r] >= 0) begin
+          string key;
+          key = $sformatf(" %0d %0d", ctx_region_owner[r],
+                          slice_of_write(ctx_region_owner[r], m_axi_awaddr));
+          if (!wb_logged.exists(key)) begin
+            wb_logged[key] = 1;
+            log_event("WB", key);
+          end
+        end
+      end
+    end
+  end
+
   initial begin
     string test;
     string reset_kind;
@@ -2485,6 +2726,19 @@ module vmd_tb_top;
     void'($value$plusargs("span_reference=%d", span_reference));
     void'($value$plusargs("span_tenths=%d", span_tenths));
     check_partial = $test$plusargs("check_partial");
+    check_abort_order = $test$plusargs("check_abort_order");
+    abort_exact = $test$plusargs("abort_exact");
+    ctx_resume = $test$plusargs("ctx_resume");
+    void'($value$plusargs("ctx_abort_cycle=%d", ctx_abort_cycle));
+    void'($value$plusargs("ctx_abort_ctx=%d", ctx_abort_ctx));
+    begin
+      string path;
+      if ($value$plusargs("pass_log=%s", path)) begin
+        pass_log = $fopen(path, "w");
+        if (pass_log == 0) fail($sformatf("cannot write %s", path));
+      end
+      if ($value$plusargs("pass_reference=%s", path)) read_pass_reference(path);
+    end
     rng = new(seed);
     mem.reseed(seed + 1000);
     axil.reseed(seed + 2000);
@@ -2513,6 +2767,10 @@ module vmd_tb_top;
     endcase
 
     if ($test$plusargs("dump")) mem.dump({out_dir, "/final.hex"});
+    if (pass_log != 0) $fclose(pass_log);
+    if (abort_rises != 0 || passes_in_abort != 0)
+      $display("monitor: %0d aborts, %0d passes accepted in abort or flush", abort_rises,
+               passes_in_abort);
     if (failures == 0) $display("PASS: %s %s, seed %0d", test, case_dir, seed);
     else $display("FAIL: %0d checks failed", failures);
     $finish;
