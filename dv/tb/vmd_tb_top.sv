@@ -2575,6 +2575,7 @@ module vmd_tb_top;
   bit              abort_was_high = 0;
   int              abort_rises = 0;
   int              passes_in_abort = 0;
+  int              starts_in_abort = 0;
 
   function automatic longint unsigned monitor_base();
     return ctx_mode ? ctx_start_cycle : doorbell_cycle;
@@ -2634,7 +2635,13 @@ module vmd_tb_top;
       end
       if (dut.u_array_seq.pass_done_valid && pass_order.size() != 0)
         pass_in_flight[pass_order.pop_front()]--;
-      if (dut.u_array_seq.job_start_valid && dut.u_array_seq.job_start_ready) log_event("START");
+      if (dut.u_array_seq.job_start_valid && dut.u_array_seq.job_start_ready) begin
+        log_event("START");
+        if (dut.u_array_seq.abort) begin
+          starts_in_abort++;
+          fail("job start accepted with abort high");
+        end
+      end
 
       // The first cycle of every abort, with what the sequencer presents then
       flight = "";
@@ -2768,9 +2775,9 @@ module vmd_tb_top;
 
     if ($test$plusargs("dump")) mem.dump({out_dir, "/final.hex"});
     if (pass_log != 0) $fclose(pass_log);
-    if (abort_rises != 0 || passes_in_abort != 0)
-      $display("monitor: %0d aborts, %0d passes accepted in abort or flush", abort_rises,
-               passes_in_abort);
+    if (abort_rises != 0 || passes_in_abort != 0 || starts_in_abort != 0)
+      $display("monitor: %0d aborts, %0d passes accepted in abort or flush, %0d job starts in abort",
+               abort_rises, passes_in_abort, starts_in_abort);
     if (failures == 0) $display("PASS: %s %s, seed %0d", test, case_dir, seed);
     else $display("FAIL: %0d checks failed", failures);
     $finish;
