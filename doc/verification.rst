@@ -161,6 +161,41 @@ seen, in every resumed abort, ``irq`` must have been high, CTRL must read
 0 and STATUS must show ABORT_DONE with BUSY and HALTED clear, before
 CTRL.ENABLE is written again.
 
+The testbench also watches the sequencer's job start (``job_start_valid``
+and ``job_start_ready``), its pass port and its ``abort`` and ``flush``
+inputs. A pass accepted while ``abort`` or ``flush`` is high fails the run,
+in every test, and so does a job start accepted while ``abort`` is high. In the first cycle of every abort it prints the pass that the
+sequencer presents and the passes in flight by type, counted from their
+acceptance to their ``pass_done_valid`` (which comes in acceptance order),
+and at every flush it prints the pass presented. With ``--pass-log FILE`` it
+writes the cycle of every accepted pass and job start, of the first channel
+read of every job and of the first write burst of every slice, counted from
+the doorbell (from the start of a contexts run).
+
+``dv/tb/abort_sweep.py`` places the abort from such a log. For each seed it
+runs the case once without the abort, which must pass, and keeps the log.
+Then it runs the case once per target and offset, with the abort written so
+that it rises that many cycles after the target. A target is the Nth event
+of a kind (GRAM, FILTER, RE, MF, ITER, START, CHAN or WB, the last two of a
+given job). The two runs are the same cycle for cycle until the abort is
+written, because the memory and the AXI4-Lite driver draw from their own
+seeded generators and register reads do not reach the datapath. The write
+is made with no driver delay (``--abort-exact``), so the abort rises a fixed
+number of cycles after it. The first run of a sweep measures that number
+and the later runs use it. Every run is a resumed abort with
+``--check-partial`` and ``--check-abort-order``, which requires the jobs
+before the abort to be exact, then one run of ABORTED jobs in ring order
+with DETAIL and ERROR_ADDR zero, then at least one job after re-enable. In
+a contexts run the abort is added with ``--ctx-abort-cycle``, and
+``--ctx-resume`` enables the aborted context again once its abort is done,
+so that its unfetched and later jobs must complete exactly after its
+ABORTED run, while the other context's jobs must match the model whether or
+not their slices ran again. ``--require-hit`` fails a sweep in which, for
+some seed and target, no run raised the abort in the target's own cycle.
+``--require-in-flight TYPE`` fails a run with no pass of that type in
+flight when the abort rose, and ``--require-replay`` fails a contexts
+sweep in which no slice ran again.
+
 With ``--check-partial`` the aborted and failed jobs are checked further.
 Every byte that was written in their LLR and SINR regions must equal the
 model, and LLR_BYTES of their records must equal the LLR bytes written by
@@ -529,6 +564,21 @@ top_abort_chan_wait            ``tb_abort_chan_wait --abort-at-cycle 344    Abor
                                                                             block at the flush and is withdrawn there.
                                                                             The test fails unless such a flush is
                                                                             counted
+top_abort_sweep_direct         ``abort_sweep.py case                        The abort raised 2 cycles before to 2 after
+                               tb_abort_sweep_direct``, offsets -2 to 2,    job 0's first channel read, the second job
+                               seeds 1 to 3, ``--require-hit``              start, Gram passes 1 and 2, FILTER pass 1
+                                                                            and RE passes 1 and 2 of a 2-PRB 64 x 16
+                                                                            direct job with three data symbols, and
+                                                                            four short jobs behind it
+top_abort_sweep_iterative      ``abort_sweep.py case tb_abort_sweep_iter``, The same around job 0's first channel read,
+                               offsets -2 to 2, seeds 1 to 3,               the second job start, Gram pass 1, MF pass 1
+                               ``--require-hit``                            and ITER passes 1, 2 and 8 of a 2-PRB 64 x 8
+                                                                            iterative job at ITERS 2, with direct and
+                                                                            iterative short jobs behind it
+top_abort_filter               ``abort_sweep.py case tb_abort_filter``,     The abort raised 1 to 48 cycles after FILTER
+                               offsets 1 to 48, seed 4,                     passes 1, 2 and 4 were accepted. Every run
+                               ``--require-in-flight FILTER``               must have a FILTER pass in flight in the
+                                                                            first cycle of the abort
 top_fifo_fill                  ``tb_fifo_fill``, stall runs: AR 1 percent   Eight jobs of every class (16 one-layer UEs,
                                of 600 cycles, R 1 of 800, AW 1 of 800, W 2  iterative, 8 and 16 antennas with unaligned
                                of 800, B 1 of 600                           bases, 16 1-PRB blocks of one data symbol,
@@ -545,6 +595,25 @@ in flight too (``c_abort_filter_iter_in_flight``). The FILTER passes came
 1,530, 3,314 and 2,795 cycles after the doorbell. In
 top_abort_filter_direct job 1 had 3,840 LLR bytes answered OKAY when it
 stopped, and in top_abort_filter_iter the iterative job 0 had 2,688.
+
+In the three sweeps the abort rose 6 cycles after its write started in
+every run, and the runs without the abort put each target at the same
+cycle for every seed. In the direct case job 0's first channel read came
+345 cycles after the doorbell, the second job start at 788, its Gram
+passes at 886 and 976, its first FILTER pass at 1,542 and its RE passes at
+1,607 and 1,655. In the iterative case they came at 345, 768, 884 (Gram),
+918 (MF), and 1,014, 1,040 and 1,212 (ITER passes 1, 2 and 8). Each of
+the 105 runs of each sweep passed, with job 0 and in most runs job 1
+ABORTED and the other jobs exact after re-enable. The 21 runs at offset 0
+raised the abort in the target's own cycle. For a pass that is the cycle in
+which ``pass_ready`` taken from a register of ``abort`` would still be
+high, so the monitor fails such a design there. A pass was presented in the
+first cycle of the abort in 33 direct and 15 iterative runs. All 24 runs of
+top_abort_filter had one FILTER pass in flight when the abort rose, and 18
+had an RE pass presented. The sweeps took 143, 129 and 59 seconds of CPU
+time. In none of their runs, nor in those of top_ctx_abort_sweep, was a
+pass presented in the cycle of the flush, so the sequencer's withdrawal of
+a pass at the flush is not exercised at the top level.
 
 The stall runs of top_fifo_fill were chosen by their coverage, from five
 trial profiles of the same case and seed. The jobs take 4,572 to 28,572
@@ -715,6 +784,13 @@ top_ctx_abort_drain_finish      ``tb_ctx_drain``                        Review r
                                                                         first write burst of context 1's last slice;
                                                                         context 1's record written once, equal to the
                                                                         model
+top_ctx_abort_sweep             ``abort_sweep.py contexts               Context 0 aborted 300 and 100 cycles before,
+                                tb_ctx_abort_sweep``, offsets -300,     in and 40 cycles after context 1's first
+                                -100, 0 and 40, seeds 1 and 2,          channel read and the first write burst of
+                                ``--require-replay``                    each of its three 4-PRB slices, while context
+                                                                        0's 12-PRB and 4-PRB jobs alternate with them
+                                                                        at SLICE_PRBS 4. Context 0 is enabled again,
+                                                                        and one job of each context follows
 top_ctx_reset_traffic           ``tb_ctx_four --reset-traffic``         Reset 500 to 4,000 cycles after the first
                                                                         doorbell, a read of page 2's STATUS in the
                                                                         first cycle after reset, then the whole case
@@ -737,6 +813,13 @@ top_ctx_single_span (long)      ``tb_throughput --span-reference        top_thro
                                                                         407,848 cycles, its span on the RTL of
                                                                         interface version 1.0 (commit 70923f3)
 =============================== ======================================= ==============================================
+
+In each of the 32 runs of top_ctx_abort_sweep the abort drained the
+pipeline and context 1's job read samples again, so at least one of its
+slices ran again, and its bytes and record equal the model's. Context 0
+completed at most one job before the abort, ended one or two jobs ABORTED
+and then completed one or two jobs exactly.
+The sweep took 87 seconds of CPU time.
 
 ``make contexts`` runs top_ctx_throughput, top_ctx_start_latency and
 top_ctx_single_span. The scheduler's proofs of contexts
