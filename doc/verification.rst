@@ -164,37 +164,40 @@ CTRL.ENABLE is written again.
 The testbench also watches the sequencer's job start (``job_start_valid``
 and ``job_start_ready``), its pass port and its ``abort`` and ``flush``
 inputs. A pass accepted while ``abort`` or ``flush`` is high fails the run,
-in every test, and so does a job start accepted while ``abort`` is high. In the first cycle of every abort it prints the pass that the
-sequencer presents and the passes in flight by type, counted from their
-acceptance to their ``pass_done_valid`` (which comes in acceptance order),
-and at every flush it prints the pass presented. With ``--pass-log FILE`` it
-writes the cycle of every accepted pass and job start, of the first channel
-read of every job and of the first write burst of every slice, counted from
-the doorbell (from the start of a contexts run).
+in every test, and so does a job start accepted while ``abort`` is high. In
+the first cycle of every abort it prints the pass that the sequencer
+presents and the passes in flight by type, counted from their acceptance to
+their ``pass_done_valid`` (which comes in acceptance order), and at every
+flush it prints the pass presented. With ``--pass-log FILE`` it writes the
+cycle of every accepted pass and job start, of the first channel read of
+every job and of the first write burst of every slice, counted from the
+doorbell (from the start of a contexts run).
 
 ``dv/tb/abort_sweep.py`` places the abort from such a log. For each seed it
 runs the case once without the abort, which must pass, and keeps the log.
 Then it runs the case once per target and offset, with the abort written so
 that it rises that many cycles after the target. A target is the Nth event
 of a kind (GRAM, FILTER, RE, MF, ITER, START, CHAN or WB, the last two of a
-given job). The two runs are the same cycle for cycle until the abort is
-written, because the memory and the AXI4-Lite driver draw from their own
-seeded generators and register reads do not reach the datapath. The write
-is made with no driver delay (``--abort-exact``), so the abort rises a fixed
-number of cycles after it. The first run of a sweep measures that number
-and the later runs use it. Every run is a resumed abort with
-``--check-partial`` and ``--check-abort-order``, which requires the jobs
-before the abort to be exact, then one run of ABORTED jobs in ring order
-with DETAIL and ERROR_ADDR zero, then at least one job after re-enable. In
-a contexts run the abort is added with ``--ctx-abort-cycle``, and
-``--ctx-resume`` enables the aborted context again once its abort is done,
-so that its unfetched and later jobs must complete exactly after its
-ABORTED run, while the other context's jobs must match the model whether or
-not their slices ran again. ``--require-hit`` fails a sweep in which, for
-some seed and target, no run raised the abort in the target's own cycle.
-``--require-in-flight TYPE`` fails a run with no pass of that type in
-flight when the abort rose, and ``--require-replay`` fails a contexts
-sweep in which no slice ran again.
+given job). The two runs are taken to be the same cycle for cycle until the
+abort is written, because the memory and the AXI4-Lite driver draw from
+their own seeded generators and register reads do not reach the datapath.
+The runs at offset 0 bear this out, since each of them found the target's
+pass presented in the first cycle of the abort. The write is made with no
+driver delay (``--abort-exact``), so the abort rises a fixed number of
+cycles after it. The first run of a sweep measures that number and the
+later runs use it. Every run is a resumed abort with ``--check-partial``
+and ``--check-abort-order``, which requires the jobs before the abort to be
+exact, then one run of ABORTED jobs in ring order with DETAIL and
+ERROR_ADDR zero, then at least one job after re-enable. In a contexts run
+the abort is added with ``--ctx-abort-cycle``, and ``--ctx-resume`` enables
+the aborted context again once its abort is done, so that its unfetched and
+later jobs must complete exactly after its ABORTED run, while the other
+context's jobs must match the model whether or not their slices ran again.
+``--require-hit`` fails a sweep in which, for some seed and target, no run
+raised the abort in the target's own cycle. ``--require-in-flight TYPE``
+fails a run with no pass of that type in flight when the abort rose, and
+``--require-replay`` fails a contexts sweep in which no job of another
+context read its samples again, as a slice that runs again does.
 
 With ``--check-partial`` the aborted and failed jobs are checked further.
 Every byte that was written in their LLR and SINR regions must equal the
