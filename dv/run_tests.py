@@ -108,7 +108,7 @@ def build_key(command):
     variant = re.search(r"dv/tb/run_tb\.py .*--build (\S+)", command)
     if variant:
         return "tb_top_" + variant.group(1)
-    if re.search(r"dv/tb/(run_tb|accuracy_rtl|iterative_rtl)\.py", command):
+    if re.search(r"dv/tb/(run_tb|accuracy_rtl|iterative_rtl|abort_sweep)\.py", command):
         return "tb_top"
     script = re.search(r"dv/units/\S+\.py", command)
     if script:
