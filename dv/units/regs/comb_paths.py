@@ -49,6 +49,8 @@ def main():
     parser.add_argument("--filelist", action="append", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--clock", default="clk")
+    parser.add_argument("--param", action="append", default=[],
+                        help="NAME=VALUE override of a top-level parameter")
     parser.add_argument("--allow", action="append", default=[],
                         help="input:output pair that may stay combinational, * allowed")
     args = parser.parse_args()
@@ -56,6 +58,7 @@ def main():
     folder = os.path.join(BUILD, "comb_paths", args.top)
     os.makedirs(folder, exist_ok=True)
     files = " ".join(f"-f {name}" for name in args.filelist)
+    files += "".join(f" -G {item}" for item in args.param)
     sources = f"i:* w:{args.clock} %d"
 
     # Elaborate, cut the state and find the outputs reached from an input
