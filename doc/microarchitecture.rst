@@ -1066,7 +1066,9 @@ Every valid/ready pair follows the AXI rule: a transfer happens in a cycle
 where both are high, valid never waits for ready, and the payload is
 stable while valid is high and ready is low. Under abort a requester may
 withdraw a request at ``flush`` instead (the read engine and the
-sequencer refuse new requests while ``abort`` is high). Streams without a
+sequencer refuse new requests while ``abort`` is high). The sequencer
+keeps presenting a pass through the flush cycle, in which the array's
+``pass_ready`` is low, and the flush clears it for the next cycle. Streams without a
 ready signal are delivered into space that the receiver reserved
 beforehand, so they are always accepted.
 
@@ -1076,10 +1078,10 @@ the demapper load each ready register from the queue fill of the next
 cycle, so it costs them no throughput. The register file takes a new
 address only once the previous response has left, so it answers at most
 one access per direction every two cycles. The read engine's request
-readies also take
-``abort_flush_next``, which the scheduler raises in the cycle before
-``abort`` or ``flush`` is high, so they are low in exactly the cycles of
-``abort`` and ``flush``. The write engine's LLR and SINR readies follow
+readies, the array's ``pass_ready`` and the sequencer's
+``job_start_ready`` also take ``abort_flush_next``, which the scheduler
+raises in the cycle before ``abort`` or ``flush`` is high, so they are
+low in exactly the cycles of ``abort`` and ``flush``. The write engine's LLR and SINR readies follow
 ``abort`` one cycle late, which only delays its drain by a cycle. No
 top-level input reaches a top-level output through logic except
 ``rst_n``, which gates the handshake outputs at once through the reset
@@ -1087,9 +1089,13 @@ synchronizer (``top_comb_paths``, run on the 16-PE build, and the
 ``*_comb_paths`` elab tests of the units).
 
 No input of the register file, the scheduler, the read and write
-engines, the conditioner or the demapper reaches an output of the same
-unit through logic (the ``*_comb_paths`` elab tests), so their port
-budgets add up at the top. The conditioner's ``hload_ready`` is a
+engines, the sample buffer, the conditioner, the MAC array and its
+pieces, the sequencer, the solver, the SINR report or the demapper
+reaches an output of the same unit through logic, except ``rst_n`` at
+the array's ``pass_ready`` (the ``*_comb_paths`` elab tests), so their
+port budgets add up at the top. The iterative control keeps one path,
+from ``it_group_item_first`` to ``it_group_ready`` (see Iterative
+control), which ``iter_ctrl_comb_paths`` reports. The conditioner's ``hload_ready`` is a
 register, and the data lane registers ``lane_pop`` before it leaves as
 ``sb_rd_en``. ``abort_flush_next`` is a register of the scheduler, which therefore
 raises ``abort`` two cycles after ``ctrl_abort`` or a failed record write
@@ -1103,14 +1109,16 @@ The array is not flushed, so a pass accepted before a flush could
 deliver its results into the next job. Every unit that returns results
 of passes therefore counts what it has in flight and reports a quiet
 level, and the sequencer's ``seq_quiet`` is the AND of its own quiet and
-these levels. The scheduler raises ``flush`` only while ``seq_quiet`` is
-high, so at a flush no result of an accepted pass is still to come.
+these levels, and the scheduler takes each level on its own port. The
+scheduler raises ``flush`` only while every level is high, so at a flush
+no result of an accepted pass is still to come. The levels are ANDed in
+the scheduler rather than in the sequencer, so that no unit passes a
+level of another through logic.
 
 ================ ============================================================ ================
 Unit             In flight                                                    Level
 ================ ============================================================ ================
-vmd_seq_*        Passes from acceptance to their ``pass_done``                (own part of
-                                                                              ``seq_quiet``)
+vmd_seq_*        Passes from acceptance to their ``pass_done``                ``seq_quiet``
 vmd_mac_array    Passes from acceptance to their last output: the last Gram   ``array_quiet``
                  entry, estimate or MF or ITER sum, or the W write of a
                  FILTER pass
@@ -1132,12 +1140,39 @@ buffer or for item space is not counted. It can start only when a FILTER
 or the demapper frees one, and its count rises before any output, so a
 flush that comes first clears it.
 
-No pass is accepted from the abort request to the flush. The array holds
-``pass_ready`` low while ``abort`` is high, and the sequencer withdraws a
-pass it still presents in the cycle of ``flush``, in which ``abort`` has
-already fallen.
+Every level counts a pass from the cycle after its acceptance. The
+levels are read only under ``abort``, and no pass is accepted from the
+abort request to the flush, so none of them can fall once the drain has
+begun.
 
-``vmd_top_checker`` holds every consumer to the rule: the solver's and
+No pass is accepted from the abort request to the flush. The array loads
+its ``pass_ready`` register with the inverse of ``abort_flush_next``, so
+``pass_ready`` is low in exactly the cycles of ``abort`` and ``flush``,
+and the sequencer loads the register behind ``job_start_ready`` in the
+same way. With ``abort_flush_next`` high in cycle A-1, ``abort`` in
+cycles A to F-1 and ``flush`` in cycle F:
+
+========== ==================== =================== =====================================
+Cycle      Scheduler            ``pass_ready``      Passes
+========== ==================== =================== =====================================
+A-1        ``abort_flush_next`` From the booking    May be accepted, and counted from A
+A to F-1   ``abort``            Low                 None accepted, levels only rise
+F          ``flush``            Low                 The presented pass is not accepted
+F+1        (idle)               From the booking    The flush has cleared the sequencer
+========== ==================== =================== =====================================
+
+A pass accepted in cycle A-1 is counted in cycle A, the first cycle in
+which the scheduler samples the levels, and the flush needs two samples
+in a row, so it is held off until that pass is done. The other way,
+a ``pass_ready`` register loaded from ``abort`` itself, would leave
+``pass_ready`` high in cycle A, and a pass or job accepted there would
+have to be counted and flushed like one accepted before. It was not
+taken, because ``abort_flush_next`` already leads ``abort`` by one
+cycle, so the rule needs no new scheduler timing and no unit has to
+handle an acceptance under abort.
+
+``vmd_top_checker`` holds every consumer to the rule: no pass is
+accepted in a cycle of ``abort`` or ``flush``, the solver's and
 ``vmd_iter_ctrl``'s Gram inputs, ``vmd_iter_ctrl``'s sum input and the
 estimate FIFO input take a result only outside the flush cycle and
 while its producer's count is nonzero, and ``flush`` comes only while
@@ -1179,7 +1214,8 @@ completion.
 Signal            Direction  Meaning
 ================= ========== ===================================================
 job_start_valid   sched>seq  A validated job enters compute, in descriptor order
-job_start_ready   seq>sched  The sequencer can take another job (two active)
+job_start_ready   seq>sched  The sequencer can take another job (two active);
+                             low in the cycles of ``abort`` and ``flush``
 job_start_slot    sched>seq  Slot of the job
 job_fail[2:0]     sched>all  Level per slot, set on the job's first read error
 fetch_hint        seq>sched  Pulse when the job's read requests are nearly all
@@ -1187,10 +1223,15 @@ fetch_hint        seq>sched  Pulse when the job's read requests are nearly all
 pivot_valid       dem>sched  A pivot-flagged item, with ``pivot_slot``, one cycle
                              after the demapper takes its parameters
 abort             sched>all  Level from the abort request until flush
-abort_flush_next  sched>rd   ``abort`` or ``flush`` will be high in the next cycle
+abort_flush_next  sched>rd,  ``abort`` or ``flush`` will be high in the next cycle
+                  seq,array
 rd_quiet          rd>sched   The read engine has drained every outstanding burst
-seq_quiet         seq>sched  No accepted pass has a result still to come
-                             (sequencer, array, solver and iterative control)
+seq_quiet         seq>sched  Every pass the sequencer has accepted has its
+                             ``pass_done``
+array_quiet       array>sch  No accepted pass has an output of the array to come
+solver_quiet      ldl>sched  No started solve has an output to come
+iter_quiet        iter>sch   No pass result, estimate or item report of the
+                             iterative control is to come
 dem_quiet         dem>sched  The demapper has nothing in flight
 wr_quiet          wr>sched   Every issued write burst has its response
 flush             sched>all  One-cycle pulse while every unit is quiet; empties
@@ -1355,7 +1396,10 @@ Array passes
 
 The sequencer starts a pass with ``pass_valid``/``pass_ready``. The array
 raises ``pass_ready`` when it can begin the issue cycles of another pass,
-whatever the next pass is, and never while ``abort`` is high. A pass never stalls once started. The
+whatever the next pass is, and never while ``abort`` or ``flush`` is
+high. ``pass_ready`` is a register, loaded in the cycle before from the
+booking count and ``abort_flush_next``, and only ``rst_n`` gates it
+directly. A pass never stalls once started. The
 sequencer starts a pass only when its inputs are present (a whole group
 of samples in the sample buffer, H in the PEs, A^-1 ready, free W slots)
 and the space for its results is reserved.
@@ -1482,6 +1526,15 @@ and sends the group's estimate FIFO command (``grp_*``) before it
 accepts the final one. It accepts a RE pass only while ``iter_busy`` is
 low, so the estimates of a direct job never meet those of an iterative
 job before it. A pivot-flagged iterative item runs its passes as usual.
+
+``it_group_ready`` is the one output of ``vmd_iter_ctrl`` that an input
+reaches through logic: a group that opens an item
+(``it_group_item_first``) is checked against the next item's entry, any
+other group against the current one. Removing the path needs the
+sequencer to hold back a first group until a registered level of the
+next item's step sizes is high, which has not been done, so
+``iter_ctrl_comb_paths`` is a known failure. ``iter_quiet`` counts a
+pass from the cycle after its acceptance, as the array's count does.
 
 Towards the demapper ``vmd_iter_ctrl`` drives a second estimate port
 (``iter_est_*``, in the format of the array's) and a second item port
