@@ -11,9 +11,7 @@ module vmd_array_ctrl #(
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
-    /* verilator lint_off SYMRSVDWORD */
-    input  wire                           abort,
-    /* verilator lint_on SYMRSVDWORD */
+    input  wire                           abort_flush_next,
     // Pass command
     input  wire                           pass_valid,
     output wire                           pass_ready,
@@ -226,18 +224,32 @@ module vmd_array_ctrl #(
 
   // Booking of issue cycles
   reg  [BOOK_W-1:0] book_left_reg;
+  reg  [BOOK_W-1:0] book_left_next;
+  reg               pass_ready_reg;
   wire              accept = pass_valid && pass_ready;
 
-  // Refuse passes under abort, so that none starts after the flush has been asked for
-  assign pass_ready = rst_n && !abort && (book_left_reg == {BOOK_W{1'b0}});
+  // Refuse passes in reset at once
+  assign pass_ready = rst_n && pass_ready_reg;
 
+  always @(*) begin
+    if (accept) begin
+      book_left_next = pass_cycles(pass_type, pass_layers, pass_copies_log) - 1'b1;
+    end else if (book_left_reg != {BOOK_W{1'b0}}) begin
+      book_left_next = book_left_reg - 1'b1;
+    end else begin
+      book_left_next = {BOOK_W{1'b0}};
+    end
+  end
+
+  // Load the ready a cycle ahead, low in every cycle of abort and flush. No pass may
+  // start from the abort request to the flush, and abort_flush_next leads both by one.
   always @(posedge clk) begin
     if (!rst_n) begin
-      book_left_reg <= {BOOK_W{1'b0}};
-    end else if (accept) begin
-      book_left_reg <= pass_cycles(pass_type, pass_layers, pass_copies_log) - 1'b1;
-    end else if (book_left_reg != {BOOK_W{1'b0}}) begin
-      book_left_reg <= book_left_reg - 1'b1;
+      book_left_reg  <= {BOOK_W{1'b0}};
+      pass_ready_reg <= 1'b1;
+    end else begin
+      book_left_reg  <= book_left_next;
+      pass_ready_reg <= !abort_flush_next && (book_left_next == {BOOK_W{1'b0}});
     end
   end
 

@@ -22,13 +22,9 @@ module vmd_array_seq #(
     /* verilator lint_off SYMRSVDWORD */
     input  wire                               abort,
     /* verilator lint_on SYMRSVDWORD */
+    input  wire                               abort_flush_next,
     input  wire                               flush,
     output wire                               seq_quiet,
-
-    // Quiet levels of the units that return pass results
-    input wire array_quiet,
-    input wire solver_quiet,
-    input wire iter_quiet,
 
     // Channel read requests
     output reg                        chan_req_valid,
@@ -189,8 +185,19 @@ module vmd_array_seq #(
   wire [              $clog2(SB_DEPTH+1)+6:0] committed_beats;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Copy abort_flush_next, high in every cycle of abort and flush
+  reg abort_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_flush_reg <= 1'b0;
+    end else begin
+      abort_flush_reg <= abort_flush_next;
+    end
+  end
+
   // Take jobs in descriptor order, at most two at a time
-  assign job_start_ready = !queue_valid_reg[queue_tail_reg] && !abort;
+  assign job_start_ready = !queue_valid_reg[queue_tail_reg] && !abort_flush_reg;
   assign queue_alloc     = (job_start_valid && job_start_ready) ? (2'b01 << queue_tail_reg) : 2'b00;
   assign queue_fail[0]   = queue_valid_reg[0] && job_fail[queue_slot_reg[0+:`VMD_SLOT_W]];
   assign queue_fail[1]   = queue_valid_reg[1] && job_fail[queue_slot_reg[`VMD_SLOT_W+:`VMD_SLOT_W]];
@@ -473,7 +480,6 @@ module vmd_array_seq #(
       .committed_beats    (committed_beats)
   );
 
-  // Quiet once no accepted pass has a result still to come from any unit
-  assign seq_quiet = issue_quiet && array_quiet && solver_quiet && iter_quiet;
+  assign seq_quiet = issue_quiet;
 
 endmodule

@@ -553,8 +553,9 @@ module vmd_iter_ctrl (
   endgenerate
 
   // A context is freed as its last estimates enter the output register, so the register
-  // itself counts as well.
-  assign iter_quiet = (flight_reg == 6'd0) && !pass_take && (ctx_draining == {CTX{1'b0}}) &&
+  // itself counts as well. A pass counts from the cycle after its acceptance, because the
+  // level is read only under abort, when the array accepts none.
+  assign iter_quiet = (flight_reg == 6'd0) && (ctx_draining == {CTX{1'b0}}) &&
       (item_computing == {ITEMS{1'b0}}) && (iter_est_valid == {`VMD_EST_PORTS{1'b0}}) && !iter_est_last;
 
   // True when a busy context still belongs to the item

@@ -97,6 +97,9 @@ module vmd_job_sched #(
     output wire abort_flush_next,
     input  wire rd_quiet,
     input  wire seq_quiet,
+    input  wire array_quiet,
+    input  wire solver_quiet,
+    input  wire iter_quiet,
     input  wire dem_quiet,
     input  wire wr_quiet,
     output wire flush
@@ -201,7 +204,8 @@ module vmd_job_sched #(
   wire need_drain = |(ctx_stop & ctx_has_run);
   wire drain_idle = drain_state_reg == DRAIN_IDLE && !need_drain;
   // Count quiet only under abort, so both samples that release the flush fall inside it
-  wire all_quiet = abort_reg & rd_quiet & seq_quiet & dem_quiet & wr_quiet;
+  wire all_quiet = abort_reg & rd_quiet & seq_quiet & array_quiet & solver_quiet & iter_quiet &
+      dem_quiet & wr_quiet;
 
   // Descriptor fetch
   wire fetch_alloc;

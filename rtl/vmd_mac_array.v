@@ -8,9 +8,7 @@ module vmd_mac_array #(
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
-    /* verilator lint_off SYMRSVDWORD */
-    input  wire                                    abort,
-    /* verilator lint_on SYMRSVDWORD */
+    input  wire                                    abort_flush_next,
     // Pass command
     input  wire                                    pass_valid,
     output wire                                    pass_ready,
@@ -154,7 +152,7 @@ module vmd_mac_array #(
   ) u_ctrl (
       .clk(clk),
       .rst_n(rst_n),
-      .abort(abort),
+      .abort_flush_next(abort_flush_next),
       .pass_valid(pass_valid),
       .pass_ready(pass_ready),
       .pass_type(pass_type),

@@ -652,8 +652,7 @@ module vmd_seq_issue #(
     end
   end
 
-  // Quiet once every accepted pass has reported pass_done. A pass still presented is
-  // refused by the array under abort and withdrawn at flush.
-  assign quiet = abort && drained;
+  // Quiet once every accepted pass has reported pass_done
+  assign quiet = drained;
 
 endmodule

@@ -105,9 +105,9 @@ module vmd_seq_pass (
   // While groups iterate, a pass is chosen in the cycle before the array frees, so that
   // an ITER pass whose operand completes meanwhile is not queued behind another pass.
   // The count only times the choice; pass_ready still gates acceptance.
-  // Withdraw a presented pass at flush. The array refuses passes while abort is high,
-  // and abort has fallen in the flush cycle.
-  assign pass_valid = pass_valid_reg && !flush;
+  // A pass presented under abort stays presented through the flush cycle, in which the
+  // array's ready is low too, and the flush clears it.
+  assign pass_valid = pass_valid_reg;
   assign pass_fire = pass_valid && pass_ready;
   assign pass_book = book_cycles(pass_type, pass_layers, pass_antennas);
   assign book_soon = book_left_reg == 7'd1;

@@ -34,12 +34,7 @@ module array_seq_formal #(
     input logic [ 5:0] shift_in,
     input logic [ 3:0] exp_in,
     input logic [12:0] job_in,
-    input logic [12:0] next_job_in,
-
-    // Quiet levels of the result producers, free because abort is never raised here
-    input logic array_quiet_in,
-    input logic solver_quiet_in,
-    input logic iter_quiet_in
+    input logic [12:0] next_job_in
 );
 
   // Reset in the first cycle only
@@ -185,11 +180,9 @@ module array_seq_formal #(
       .fetch_hint_slot    (fetch_hint_slot),
       .seq_lookahead      (seq_lookahead),
       .abort              (1'b0),
+      .abort_flush_next   (1'b0),
       .flush              (1'b0),
       .seq_quiet          (seq_quiet),
-      .array_quiet        (array_quiet_in),
-      .solver_quiet       (solver_quiet_in),
-      .iter_quiet         (iter_quiet_in),
       .chan_req_valid     (chan_req_valid),
       .chan_req_ready     (chan_go),
       .chan_req_addr      (chan_req_addr),

@@ -348,6 +348,9 @@ module job_sched_formal (
       .abort_flush_next      (),
       .rd_quiet              (quiet[0] && !desc_pending_reg),
       .seq_quiet             (quiet[1]),
+      .array_quiet           (quiet[1]),
+      .solver_quiet          (quiet[1]),
+      .iter_quiet            (quiet[1]),
       .dem_quiet             (quiet[2]),
       .wr_quiet              (quiet[3]),
       .flush                 (flush)

@@ -36,7 +36,7 @@ module tb_array_seq;
   logic job_start_valid, job_start_ready;
   logic [`VMD_SLOT_W-1:0] job_start_slot;
   logic [`VMD_SLOTS-1:0] job_fail;
-  logic fetch_hint, abort, flush, seq_quiet;
+  logic fetch_hint, abort, abort_flush_next, flush, seq_quiet;
   logic array_quiet, solver_quiet, iter_quiet;
   logic chan_req_valid, chan_req_ready;
   logic [63:0] chan_req_addr;
@@ -103,11 +103,9 @@ module tb_array_seq;
       .fetch_hint_slot   (fetch_hint_slot),
       .seq_lookahead     (seq_lookahead),
       .abort             (abort),
+      .abort_flush_next  (abort_flush_next),
       .flush             (flush),
       .seq_quiet         (seq_quiet),
-      .array_quiet       (array_quiet),
-      .solver_quiet      (solver_quiet),
-      .iter_quiet        (iter_quiet),
       .chan_req_valid    (chan_req_valid),
       .chan_req_ready    (chan_req_ready),
       .chan_req_addr     (chan_req_addr),
@@ -1615,6 +1613,7 @@ module tb_array_seq;
       if (slice_set != 0) $display("array_seq: %0d jobs cut into %0d slices", sources, entries);
     end
     abort = 1'b0;
+    abort_flush_next = 1'b0;
     flush = 1'b0;
     job_desc = '0;
     repeat (5) @(posedge clk);
@@ -1643,9 +1642,13 @@ module tb_array_seq;
       end
       $display("abort at cycle %0d with %0d jobs started, %0d groups iterating", cycle, next_job,
                int'(ctx_busy[0]) + int'(ctx_busy[1]) + int'(ctx_busy[2]) + int'(ctx_busy[3]));
+      // Announce abort a cycle ahead, as the scheduler does
+      abort_flush_next <= 1'b1;
+      @(posedge clk);
       abort <= 1'b1;
       j = 0;
-      while (!(seq_quiet && reads.size() == 0 && flight.size() == 0 && !solving)) begin
+      while (!(seq_quiet && array_quiet && solver_quiet && iter_quiet && reads.size() == 0 &&
+               flight.size() == 0 && !solving)) begin
         @(posedge clk);
         if (++j > 100000) begin
           fail_check("no quiet after abort");
@@ -1655,6 +1658,7 @@ module tb_array_seq;
       $display("quiet %0d cycles after abort", j);
       repeat (3) @(posedge clk);
       flush <= 1'b1;
+      abort_flush_next <= 1'b0;
       @(posedge clk);
       flush <= 1'b0;
       abort <= 1'b0;

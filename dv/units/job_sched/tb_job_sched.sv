@@ -222,6 +222,9 @@ module tb_job_sched;
       .abort_flush_next      (abort_flush_next),
       .rd_quiet              (rd_quiet),
       .seq_quiet             (seq_quiet),
+      .array_quiet           (seq_quiet),
+      .solver_quiet          (seq_quiet),
+      .iter_quiet            (seq_quiet),
       .dem_quiet             (dem_quiet),
       .wr_quiet              (wr_quiet),
       .flush                 (flush)
@@ -1526,6 +1529,9 @@ module tb_job_sched;
       .abort                 (abort),
       .rd_quiet              (rd_quiet),
       .seq_quiet             (seq_quiet),
+      .array_quiet           (seq_quiet),
+      .solver_quiet          (seq_quiet),
+      .iter_quiet            (seq_quiet),
       .dem_quiet             (dem_quiet),
       .wr_quiet              (wr_quiet),
       .flush                 (flush)

@@ -104,7 +104,7 @@ module tb_mac_array;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .abort(1'b0),
+      .abort_flush_next(1'b0),
       .pass_valid(pass_valid),
       .pass_ready(pass_ready),
       .pass_type(pass_type),
