@@ -77,6 +77,7 @@ bind vmd_array_seq vmd_array_seq_checker #(
     .gram_start        (issue.gram_start),
     .next_buf          (issue.next_buf_reg),
     .abort             (abort),
+    .abort_flush_next  (abort_flush_next),
     .pass_layers       (pass_layers),
     .it_item_wslot     (it_item_wslot),
     .iter_valid        (issue.iterate.valid_reg),

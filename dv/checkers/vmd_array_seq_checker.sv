@@ -79,6 +79,7 @@ module vmd_array_seq_checker #(
 
     // Cross-job rules, for the covers
     input logic                         abort,
+    input logic                         abort_flush_next,
     input logic [     `VMD_LAYER_W-1:0] pass_layers,
     input logic [                  1:0] it_item_wslot,
     input logic [    `VMD_ITER_CTX-1:0] iter_valid,
@@ -173,6 +174,13 @@ module vmd_array_seq_checker #(
   function automatic logic [`VMD_PRB_W:0] slice_end(input logic [`VMD_SLOT_W-1:0] slot);
     return {1'b0, slice_first(slot)} + {1'b0, slice_prbs(slot)};
   endfunction
+
+  // Take no job in the cycles of abort and flush, with a ready loaded a cycle ahead
+  a_job_abort_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_flush_next |=> !job_start_ready);
+  a_job_abort_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort || flush |-> !(job_start_valid && job_start_ready));
 
   // A slice taken is not empty, starts on a block boundary and ends within its job
   logic [`VMD_DESC_W-1:0] start_desc;

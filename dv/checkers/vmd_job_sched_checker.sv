@@ -49,6 +49,9 @@ module vmd_job_sched_checker #(
     input logic                     flush,
     input logic                     rd_quiet,
     input logic                     seq_quiet,
+    input logic                     array_quiet,
+    input logic                     solver_quiet,
+    input logic                     iter_quiet,
     input logic                     dem_quiet,
     input logic                     wr_quiet,
     input logic [              8:0] slot_state_flat,
@@ -508,7 +511,8 @@ module vmd_job_sched_checker #(
   // Abort holds until a flush, and a flush follows quiet units
   a_flush_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    flush |-> $past(rd_quiet && seq_quiet && dem_quiet && wr_quiet));
+    flush |-> $past(rd_quiet && seq_quiet && array_quiet && solver_quiet && iter_quiet &&
+                    dem_quiet && wr_quiet));
   a_abort_until_flush :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(abort) |-> flush);
   a_abort_flush_announced :

@@ -36,7 +36,7 @@ bind vmd_mac_array vmd_mac_array_checker u_mac_array_checker (
     .op_wslot(u_ctrl.op_wslot),
     .op_write(u_ctrl.op_write),
     .op_pass_last(u_ctrl.op_pass_last),
-    .abort(abort),
+    .abort_flush_next(abort_flush_next),
     .array_quiet(array_quiet),
     .flight(flight_reg),
     .pass_end(pass_end_reg)

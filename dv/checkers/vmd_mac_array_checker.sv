@@ -41,7 +41,7 @@ module vmd_mac_array_checker #(
     input logic [                    1:0] op_wslot,
     input logic                           op_write,
     input logic                           op_pass_last,
-    input logic                           abort,
+    input logic                           abort_flush_next,
     input logic                           array_quiet,
     input logic [                    5:0] flight,
     input logic                           pass_end
@@ -56,15 +56,21 @@ module vmd_mac_array_checker #(
   };
   wire accept = pass_valid && pass_ready;
 
-  // Pass command handshake. A pass refused under abort is withdrawn at flush.
+  // Mark the cycles of abort and flush, which abort_flush_next announces
+  logic abort_flush;
+  always @(posedge clk) abort_flush <= rst_n && abort_flush_next;
+
+  // Pass command handshake. A pass refused under abort may be withdrawn after the flush.
   a_pass_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_valid && !pass_ready && !abort |=> pass_valid);
+      pass_valid && !pass_ready && !abort_flush |=> pass_valid);
   a_pass_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_valid && !pass_ready && !abort |=> !pass_valid || $stable(payload));
+      pass_valid && !pass_ready && !abort_flush |=> !pass_valid || $stable(payload));
+
+  // Refuse every pass in the cycles of abort and flush, with a ready loaded a cycle ahead
   a_pass_abort_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !accept);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_flush_next |=> !pass_ready);
 
   // Passes in flight, from acceptance to their last output
   a_flight_max :
