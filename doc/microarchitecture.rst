@@ -1530,10 +1530,11 @@ job before it. A pivot-flagged iterative item runs its passes as usual.
 ``it_group_ready`` is the one output of ``vmd_iter_ctrl`` that an input
 reaches through logic: a group that opens an item
 (``it_group_item_first``) is checked against the next item's entry, any
-other group against the current one. Removing the path needs the
-sequencer to hold back a first group until a registered level of the
-next item's step sizes is high, which has not been done, so
-``iter_ctrl_comb_paths`` is a known failure. ``iter_quiet`` counts a
+other group against the current one. Removing the path needs either a
+second ready level for a first group, which the sequencer would AND in
+itself, or a ready register loaded from the group presented in the cycle
+before, which costs a cycle on every group command. Neither has been
+done, so ``iter_ctrl_comb_paths`` is a known failure. ``iter_quiet`` counts a
 pass from the cycle after its acceptance, as the array's count does.
 
 Towards the demapper ``vmd_iter_ctrl`` drives a second estimate port
