@@ -1108,12 +1108,11 @@ Flush and results in flight
 The array is not flushed, so a pass accepted before a flush could
 deliver its results into the next job. Every unit that returns results
 of passes therefore counts what it has in flight and reports a quiet
-level, and the sequencer's ``seq_quiet`` is the AND of its own quiet and
-these levels, and the scheduler takes each level on its own port. The
-scheduler raises ``flush`` only while every level is high, so at a flush
-no result of an accepted pass is still to come. The levels are ANDed in
-the scheduler rather than in the sequencer, so that no unit passes a
-level of another through logic.
+level. The scheduler takes each level on a port of its own and raises
+``flush`` only while every level is high, so at a flush no result of an
+accepted pass is still to come. The levels are ANDed in the scheduler
+rather than in the sequencer, so that no unit passes the level of
+another through logic.
 
 ================ ============================================================ ================
 Unit             In flight                                                    Level
@@ -1142,7 +1141,7 @@ flush that comes first clears it.
 
 Every level counts a pass from the cycle after its acceptance. The
 levels are read only under ``abort``, and no pass is accepted from the
-abort request to the flush, so none of them can fall once the drain has
+abort request to the flush, so no pass count rises once the drain has
 begun.
 
 No pass is accepted from the abort request to the flush. The array loads
