@@ -1090,12 +1090,11 @@ synchronizer (``top_comb_paths``, run on the 16-PE build, and the
 
 No input of the register file, the scheduler, the read and write
 engines, the sample buffer, the conditioner, the MAC array and its
-pieces, the sequencer, the solver, the SINR report or the demapper
-reaches an output of the same unit through logic, except ``rst_n`` at
-the array's ``pass_ready`` (the ``*_comb_paths`` elab tests), so their
-port budgets add up at the top. The iterative control keeps one path,
-from ``it_group_item_first`` to ``it_group_ready`` (see Iterative
-control), which ``iter_ctrl_comb_paths`` reports. The conditioner's ``hload_ready`` is a
+pieces, the sequencer, the solver, the iterative control, the SINR
+report or the demapper reaches an output of the same unit through
+logic, except ``rst_n`` at the array's ``pass_ready`` (the
+``*_comb_paths`` elab tests), so their port budgets add up at the top.
+The conditioner's ``hload_ready`` is a
 register, and the data lane registers ``lane_pop`` before it leaves as
 ``sb_rd_en``. ``abort_flush_next`` is a register of the scheduler, which therefore
 raises ``abort`` two cycles after ``ctrl_abort`` or a failed record write
@@ -1507,9 +1506,13 @@ it_item_sigma2[39:0]    seq>iter   Normalized sigma^2, as ``solve_sigma2``
 it_item_exp[3:0]        seq>iter   Block exponent ``e``, from ``hload_done_exp``
 it_item_wslot[1:0]      seq>iter   Free W slot for Aq
 it_group_valid/ready    seq>iter   One group, before its MF pass; ready when a group
-                                   context is free and the step sizes of the group's
+                                   context is free and the step sizes of the open
                                    item will be complete when its first sum arrives
-it_group_item_first     seq>iter   The group opens the next item
+it_group_open_ready     iter>seq   As ``it_group_ready``, for a group that opens the
+                                   next item, with that item's step sizes
+it_group_item_first     seq>iter   The group opens the next item, and is taken with
+                                   ``it_group_open_ready`` in place of
+                                   ``it_group_ready``
 it_group_ctx[1:0]       iter>seq   Context of the next group; the sequencer copies it
                                    into ``pass_ctx`` of the group's passes
 iter_x_ready[3:0]       iter>seq   Level per context: a pass accepted now finds the
@@ -1526,15 +1529,14 @@ accepts the final one. It accepts a RE pass only while ``iter_busy`` is
 low, so the estimates of a direct job never meet those of an iterative
 job before it. A pivot-flagged iterative item runs its passes as usual.
 
-``it_group_ready`` is the one output of ``vmd_iter_ctrl`` that an input
-reaches through logic: a group that opens an item
-(``it_group_item_first``) is checked against the next item's entry, any
-other group against the current one. Removing the path needs either a
-second ready level for a first group, which the sequencer would AND in
-itself, or a ready register loaded from the group presented in the cycle
-before, which costs a cycle on every group command. Neither has been
-done, so ``iter_ctrl_comb_paths`` is a known failure. ``iter_quiet`` counts a
-pass from the cycle after its acceptance, as the array's count does.
+The group command has two readies, so that neither depends on
+``it_group_item_first``. A group that opens an item is checked against
+the next item's entry and any other group against the open one, and the
+sequencer picks the ready that matches the group it presents. A single
+ready register loaded from the group presented in the cycle before would
+also have removed the path, at a cost of one cycle on every group
+command. ``iter_quiet`` counts a pass from the cycle after its
+acceptance, as the array's count does.
 
 Towards the demapper ``vmd_iter_ctrl`` drives a second estimate port
 (``iter_est_*``, in the format of the array's) and a second item port
