@@ -16,6 +16,7 @@ module vmd_iter_ctrl (
     input  wire [                                1:0] it_item_wslot,
     input  wire                                       it_group_valid,
     output wire                                       it_group_ready,
+    output wire                                       it_group_open_ready,
     input  wire                                       it_group_item_first,
     output wire [                `VMD_ITER_CTX_W-1:0] it_group_ctx,
     output wire [                  `VMD_ITER_CTX-1:0] iter_x_ready,
@@ -292,7 +293,7 @@ module vmd_iter_ctrl (
       item_opened_reg[free_tag_reg] && (free_tag_reg != group_tag_reg) && !ctx_uses(
       free_tag_reg
   );
-  wire group_take = it_group_valid && it_group_ready;
+  wire group_take = it_group_valid && (it_group_item_first ? it_group_open_ready : it_group_ready);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -381,9 +382,13 @@ module vmd_iter_ctrl (
   reg [2:0] ctx_results_reg[0:CTX-1];
   reg [`VMD_ITER_CTX_W-1:0] group_ctx_reg;
 
+  // Answer a group of the open item and a group that opens the next item apart, so
+  // that neither ready depends on it_group_item_first
   wire [1:0] group_tag = it_group_item_first ? next_group_tag_reg : group_tag_reg;
-  assign it_group_ready = !ctx_busy_reg[group_ctx_reg] && item_live_reg[group_tag] &&
-      item_early_reg[group_tag];
+  assign it_group_ready = !ctx_busy_reg[group_ctx_reg] && item_live_reg[group_tag_reg] &&
+      item_early_reg[group_tag_reg];
+  assign it_group_open_ready = !ctx_busy_reg[group_ctx_reg] && item_live_reg[next_group_tag_reg] &&
+      item_early_reg[next_group_tag_reg];
   assign it_group_ctx = group_ctx_reg;
   assign iter_busy = |ctx_busy_reg;
 

@@ -62,6 +62,7 @@ module vmd_seq_equalize #(
     output wire                       marker_fire,
     output reg                        it_group_valid,
     input  wire                       it_group_ready,
+    input  wire                       it_group_open_ready,
     output reg                        it_group_item_first,
     input  wire [`VMD_ITER_CTX_W-1:0] it_group_ctx,
 
@@ -197,7 +198,8 @@ module vmd_seq_equalize #(
   assign filter_offer  = (re_state_reg == R_FILTER) && re_ainv_ready &&
                          ((w_busy & re_w_need) == {`VMD_W_SLOTS{1'b0}});
   // An MF pass may be chosen in the cycle its group command is taken
-  assign item_group_fire = (re_state_reg == R_ITEM_GROUP) && it_group_ready;
+  assign item_group_fire = (re_state_reg == R_ITEM_GROUP) &&
+                           (it_group_item_first ? it_group_open_ready : it_group_ready);
   assign group_offer = (re_state_reg == R_PASS) || item_group_fire;
   assign re_ctx = item_group_fire ? it_group_ctx : re_ctx_reg;
   assign re_item_done  = (group_offer && take_re && re_last_group) ||

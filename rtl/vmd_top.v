@@ -259,6 +259,7 @@ module vmd_top #(
   wire [                                1:0] it_item_wslot;
   wire                                       it_group_valid;
   wire                                       it_group_ready;
+  wire                                       it_group_open_ready;
   wire                                       it_group_item_first;
   wire [                `VMD_ITER_CTX_W-1:0] it_group_ctx;
   wire [                  `VMD_ITER_CTX-1:0] iter_x_ready;
@@ -704,6 +705,7 @@ module vmd_top #(
       .it_item_wslot      (it_item_wslot),
       .it_group_valid     (it_group_valid),
       .it_group_ready     (it_group_ready),
+      .it_group_open_ready(it_group_open_ready),
       .it_group_item_first(it_group_item_first),
       .it_group_ctx       (it_group_ctx),
       .iter_x_ready       (iter_x_ready),
@@ -841,6 +843,7 @@ module vmd_top #(
           .it_item_wslot      (it_item_wslot),
           .it_group_valid     (it_group_valid),
           .it_group_ready     (it_group_ready),
+          .it_group_open_ready(it_group_open_ready),
           .it_group_item_first(it_group_item_first),
           .it_group_ctx       (it_group_ctx),
           .iter_x_ready       (iter_x_ready),
@@ -907,6 +910,7 @@ module vmd_top #(
 
       assign it_item_ready       = 1'b0;
       assign it_group_ready      = 1'b0;
+      assign it_group_open_ready = 1'b0;
       assign it_group_ctx        = {`VMD_ITER_CTX_W{1'b0}};
       assign iter_x_ready        = {`VMD_ITER_CTX{1'b0}};
       assign iter_busy           = 1'b0;

@@ -153,7 +153,8 @@ module array_seq_formal #(
   logic [4:0] solve_layers;
   logic [39:0] solve_sigma2;
   logic ainv_release_valid, ainv_release_buf;
-  logic it_item_valid, it_item_ready, it_group_valid, it_group_ready, it_group_item_first;
+  logic it_item_valid, it_item_ready, it_group_valid, it_group_ready, it_group_open_ready;
+  logic it_group_item_first;
   logic [1:0] it_item_slot, it_item_wslot, it_group_ctx;
   logic [39:0] it_item_sigma2;
   logic [3:0] it_item_exp;
@@ -242,6 +243,7 @@ module array_seq_formal #(
       .it_item_wslot      (it_item_wslot),
       .it_group_valid     (it_group_valid),
       .it_group_ready     (it_group_ready),
+      .it_group_open_ready(it_group_open_ready),
       .it_group_item_first(it_group_item_first),
       .it_group_ctx       (it_group_ctx),
       .iter_x_ready       (iter_x_ready),
@@ -400,7 +402,9 @@ module array_seq_formal #(
     end
   end
   assign it_item_ready = item_go;
+  // Both readies alike, so a group opening an item waits as any other
   assign it_group_ready = group_go && !ctx_busy[ctx_next];
+  assign it_group_open_ready = it_group_ready;
   assign it_group_ctx = ctx_next;
   assign iter_x_ready = x_ready;
   assign iter_busy = |ctx_busy;

@@ -81,7 +81,8 @@ module tb_array_seq;
   logic [1:0] it_item_slot, it_item_wslot;
   logic [39:0] it_item_sigma2;
   logic [3:0] it_item_exp;
-  logic it_group_valid, it_group_ready, it_group_item_first;
+  logic it_group_valid, it_group_ready, it_group_open_ready, it_group_item_first;
+  wire group_take;
   logic [1:0] it_group_ctx;
   logic [3:0] iter_x_ready;
   logic iter_busy;
@@ -165,6 +166,7 @@ module tb_array_seq;
       .it_item_wslot     (it_item_wslot),
       .it_group_valid    (it_group_valid),
       .it_group_ready    (it_group_ready),
+      .it_group_open_ready(it_group_open_ready),
       .it_group_item_first(it_group_item_first),
       .it_group_ctx      (it_group_ctx),
       .iter_x_ready      (iter_x_ready),
@@ -975,7 +977,9 @@ module tb_array_seq;
   // Responses are registered, so that the sequencer and the model see the same values
   logic group_ready_first;
   logic group_ready_next;
-  assign it_group_ready = it_group_item_first ? group_ready_first : group_ready_next;
+  assign it_group_ready = group_ready_next;
+  assign it_group_open_ready = group_ready_first;
+  assign group_take = it_group_valid && (it_group_item_first ? it_group_open_ready : it_group_ready);
 
   always @(posedge clk) begin
     int c, t;
@@ -1030,7 +1034,7 @@ module tb_array_seq;
         end
         w_owner[it_item_wslot] = j * 1000 + it_index[t];
       end
-      if (it_group_valid && it_group_ready) begin
+      if (group_take) begin
         int j, g;
         t = it_group_item_first ? it_next_group_tag : it_group_tag;
         if (it_group_item_first) begin
@@ -1436,7 +1440,7 @@ module tb_array_seq;
     if ($test$plusargs("trace") && it_item_valid && it_item_ready) $display("%0d item command slot %0d", cycle, it_item_wslot);
     if ($test$plusargs("trace") && dut.issue.gram_iter_start) $display("%0d item start readers %h busy %b hold %b free %b", cycle, dut.issue.slots.w_readers_reg, dut.issue.slots.w_busy_reg, dut.issue.slots.w_iter_hold_reg, dut.issue.w_iter_free);
     if ($test$plusargs("trace") && it_item_valid && !it_item_ready) $display("%0d item command waits", cycle);
-    if ($test$plusargs("trace") && it_group_valid && it_group_ready) $display("%0d group command", cycle);
+    if ($test$plusargs("trace") && group_take) $display("%0d group command", cycle);
     if ($test$plusargs("trace") && hload_valid && hload_ready) $display("%0d hload hreg %0d", cycle, hload_hreg);
     if ($test$plusargs("trace") && hload_done_valid) $display("%0d hload done", cycle);
     if ($test$plusargs("trace") && dut.item_valid && dut.item_ready)

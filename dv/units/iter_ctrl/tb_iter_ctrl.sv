@@ -47,6 +47,7 @@ module tb_iter_ctrl;
   reg [1:0] it_item_wslot = 0;
   reg it_group_valid = 1'b0;
   wire it_group_ready;
+  wire it_group_open_ready;
   reg it_group_item_first = 1'b0;
   wire [1:0] it_group_ctx;
   wire [3:0] iter_x_ready;
@@ -99,6 +100,7 @@ module tb_iter_ctrl;
       .it_item_wslot      (it_item_wslot),
       .it_group_valid     (it_group_valid),
       .it_group_ready     (it_group_ready),
+      .it_group_open_ready(it_group_open_ready),
       .it_group_item_first(it_group_item_first),
       .it_group_ctx       (it_group_ctx),
       .iter_x_ready       (iter_x_ready),
@@ -412,7 +414,7 @@ module tb_iter_ctrl;
         items_accepted = items_accepted + 1;
         next_item_cmd  = next_item_cmd + 1;
       end
-      if (it_group_valid && it_group_ready) begin
+      if (it_group_valid && (it_group_item_first ? it_group_open_ready : it_group_ready)) begin
         group_ctx_of[next_group_cmd] = it_group_ctx;
         group_passes[next_group_cmd] = 0;
         groups_accepted = groups_accepted + 1;
