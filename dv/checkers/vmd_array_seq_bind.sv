@@ -37,6 +37,7 @@ bind vmd_array_seq vmd_array_seq_checker #(
     .it_item_payload   ({it_item_slot, it_item_sigma2, it_item_exp, it_item_wslot}),
     .it_group_valid    (it_group_valid),
     .it_group_ready    (it_group_ready),
+    .it_group_open_ready(it_group_open_ready),
     .it_group_item_first(it_group_item_first),
     .iter_x_ready      (iter_x_ready),
     .iter_busy         (iter_busy),

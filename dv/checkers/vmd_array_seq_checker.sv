@@ -38,6 +38,7 @@ module vmd_array_seq_checker #(
     input logic [                 47:0] it_item_payload,
     input logic                         it_group_valid,
     input logic                         it_group_ready,
+    input logic                         it_group_open_ready,
     input logic                         it_group_item_first,
     input logic [    `VMD_ITER_CTX-1:0] iter_x_ready,
     input logic                         iter_busy,
@@ -351,9 +352,10 @@ module vmd_array_seq_checker #(
   a_it_item_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       it_item_valid && !it_item_ready |=> it_item_valid && $stable(it_item_payload));
+  wire it_group_take = it_group_valid && (it_group_item_first ? it_group_open_ready : it_group_ready);
   a_it_group_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      it_group_valid && !it_group_ready |=> it_group_valid && $stable(it_group_item_first));
+      it_group_valid && !it_group_take |=> it_group_valid && $stable(it_group_item_first));
 
   // No RE pass while a group iterates, so estimates leave in group order
   logic pass_fire;
@@ -376,7 +378,7 @@ module vmd_array_seq_checker #(
     end else begin
       items_open <= items_open + ((it_item_valid && it_item_ready) ? 1 : 0) -
                     ((pass_fire && pass_type == `VMD_PASS_GRAM && pass_iter) ? 1 : 0);
-      groups_open <= groups_open + ((it_group_valid && it_group_ready) ? 1 : 0) -
+      groups_open <= groups_open + (it_group_take ? 1 : 0) -
                      ((pass_fire && pass_type == `VMD_PASS_MF) ? 1 : 0);
     end
   end

@@ -9,6 +9,7 @@ bind vmd_iter_ctrl vmd_iter_ctrl_checker u_iter_ctrl_checker (
     .it_item_payload({it_item_slot, it_item_sigma2, it_item_exp, it_item_wslot}),
     .it_group_valid(it_group_valid),
     .it_group_ready(it_group_ready),
+    .it_group_open_ready(it_group_open_ready),
     .it_group_item_first(it_group_item_first),
     .iter_x_ready(iter_x_ready),
     .pass_iter_fire(pass_iter_fire),

@@ -11,6 +11,7 @@ module vmd_iter_ctrl_checker (
     input logic [                47:0] it_item_payload,
     input logic                        it_group_valid,
     input logic                        it_group_ready,
+    input logic                        it_group_open_ready,
     input logic                        it_group_item_first,
     input logic [                 3:0] iter_x_ready,
     input logic                        pass_iter_fire,
@@ -129,9 +130,12 @@ module vmd_iter_ctrl_checker (
   ))
   else $error("item command changed before it was accepted");
 
+  // A group that opens an item is taken on its own ready
+  wire group_take = it_group_valid && (it_group_item_first ? it_group_open_ready : it_group_ready);
+
   a_group_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      it_group_valid && !it_group_ready |=> it_group_valid && $stable(
+      it_group_valid && !group_take |=> it_group_valid && $stable(
       it_group_item_first
   ))
   else $error("group command changed before it was accepted");
@@ -183,7 +187,7 @@ module vmd_iter_ctrl_checker (
       items_opened <= 0;
       items_freed  <= 0;
     end else begin
-      items_opened <= items_opened + ((it_group_valid && it_group_ready && it_group_item_first) ? 1 : 0);
+      items_opened <= items_opened + ((group_take && it_group_item_first) ? 1 : 0);
       items_freed  <= items_freed + (item_free ? 1 : 0);
     end
   end
