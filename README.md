@@ -259,12 +259,6 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
   sequencer, the write engine and the 16-PE top have no row on current
   RTL. Whether the write engine's 128-entry response queue meets 2,034 ps
   is not measured, and no top-level path has been timed after synthesis.
-- The iterative control has one input-to-output path:
-  `it_group_item_first` reaches `it_group_ready` through the item-tag
-  select (`iter_ctrl_comb_paths`, listed), so the unit port budgets do
-  not compose on it. The array's `pass_ready` and the sequencer's
-  `job_start_ready` are registers loaded from the scheduler's
-  `abort_flush_next`, so no abort path crosses a unit.
 - Layout (`make pnr`) passes every check for the register file, the
   array control and the adder tree (earlier RTL), and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
