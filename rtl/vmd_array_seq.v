@@ -187,7 +187,7 @@ module vmd_array_seq #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Copy abort_flush_next, high in every cycle of abort and flush
-  reg abort_flush_reg;
+  reg                                         abort_flush_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
