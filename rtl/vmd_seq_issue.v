@@ -82,6 +82,7 @@ module vmd_seq_issue #(
     output wire [                1:0] it_item_wslot,
     output wire                       it_group_valid,
     input  wire                       it_group_ready,
+    input  wire                       it_group_open_ready,
     output wire                       it_group_item_first,
     input  wire [`VMD_ITER_CTX_W-1:0] it_group_ctx,
     input  wire [  `VMD_ITER_CTX-1:0] iter_x_ready,
@@ -375,6 +376,7 @@ module vmd_seq_issue #(
       .marker_fire        (marker_fire),
       .it_group_valid     (it_group_valid),
       .it_group_ready     (it_group_ready),
+      .it_group_open_ready(it_group_open_ready),
       .it_group_item_first(it_group_item_first),
       .it_group_ctx       (it_group_ctx),
       .grp_valid          (dir_grp_valid),
@@ -652,8 +654,7 @@ module vmd_seq_issue #(
     end
   end
 
-  // Quiet once every accepted pass has reported pass_done. A pass still presented is
-  // refused by the array under abort and withdrawn at flush.
-  assign quiet = abort && drained;
+  // Quiet once every accepted pass has reported pass_done
+  assign quiet = drained;
 
 endmodule

@@ -34,12 +34,7 @@ module array_seq_formal #(
     input logic [ 5:0] shift_in,
     input logic [ 3:0] exp_in,
     input logic [12:0] job_in,
-    input logic [12:0] next_job_in,
-
-    // Quiet levels of the result producers, free because abort is never raised here
-    input logic array_quiet_in,
-    input logic solver_quiet_in,
-    input logic iter_quiet_in
+    input logic [12:0] next_job_in
 );
 
   // Reset in the first cycle only
@@ -158,7 +153,8 @@ module array_seq_formal #(
   logic [4:0] solve_layers;
   logic [39:0] solve_sigma2;
   logic ainv_release_valid, ainv_release_buf;
-  logic it_item_valid, it_item_ready, it_group_valid, it_group_ready, it_group_item_first;
+  logic it_item_valid, it_item_ready, it_group_valid, it_group_ready, it_group_open_ready;
+  logic it_group_item_first;
   logic [1:0] it_item_slot, it_item_wslot, it_group_ctx;
   logic [39:0] it_item_sigma2;
   logic [3:0] it_item_exp;
@@ -185,11 +181,9 @@ module array_seq_formal #(
       .fetch_hint_slot    (fetch_hint_slot),
       .seq_lookahead      (seq_lookahead),
       .abort              (1'b0),
+      .abort_flush_next   (1'b0),
       .flush              (1'b0),
       .seq_quiet          (seq_quiet),
-      .array_quiet        (array_quiet_in),
-      .solver_quiet       (solver_quiet_in),
-      .iter_quiet         (iter_quiet_in),
       .chan_req_valid     (chan_req_valid),
       .chan_req_ready     (chan_go),
       .chan_req_addr      (chan_req_addr),
@@ -249,6 +243,7 @@ module array_seq_formal #(
       .it_item_wslot      (it_item_wslot),
       .it_group_valid     (it_group_valid),
       .it_group_ready     (it_group_ready),
+      .it_group_open_ready(it_group_open_ready),
       .it_group_item_first(it_group_item_first),
       .it_group_ctx       (it_group_ctx),
       .iter_x_ready       (iter_x_ready),
@@ -407,7 +402,9 @@ module array_seq_formal #(
     end
   end
   assign it_item_ready = item_go;
+  // Both readies alike, so a group opening an item waits as any other
   assign it_group_ready = group_go && !ctx_busy[ctx_next];
+  assign it_group_open_ready = it_group_ready;
   assign it_group_ctx = ctx_next;
   assign iter_x_ready = x_ready;
   assign iter_busy = |ctx_busy;

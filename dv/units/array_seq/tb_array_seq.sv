@@ -36,7 +36,7 @@ module tb_array_seq;
   logic job_start_valid, job_start_ready;
   logic [`VMD_SLOT_W-1:0] job_start_slot;
   logic [`VMD_SLOTS-1:0] job_fail;
-  logic fetch_hint, abort, flush, seq_quiet;
+  logic fetch_hint, abort, abort_flush_next, flush, seq_quiet;
   logic array_quiet, solver_quiet, iter_quiet;
   logic chan_req_valid, chan_req_ready;
   logic [63:0] chan_req_addr;
@@ -81,7 +81,8 @@ module tb_array_seq;
   logic [1:0] it_item_slot, it_item_wslot;
   logic [39:0] it_item_sigma2;
   logic [3:0] it_item_exp;
-  logic it_group_valid, it_group_ready, it_group_item_first;
+  logic it_group_valid, it_group_ready, it_group_open_ready, it_group_item_first;
+  wire group_take;
   logic [1:0] it_group_ctx;
   logic [3:0] iter_x_ready;
   logic iter_busy;
@@ -103,11 +104,9 @@ module tb_array_seq;
       .fetch_hint_slot   (fetch_hint_slot),
       .seq_lookahead     (seq_lookahead),
       .abort             (abort),
+      .abort_flush_next  (abort_flush_next),
       .flush             (flush),
       .seq_quiet         (seq_quiet),
-      .array_quiet       (array_quiet),
-      .solver_quiet      (solver_quiet),
-      .iter_quiet        (iter_quiet),
       .chan_req_valid    (chan_req_valid),
       .chan_req_ready    (chan_req_ready),
       .chan_req_addr     (chan_req_addr),
@@ -167,6 +166,7 @@ module tb_array_seq;
       .it_item_wslot     (it_item_wslot),
       .it_group_valid    (it_group_valid),
       .it_group_ready    (it_group_ready),
+      .it_group_open_ready(it_group_open_ready),
       .it_group_item_first(it_group_item_first),
       .it_group_ctx      (it_group_ctx),
       .iter_x_ready      (iter_x_ready),
@@ -977,7 +977,9 @@ module tb_array_seq;
   // Responses are registered, so that the sequencer and the model see the same values
   logic group_ready_first;
   logic group_ready_next;
-  assign it_group_ready = it_group_item_first ? group_ready_first : group_ready_next;
+  assign it_group_ready = group_ready_next;
+  assign it_group_open_ready = group_ready_first;
+  assign group_take = it_group_valid && (it_group_item_first ? it_group_open_ready : it_group_ready);
 
   always @(posedge clk) begin
     int c, t;
@@ -1032,7 +1034,7 @@ module tb_array_seq;
         end
         w_owner[it_item_wslot] = j * 1000 + it_index[t];
       end
-      if (it_group_valid && it_group_ready) begin
+      if (group_take) begin
         int j, g;
         t = it_group_item_first ? it_next_group_tag : it_group_tag;
         if (it_group_item_first) begin
@@ -1438,7 +1440,7 @@ module tb_array_seq;
     if ($test$plusargs("trace") && it_item_valid && it_item_ready) $display("%0d item command slot %0d", cycle, it_item_wslot);
     if ($test$plusargs("trace") && dut.issue.gram_iter_start) $display("%0d item start readers %h busy %b hold %b free %b", cycle, dut.issue.slots.w_readers_reg, dut.issue.slots.w_busy_reg, dut.issue.slots.w_iter_hold_reg, dut.issue.w_iter_free);
     if ($test$plusargs("trace") && it_item_valid && !it_item_ready) $display("%0d item command waits", cycle);
-    if ($test$plusargs("trace") && it_group_valid && it_group_ready) $display("%0d group command", cycle);
+    if ($test$plusargs("trace") && group_take) $display("%0d group command", cycle);
     if ($test$plusargs("trace") && hload_valid && hload_ready) $display("%0d hload hreg %0d", cycle, hload_hreg);
     if ($test$plusargs("trace") && hload_done_valid) $display("%0d hload done", cycle);
     if ($test$plusargs("trace") && dut.item_valid && dut.item_ready)
@@ -1615,6 +1617,7 @@ module tb_array_seq;
       if (slice_set != 0) $display("array_seq: %0d jobs cut into %0d slices", sources, entries);
     end
     abort = 1'b0;
+    abort_flush_next = 1'b0;
     flush = 1'b0;
     job_desc = '0;
     repeat (5) @(posedge clk);
@@ -1643,9 +1646,13 @@ module tb_array_seq;
       end
       $display("abort at cycle %0d with %0d jobs started, %0d groups iterating", cycle, next_job,
                int'(ctx_busy[0]) + int'(ctx_busy[1]) + int'(ctx_busy[2]) + int'(ctx_busy[3]));
+      // Announce abort a cycle ahead, as the scheduler does
+      abort_flush_next <= 1'b1;
+      @(posedge clk);
       abort <= 1'b1;
       j = 0;
-      while (!(seq_quiet && reads.size() == 0 && flight.size() == 0 && !solving)) begin
+      while (!(seq_quiet && array_quiet && solver_quiet && iter_quiet && reads.size() == 0 &&
+               flight.size() == 0 && !solving)) begin
         @(posedge clk);
         if (++j > 100000) begin
           fail_check("no quiet after abort");
@@ -1655,6 +1662,7 @@ module tb_array_seq;
       $display("quiet %0d cycles after abort", j);
       repeat (3) @(posedge clk);
       flush <= 1'b1;
+      abort_flush_next <= 1'b0;
       @(posedge clk);
       flush <= 1'b0;
       abort <= 1'b0;
