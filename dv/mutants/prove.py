@@ -322,11 +322,16 @@ def prove_induction(mutant, proof, gold, gate, tree, work):
     print(f"{count} registers compared", flush=True)
     for name, condition in proof["holds"].items():
         print(f"  {name} where {condition}", flush=True)
+    # Merge the logic that both copies compute from shared registers before
+    # anything else, rather than run prep on the doubled netlist. On
+    # vmd_iter_update prep took about 400 s of CPU, and sby's own preparation
+    # runs opt on the merged model afterwards.
     config = ["[options]", "mode prove", f"depth {proof['depth']}", "",
               "[engines]", proof["engine"], "",
               "[script]", f"read_rtlil {os.path.join(work, 'gold.il')}",
               f"read_rtlil {os.path.join(work, 'gate.il')}",
-              "read_verilog -formal miter.sv", "prep -flatten -top vmd_mutant_miter", "",
+              "read_verilog -formal miter.sv", "hierarchy -check -top vmd_mutant_miter",
+              "proc", "flatten", "opt_merge", "opt_clean", "",
               "[files]", "miter.sv", ""]
     with open(os.path.join(work, mutant + ".sby"), "w") as handle:
         handle.write("\n".join(config))
