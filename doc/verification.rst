@@ -1459,7 +1459,10 @@ the old and new text and the test that must fail with the fault in place.
 ``build/mutants/M48``, applies the row there and runs its test, and
 ``python3 dv/run_tests.py mutants -k M48`` runs it as a test. A row is
 killed when its test fails. A build error or a wall-clock time-out is not
-a kill, but a testbench's cycle watchdog is. The runner finds the line at
+a kill, but a testbench's cycle watchdog is. The test is stopped at its
+first ``FAIL`` line or at the ``Verilog $stop`` that Verilator prints after
+a failed assertion, because every unit script counts a run that exits
+nonzero as a failed run. The runner finds the line at
 its recorded number, or else by its text where that text stands once in
 the file or in the RTL, so a row whose text has become ambiguous must be
 repointed by hand.

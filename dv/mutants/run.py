@@ -15,6 +15,9 @@ import run_tests  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 COPY_DIRS = ["rtl", "dv", "sw"]
 
+# Verilator's report of $stop in a running simulation, which a build never prints
+STOPPED = re.compile(r"^%Error: \S+:\d+: Verilog \$stop$")
+
 
 def load_row(mutant_id):
     with open(TABLE) as handle:
@@ -71,8 +74,10 @@ def apply(path, number, new):
 def run_test(command, work, env, timeout):
     """Run the test and return its output, exit code and whether it timed out.
 
-    The test is stopped at its first FAIL line other than a build failure,
-    because it has failed by then and its remaining seeds would only add time."""
+    The test is stopped at its first FAIL line other than a build failure, or
+    at the $stop of a failed assertion, because it has failed by then and its
+    remaining seeds would only add time. Every unit script counts a run that
+    exits nonzero, as a run does after $stop, as a failure."""
     process = subprocess.Popen(command, shell=True, cwd=work, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
     expired = threading.Event()
@@ -86,7 +91,8 @@ def run_test(command, work, env, timeout):
     lines = []
     for line in process.stdout:
         lines.append(line)
-        if line.startswith("FAIL") and not line.startswith("FAIL: build of"):
+        failed = line.startswith("FAIL") and not line.startswith("FAIL: build of")
+        if failed or STOPPED.search(line):
             lines.append("stopped at the first failure\n")
             os.killpg(process.pid, signal.SIGKILL)
             break
