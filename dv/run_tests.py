@@ -124,8 +124,11 @@ def schedule(tests, jobs, logdir, timeout):
     sit on the build lock. A mutant whose row names an equivalence proof
     that also runs here waits for it, because it takes that proof's pass
     (dv/mutants/prove.py). Long work starts first: the top-level build and
-    the proofs, then the mutants and the other builds, then everything else. A coverage test
-    waits for every top-level test of the run, because it merges their data."""
+    the equivalence proofs, then the formal suite's tasks, then the mutants
+    and the other builds, then everything else. The equivalence proofs go
+    ahead of the tasks, because the longest of them outlasts any task. A
+    coverage test waits for every top-level test of the run, because it
+    merges their data."""
     leaders = {}
     waiting = {}
     ready = []
@@ -143,10 +146,12 @@ def schedule(tests, jobs, logdir, timeout):
         elif key is None or key not in leaders:
             if key is not None:
                 leaders[key] = name
-            if key == "tb_top" or "dv/formal/" in command:
+            if key == "tb_top" or "dv/mutants/prove.py" in command:
                 rank = 0
+            elif "dv/formal/" in command:
+                rank = 1
             else:
-                rank = 1 if key or "dv/mutants/" in command else 2
+                rank = 2 if key or "dv/mutants/" in command else 3
             ready.append((rank, order, name, command))
         else:
             waiting.setdefault(leaders[key], []).append((order, name, command))
