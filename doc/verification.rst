@@ -1673,9 +1673,9 @@ Continuous integration
 elab, coverage, formal and mutants suites in one ``run_tests.py`` call
 with one closing count. It sets ``VMD_COVERAGE=tb_top``, so the top-level
 tests run on the coverage build and the coverage suite only merges their
-data. The runner starts the top-level build and the proofs first, then
-the mutants and the other builds, and holds the tests that share a build
-until it exists. A mutant whose row names an equivalence proof waits for
+data. The runner starts the top-level build and the equivalence proofs
+first, then the formal suite's tasks, then the mutants and the other
+builds, and holds the tests that share a build until it exists. A mutant whose row names an equivalence proof waits for
 the formal suite's run of that proof and takes its pass (see the mutant
 table above).
 
@@ -1731,6 +1731,35 @@ shows for one run of each test on the loaded machine.
    * - The write engine testbench's build alone
      - 224
      - 113
+
+The induction proofs of the mutant table used to run ``prep`` on the
+miter, which optimized both copies of the module before sby's own
+preparation merged them. ``dv/mutants/prove.py`` now only flattens the
+miter, merges the cells that both copies compute alike and drops unused
+net names, and leaves the rest to sby. Run alone with ``run_tests.py
+formal -k equiv_ -j 2`` at a load of 20 to 30 on 8 cores, ``equiv_M55``
+took 889 CPU-s against 1,201 in the CI run before the change, and
+``equiv_M35`` 219 against 268, and the ten induction proofs 21.3
+CPU-minutes against 27.7. Of the 889 s, Yosys spent about 150 s flattening
+the two copies of vmd_iter_update and about 255 s preparing the miter,
+and the two smtbmc runs took most of the rest, much of it in reading
+the 127 MB model. A mutant's test now stops at a failed assertion's ``$stop``
+as well as at a ``FAIL`` line, which took ``mutant_M44`` from 262 to 116
+CPU-s on the same machine. The runner also starts the equivalence proofs
+with the top-level build, because ``equiv_M55`` started about nine
+minutes into the last CI run and ended it; that change has not been
+timed in a full run.
+
+Two other cuts were tried and dropped. Compiling the top-level model's
+largest file, the testbench's initial process, at ``-O0`` saved about
+100 CPU-s of the coverage build's 790 but made ``tb_iterative`` simulate
+18 percent slower. The top-level tests and ``top_accuracy`` spend about
+19 CPU-minutes simulating on that model, so the slower runs would cost
+more than the compile saves.
+A shared compiler cache does not help the mutants' copies, because a
+mutation that changes a model header changes the precompiled header and
+with it every object (``mutant_M45`` after ``mutant_M44`` found none of
+its 33 objects in the cache).
 
 ``.ci/run`` on a clean clone of commit 261e9cc, with CI set, an empty
 HOME and the 8 cores of a machine shared with other builds and

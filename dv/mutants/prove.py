@@ -325,13 +325,16 @@ def prove_induction(mutant, proof, gold, gate, tree, work):
     # Merge the logic that both copies compute from shared registers before
     # anything else, rather than run prep on the doubled netlist. On
     # vmd_iter_update prep took about 400 s of CPU, and sby's own preparation
-    # runs opt on the merged model afterwards.
+    # runs opt on the merged model afterwards. The purge drops the public
+    # names of internal nets that are unused or alias another name, which
+    # cut the SMT model of vmd_iter_update from 165 to 127 MB, so a failed
+    # proof's trace can lack some of the copies' internal nets.
     config = ["[options]", "mode prove", f"depth {proof['depth']}", "",
               "[engines]", proof["engine"], "",
               "[script]", f"read_rtlil {os.path.join(work, 'gold.il')}",
               f"read_rtlil {os.path.join(work, 'gate.il')}",
               "read_verilog -formal miter.sv", "hierarchy -check -top vmd_mutant_miter",
-              "proc", "flatten", "opt_merge", "opt_clean", "",
+              "proc", "flatten", "opt_merge", "opt_clean -purge", "",
               "[files]", "miter.sv", ""]
     with open(os.path.join(work, mutant + ".sby"), "w") as handle:
         handle.write("\n".join(config))
