@@ -46,6 +46,13 @@ module job_sched_formal (
 `else
   localparam integer PATIENCE = 3;
 `endif
+  // A slice stays with the write engine at most this many cycles; the replay
+  // cover needs one context's slice to run while the other's is copied
+`ifdef LONG_RUNS
+  localparam integer DONE_PATIENCE = 15;
+`else
+  localparam integer DONE_PATIENCE = PATIENCE;
+`endif
   // Cycles a consumed job may wait for its record, with and without an abort
   // under way, with one context
   localparam integer BOUND = 40;
@@ -77,6 +84,21 @@ module job_sched_formal (
     if (C > 1) assume (env_beat_data[`VMD_D_PRB_COUNT] <= 9'd2);
     else assume (env_beat_data[`VMD_D_PRB_COUNT] <= 9'd273);
   end
+
+`ifdef NO_ERRORS
+  // Narrow the environment to no read, write or record error and no drop
+  always @(*) begin
+    assume (!env_beat_err && !env_drop && !env_rd_err && !env_done_err);
+    assume (!env_resp_err && !env_cpl_err);
+  end
+`endif
+`ifdef CALM
+  // Narrow it further to valid descriptors and no abort
+  always @(*) begin
+    assume (env_abort == 2'b00);
+    assume (u_sched.check_field == `VMD_FIELD_NONE);
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Register file: two descriptors posted per context in four-entry rings
@@ -204,7 +226,7 @@ module job_sched_formal (
   wire job_start_ready = run_count_reg < 2'd2 && (env_start_ready || start_wait_reg >= PATIENCE);
   wire start_fire = job_start_valid && job_start_ready;
   wire wr_job_done_valid = run_count_reg != 2'd0 && !(abort && quiet[3]) &&
-                           (env_done || done_wait_reg >= PATIENCE) && !flush;
+                           (env_done || done_wait_reg >= DONE_PATIENCE) && !flush;
   wire rd_err_valid = run_count_reg != 2'd0 && env_rd_err && !flush;
   wire wr_resp_valid = env_resp && run_count_reg != 2'd0 && !flush;
 
@@ -371,6 +393,7 @@ module job_sched_formal (
     for (ctx_g = 0; ctx_g < C; ctx_g = ctx_g + 1) begin : gen_count
       reg [2:0] consumed_reg;
       reg [2:0] completed_reg;
+      reg [2:0] ok_reg;
       reg [7:0] waiting_reg;
       reg [7:0] calm_wait_reg;
       reg [3:0] idle_reg;
@@ -385,12 +408,14 @@ module job_sched_formal (
         if (!rst_n) begin
           consumed_reg  <= 3'd0;
           completed_reg <= 3'd0;
+          ok_reg        <= 3'd0;
           waiting_reg   <= 8'd0;
           calm_wait_reg <= 8'd0;
           idle_reg      <= 4'd0;
           killed_reg    <= 1'b0;
         end else begin
           consumed_reg <= consumed_next;
+          if (fire_here && cpl_data[`VMD_C_STATUS] == `VMD_ST_OK) ok_reg <= ok_reg + 3'd1;
           if (failed_here) killed_reg <= 1'b1;
           else if (sched_idle[ctx_g]) killed_reg <= 1'b0;
           if (killed_reg || failed_here) completed_reg <= consumed_next;
@@ -723,15 +748,25 @@ module job_sched_formal (
 
   always @(posedge clk) begin
     if (rst_n && !init_reg) begin
+`ifdef COVER_PAIR
+      // Second jobs of both contexts end OK
+      cover (gen_count[0].ok_reg == 3'd2 && gen_count[C-1].ok_reg == 3'd2);
+`elsif COVER_FAULT
+      // Descriptor read halt, drain after a failed record write
+      cover (fatal_valid[0] && gen_count[0].consumed_reg == 3'd1);
+      cover (gen_count[0].killed_reg && gen_count[0].consumed_reg == 3'd2 && sched_idle[0]);
+`elsif COVER_CONTEXTS
+      // Completions, abort, full ring of context 0, replay
+      cover (gen_count[0].completed_reg == 3'd2);
+      cover (gen_count[0].completed_reg == 3'd2 && abort_done[0]);
+      cover (ring0_full && record_fire && record_ctx == C - 1);
+      cover (flush && replay_due);
+`else
       cover (gen_count[0].completed_reg == 3'd2);
       cover (gen_count[0].completed_reg == 3'd2 && abort_done[0]);
       cover (fatal_valid[0] && gen_count[0].consumed_reg == 3'd1);
       cover (gen_count[0].killed_reg && gen_count[0].consumed_reg == 3'd2 && sched_idle[0]);
-      if (C > 1) begin
-        cover (gen_count[0].completed_reg == 3'd2 && gen_count[C-1].completed_reg == 3'd2);
-        cover (ring0_full && record_fire && record_ctx == C - 1);
-        cover (flush && replay_due);
-      end
+`endif
     end
   end
 

@@ -11,10 +11,12 @@ sys.path.insert(0, os.path.dirname(HERE))
 import sby_task  # noqa: E402
 
 TASKS = sys.argv[1:] or ["prove", "order", "bound", "reach", "ctx_order", "ctx_bound", "ctx_reach",
-         "ctx_prove", "ctx_bound_prove"]
+                         "ctx_reach_fault", "ctx_reach_ok", "ctx_pair", "ctx_prove",
+                         "ctx_bound_prove"]
 # Wall-clock limit of each task in seconds; expiry fails the test
 LIMITS = {"prove": 600, "order": 1800, "bound": 1800, "reach": 1800, "ctx_order": 1800,
-          "ctx_bound": 2400, "ctx_reach": 1800, "ctx_prove": 600, "ctx_bound_prove": 600}
+          "ctx_bound": 2400, "ctx_reach": 1800, "ctx_reach_fault": 1800, "ctx_reach_ok": 1800,
+          "ctx_pair": 1800, "ctx_prove": 600, "ctx_bound_prove": 600}
 
 
 def main():
