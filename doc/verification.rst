@@ -740,10 +740,10 @@ top_ctx_single_span (long)      ``tb_throughput --span-reference        top_thro
 
 ``make contexts`` runs top_ctx_throughput, top_ctx_start_latency and
 top_ctx_single_span. The scheduler's proofs of contexts
-(job_sched_ctx_order, job_sched_ctx_bound, job_sched_ctx_reach,
-job_sched_ctx_proof and job_sched_ctx_bound_proof) are described under
-formal proofs. A cover of a cancelled slice is still
-planned for job_sched_ctx_reach.
+(job_sched_ctx_order, job_sched_ctx_bound, job_sched_ctx_pair, the three
+job_sched_ctx_reach tasks, job_sched_ctx_proof and
+job_sched_ctx_bound_proof) are described under formal proofs. A cover of
+a cancelled slice is still planned for job_sched_ctx_reach.
 
 top_regs reads 0x070, 0x0FC, 0x400 and 0xFFC as unmapped offsets of the
 four-context top, and VERSION from the header's ``VMD_VERSION_VALUE``,
@@ -1174,10 +1174,13 @@ CPU is the time that SymbiYosys reports for the task's solvers
 on this branch, two tasks at a time, on the shared machine at a load
 average of about 33 on 8 cores. Such load inflates CPU time as well as
 wall-clock time, which was 1.1 to 1.5 times the CPU time. The read
-engine's tasks were not rerun. The scheduler's seven tasks of the formal
-suite were run with ``python3 dv/run_tests.py formal -k job_sched -j 2``
-at a load of 8 to 13 on 8 cores, and took 4.3 minutes of CPU together.
-Its two tasks in the long suite have no CPU figure. The sequencer's three BMC tasks were later moved from
+engine's tasks were not rerun. The scheduler's eight tasks of the formal
+suite were run with ``python3 dv/run_tests.py formal -k job_sched -j 1``
+at a load of 12 to 14 on 8 cores, and took 7.5 minutes of CPU together.
+Its long tasks job_sched_ctx_reach, job_sched_ctx_reach_ok and
+job_sched_ctx_pair were run one at a time with ``run_formal.py`` beside
+that run. job_sched_ctx_bound has no CPU figure because it does not
+finish. The sequencer's three BMC tasks were later moved from
 smtbmc (yices) to the engines in the table, at the same depths. Their CPU
 is the figure that ``run_tests.py`` printed for the test, one test at a
 time at a load of about 20, and it was 448, 568 and 166 s with the old
@@ -1213,17 +1216,17 @@ array_seq_formal_pair_reach    cover, yices       27      48    1500     The sam
 array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
                                pdr                                       under free timing, unbounded; does not
                                                                          close (known failure)
-job_sched_proof                k-induction,       length  7     600      One context at SLICE_PRBS 0 and WEIGHT 1,
+job_sched_proof                k-induction,       length  8     600      One context at SLICE_PRBS 0 and WEIGHT 1,
                                yices              3                      two jobs: every record names the next
                                                                          consumed ring entry, once; a failed record
                                                                          write resolves the jobs in flight
-job_sched_order                BMC, abc bmc3      40      10    1800     The same under free timing
-job_sched_bound                BMC, abc bmc3      60      100   1800     The same with every unit answering at once:
+job_sched_order                BMC, abc bmc3      40      13    1800     The same under free timing
+job_sched_bound                BMC, abc bmc3      60      113   1800     The same with every unit answering at once:
                                                                          every consumed job gets its record within
                                                                          40 cycles of progress, 32 without an abort
 job_sched_reach                cover, bitwuzla    64      85    1800     Two completions, abort, fatal halt, drain
                                                                          after a failed record write
-job_sched_ctx_order            BMC, abc bmc3      36      16    1800     Two contexts of two jobs each, one-block
+job_sched_ctx_order            BMC, abc bmc3      36      14    1800     Two contexts of two jobs each, one-block
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
                                                                          context, records once and in ring order
@@ -1233,14 +1236,29 @@ job_sched_ctx_bound (long)     BMC, abc bmc3      72      \-    2400     The sam
                                                                          cycles on a scheduler without work,
                                                                          whatever context 0's software does; not
                                                                          completed (known failure)
-job_sched_ctx_reach (long)     cover, bitwuzla    90      \-    1800     Both contexts complete, context 1 writes a
-                                                                         record while context 0's ring is full, a
-                                                                         flush with a replay; not completed (known
-                                                                         failure)
-job_sched_ctx_proof            k-induction,       length  14    600      The rules of job_sched_ctx_order in every
-                               yices              3                      reachable state
+job_sched_ctx_reach (long)     cover, yices       70      580   1800     Every unit answering at once, no errors,
+                                                                         slices held up to 15 cycles: context 1
+                                                                         writes a record while context 0's ring is
+                                                                         full (step 42), context 0 completes twice
+                                                                         (52) and then ends an abort (55), a flush
+                                                                         replays a slice (56)
+job_sched_ctx_reach_fault      cover, yices       70      188   1800     Every unit answering at once: a descriptor
+                                                                         read halt of context 0 (step 27), and
+                                                                         context 0 idle after a failed record write
+                                                                         with both jobs consumed (55)
+job_sched_ctx_reach_ok (long)  cover, yices       120     394   1800     Every unit answering at once, no abort,
+                                                                         error or invalid descriptor: both contexts'
+                                                                         second records with status OK (step 113)
+job_sched_ctx_pair (long)      BMC, yices         115     509   1800     The rules of job_sched_ctx_order and
+                                                                         job_sched_ctx_bound in the environment of
+                                                                         job_sched_ctx_reach_ok, past both
+                                                                         contexts' second records
+job_sched_ctx_proof            k-induction,       length  15    600      The rules of job_sched_ctx_order in every
+                               yices              3                      reachable state, slices held up to 15
+                                                                         cycles
 job_sched_ctx_bound_proof      k-induction,       length  16    600      The rules of job_sched_ctx_bound in every
-                               yices              4                      reachable state
+                               yices              4                      reachable state, slices held up to 15
+                                                                         cycles
 rd_engine_formal_bound         unbounded, abc     \-      \-    900      Beats in flight at most MAX_OUTSTANDING x
                                pdr                                       BURST_BEATS, bursts at most twice
                                                                          MAX_OUTSTANDING
@@ -1284,8 +1302,12 @@ software reads it only when a free input says so, while context 1 reads its
 records at once. The read engine, sequencer, write engine and completion
 port are free within a patience of three cycles, so errors, aborts and
 failed record writes come at any time. The bound tasks have every unit
-answer in the cycle it is asked. The release harness's k-induction
-invariants name the release scheduler's slot ring, dispatch pointer and
+answer in the cycle it is asked. The two-context cover tasks and
+job_sched_ctx_pair narrow the environment further, as described below.
+In job_sched_ctx_reach and the two-context k-induction tasks
+(``LONG_RUNS``) the write engine may hold a slice for up to 15 cycles
+instead of three, which is longer than a copy but still far shorter than
+a real slice. The release harness's k-induction invariants name the release scheduler's slot ring, dispatch pointer and
 abort states, which the scheduler of contexts no longer has. Those that
 still apply are carried over per context where they concern records:
 busy records against the counted jobs, the fetch under way and the record
@@ -1360,24 +1382,66 @@ ordinary job, whose record follows its last descriptor beat by 25 cycles
 which set the bounds above. Before the invariants above, abc pdr on
 job_sched_proof reached frame 39 in about 14 minutes without converging.
 
-With its copy and idle rules, job_sched_ctx_bound found no failure
-through step 66 in 54 minutes of wall clock on a machine at a load of
-about 18 on 8 cores, where each further step took about 7 minutes, and
-the run was stopped unfinished. An earlier run, before the fetch rule
-above, found none through step 58. job_sched_ctx_reach had reached five
-of its seven covers by step 58 when the trial was stopped (both contexts
-completing and the flush with a replay were still open), and btormc
-reached step 42 in 17 minutes. In a simulation of the harness with every
-unit answering at once and valid one-PRB jobs, context 1 alone completes
-its second job at cycle 70, context 0 alone at 83 and both together at
-112, so no bounded task reaches the second job of each context. Because
-neither job_sched_ctx_bound nor job_sched_ctx_reach finishes within its
-limit, both run in the long suite (``make long``) and are listed as
-known failures. The rules of job_sched_ctx_bound are proved unbounded by
-job_sched_ctx_bound_proof. Nothing replaces job_sched_ctx_reach, so its
-two open covers are unchecked, and its depth is unchanged. Under free
-timing each step of the order tasks takes about twice as long as the one
-before past step 40, which is why their depths stop there.
+Four one-block jobs of two contexts take about 110 cycles to complete,
+and most of that time is the design's own. A fetch takes 17 cycles from
+its start to a held slice (two address cycles, the request, eight
+descriptor beats and the five-cycle check). Only one fetch runs at a time
+and none starts while a copy runs. A copy takes 9 cycles, or 17 when
+another fetch's beats take the store's port, and a job's record follows
+its copy by about 10 cycles. Context 0's second fetch also waits until its
+first record has been written and read, because its ring holds one
+record. In the trace of job_sched_ctx_reach_ok the four fetches start at
+cycles 3, 20, 53 and 71 and the last record is written at cycle 111. The
+harness's own share is small. Its units already answer at once, and the
+beat count and copy length are fixed by ``VMD_DESC_BEATS``, which is not a
+parameter. The check abstraction keeps the real five-cycle latency, so
+that the covers keep the design's timing.
+
+The tasks finish because of the environment and the engine. A cover needs
+one run only, so each two-context cover task drops the free choices its
+covers do not use. A run of the narrower environment is also a run of the
+free one. All three have every unit answer at once. job_sched_ctx_reach
+has no read, write or record error and no dropped request, and its write
+engine may hold a slice for up to 15 cycles. job_sched_ctx_reach_ok has
+no error, no abort and only valid descriptors. job_sched_ctx_pair checks
+all rules of the two-context tasks to depth 115 in the environment of
+job_sched_ctx_reach_ok, whose cover shows that this environment has runs
+to step 113. It leaves out aborts, errors, invalid descriptors and late
+answers. job_sched_ctx_order checks those to depth 36 and
+job_sched_ctx_proof in every reachable state, and
+job_sched_ctx_bound_proof checks the bound rules with aborts and errors
+but every unit answering at once. On these models yices was the fastest
+engine tried. In trials with ``sby`` alone, job_sched_ctx_pair reached
+depth 101 in 821 s of CPU with abc bmc3 and was stopped, and it finished
+depth 115 in 541 s with yices. On the cover of job_sched_ctx_reach_ok,
+bitwuzla took 193 s of wall clock to reach step 35 and yices 70 s to
+reach step 80.
+
+The flush with a replay was out of reach of the earlier harness at any
+depth, by the following reasoning, which no proof task checks. A replay
+needs a slice of one context to run while a slice of the
+other is running or offered. A pick waits until no entry is loading or
+ready, so the second slice is copied after the first has started, for at
+least 9 cycles, and the harness's write engine ended every slice within
+three cycles. With ``LONG_RUNS`` job_sched_ctx_reach reaches the replay at
+step 56. job_sched_ctx_proof and job_sched_ctx_bound_proof run with the
+same freedom and still close by k-induction of length 3 and 4, so their
+rules now hold across replays. job_sched_ctx_order and
+job_sched_ctx_bound keep the three-cycle patience and never see a
+replay.
+
+job_sched_ctx_bound still does not finish. With abc bmc3 it found no
+failure through step 66 in 54 minutes of wall clock at a load of about 18
+on 8 cores, and each further step took about 7 minutes. With yices it
+found none through step 54 in 13 minutes at a load of 10 to 20, where a
+step took about 2.5 minutes, and it was stopped. It therefore stays in the
+long suite (``make long``) and among the known failures. Its rules are
+proved unbounded by job_sched_ctx_bound_proof, and job_sched_ctx_pair
+checks them past both contexts' second records without aborts and
+errors.
+
+Under free timing each step of the order tasks takes about twice as long
+as the one before past step 40, which is why their depths stop there.
 
 The sequencer's unbounded proof does not close. On one job, abc pdr ran
 40 minutes (about 8 minutes of CPU on the loaded machine) without a
