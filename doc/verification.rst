@@ -1419,16 +1419,19 @@ reach step 80.
 
 The flush with a replay was out of reach of the earlier harness at any
 depth, by the following reasoning, which no proof task checks. A replay
-needs a slice of one context to run while a slice of the
-other is running or offered. A pick waits until no entry is loading or
-ready, so the second slice is copied after the first has started, for at
-least 9 cycles, and the harness's write engine ended every slice within
-three cycles. With ``LONG_RUNS`` job_sched_ctx_reach reaches the replay at
-step 56. job_sched_ctx_proof and job_sched_ctx_bound_proof run with the
-same freedom and still close by k-induction of length 3 and 4, so their
-rules now hold across replays. job_sched_ctx_order and
-job_sched_ctx_bound keep the three-cycle patience and never see a
-replay.
+needs a slice of one context to run while a slice of the other is
+running or offered. A pick waits until no entry is loading or ready, so
+the second slice is copied after the first has started, for at least 9
+cycles, and the harness's write engine ended every slice within three
+cycles. A probe that asserted no flush with a replay under that patience
+was undecided. k-induction of length 6 on the harness's invariants
+failed in its induction step, which leaves the question open, and abc
+pdr ran 12 minutes without a result. With ``LONG_RUNS``
+job_sched_ctx_reach reaches the replay at step 56. job_sched_ctx_proof
+and job_sched_ctx_bound_proof run with the same freedom and still close
+by k-induction of length 3 and 4, so their rules now hold across
+replays. job_sched_ctx_order and job_sched_ctx_bound keep the
+three-cycle patience and never see a replay.
 
 job_sched_ctx_bound still does not finish. With abc bmc3 it found no
 failure through step 66 in 54 minutes of wall clock at a load of about 18
