@@ -1431,7 +1431,7 @@ job_sched_ctx_reach reaches the replay at step 56. job_sched_ctx_proof
 and job_sched_ctx_bound_proof run with the same freedom and still close
 by k-induction of length 3 and 4, so their rules now hold across
 replays. job_sched_ctx_order and job_sched_ctx_bound keep the
-three-cycle patience and never see a replay.
+three-cycle patience, so by the reasoning above they see no replay.
 
 job_sched_ctx_bound still does not finish. With abc bmc3 it found no
 failure through step 66 in 54 minutes of wall clock at a load of about 18
