@@ -324,10 +324,17 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
   one context (`job_sched_proof`) and with two (`job_sched_ctx_proof`),
   and so are the two-context copy and idle bounds
   (`job_sched_ctx_bound_proof`). The one-context record time bounds are
-  bounded (`job_sched_bound`, depth 60). The two-context bound and reach
-  tasks do not finish within their limits. They run in `make long` and
-  are listed in `dv/known_failures.txt`, and the reach task's covers
-  (both contexts completing, a flush with a replay) stay unchecked.
+  bounded (`job_sched_bound`, depth 60). At two contexts every cover is
+  reached (both contexts completing their second jobs with OK records at
+  step 113, a record of context 1 while context 0's ring is full, an
+  abort, a flush with a replay, a halt and the drain after a failed
+  record write), and the order and progress rules hold to depth 115 past
+  both second jobs with no abort, no error and every unit answering at
+  once (`job_sched_ctx_pair`). The covers other than the fault ones and
+  the pair task run in `make long`. The two-context bound task with
+  aborts and errors (`job_sched_ctx_bound`, depth 72) does not finish
+  and is listed in `dv/known_failures.txt`; its rules are proved
+  unbounded by `job_sched_ctx_bound_proof`.
 - The sequencer's proofs are bounded. Under free timing its ordering
   task reaches only 20 cycles with one job, short of the end of any job,
   because each further BMC step costs about twice the one before. Two whole direct jobs of one PRB
