@@ -228,12 +228,15 @@ module vmd_array_ctrl #(
   reg               pass_ready_reg;
   wire              accept = pass_valid && pass_ready;
 
+  // Call the length table outside the process, whose locals would otherwise elaborate as latches
+  wire [BOOK_W-1:0] pass_length = pass_cycles(pass_type, pass_layers, pass_copies_log);
+
   // Refuse passes in reset at once
   assign pass_ready = rst_n && pass_ready_reg;
 
   always @(*) begin
     if (accept) begin
-      book_left_next = pass_cycles(pass_type, pass_layers, pass_copies_log) - 1'b1;
+      book_left_next = pass_length - 1'b1;
     end else if (book_left_reg != {BOOK_W{1'b0}}) begin
       book_left_next = book_left_reg - 1'b1;
     end else begin
