@@ -249,15 +249,19 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
 - After a job fails, at most one channel and one data request that were
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
-- Apart from the solver, no unit has been synthesized on the RTL of
-  this README. The 29-bit solver has 1,695,717 cells, 74,568 flops and
+- Apart from the solver and the register file, no unit has been
+  synthesized on the RTL of this README. The register file with its four
+  pages has 17,314 cells, 1,975 flops and 880.8 ps of setup slack at WC
+  (f493c40, the same RTL). The 29-bit solver has 1,695,717 cells, 74,568 flops and
   516.1 ps of setup slack at WC (fd6447d), against 1,934,292 cells and
   80,411 flops with 32-bit words, and one lane alone has 58,552 cells and
   427.0 ps. The other rows of `syn/README.rst` predate the demapper's
   item stages, the write engine's response records, the conditioner's
-  registered crossing paths and contexts, and the iterative control, the
-  sequencer, the write engine and the 16-PE top have no row on current
-  RTL. Whether the write engine's 128-entry response queue meets 2,034 ps
+  registered crossing paths, contexts and the registered readies of the
+  array and the sequencer, and the iterative control, the sequencer, the
+  write engine and the 16-PE top have no row on current RTL. The
+  scheduler's row at f493c40 was synthesized at one context, its
+  module's default, not the four that ship. Whether the write engine's 128-entry response queue meets 2,034 ps
   is not measured, and no top-level path has been timed after synthesis.
 - Layout (`make pnr`) passes every check for the register file, the
   array control and the adder tree (earlier RTL), and for the PE at one
