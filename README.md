@@ -272,8 +272,10 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
   the machine's memory limit at 14.7 GB, with 2,470 violations left in
   the router's first pass. The scheduler, the read engine, the
   sequencer, the write engine and the iterative control were not laid
-  out, and the reduced layout sizes of the demapper (`vmd_llr_calc`)
-  and the conditioner (`vmd_chan_norm_layer1`) have not finished a run.
+  out. One of the demapper's eight LLR lanes (`vmd_llr_calc`, 42,196
+  cells) passes every check with 275.2 ps of setup slack at WC, and the
+  conditioner's reduced size (`vmd_chan_norm_layer1`) has not finished a
+  run.
 - `make gate` runs the register file, scheduler, engines and sample
   buffer as ASAP7 gates with the datapath units behavioral, and on the
   16-PE build, because a flat netlist of the whole block does not fit
