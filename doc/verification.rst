@@ -1132,10 +1132,13 @@ The 17 tests of the write path, abort in flight and hand-over pass, each
 in 2 to 24 seconds once the testbench is built. In top_wr_ues_stall_bresp
 the job had 12,888 LLR bytes answered OKAY when it stopped, and one more
 of its bursts was offered one cycle after the error response, which is
-the block's reaction time. top_iter_handover_16 spans 9,238 cycles from
-the doorbell to the last write response (577 per job) and
-top_iter_handover_alt 13,270 (829 per job), with CYCLES of 1,239 to
-1,613 and 1,254 to 3,004 per job.
+the block's reaction time. top_iter_handover_16 spans 16,109 cycles from
+the doorbell to the last write response (1,006 per job) and
+top_iter_handover_alt 20,967 (1,310 per job), with CYCLES of 1,416 to
+1,776 and 1,666 to 2,660 per job, at f2d2be2 with write responses 300
+cycles after WLAST. Before contexts (1a59678) the first spanned 11,472
+cycles. The difference is the two jobs in flight per context (see the
+known issues in the README); no stage of a job became slower.
 
 top_shift_range passes. It failed on the direct build before the
 scheduler counted the items whose pass shifts fall out of range: its LLR
