@@ -204,19 +204,20 @@ and BC. The gate-level run of the control units (`make gate`) keeps
 every handshake output and the interrupt known from reset and matches
 the model on a small job.
 
-Coverage of the shipped build over 142 runs of the 134 top-level tests
-is 93.2 percent of Verilator's line points (4,241 of 4,552) and 98.1
-percent of branch points (2,636 of 2,687) of `rtl/`, against the 90
+Coverage of the shipped build over 412 runs of the 138 top-level tests
+is 93.2 percent of Verilator's line points (4,251 of 4,560) and 98.1
+percent of branch points (2,643 of 2,693) of `rtl/`, against the 90
 percent targets, with no exclusion, and every one of the test plan's 97
 cover properties is hit, among them the full covers of ten queues that
 `top_fifo_fill` fills and the aborts with a FILTER pass in flight
 (top_coverage). `doc/verification.rst` lists the least covered files and
 the unit covers that no top-level test reaches. `.ci/run` on a clean
-clone of e80e93a, on 8 cores shared with a layout run and other
-simulations, took 33.3 minutes and 170.0 CPU-minutes and closed with 432
+clone of f2d2be2, on 8 cores shared with a layout run and other
+simulations, took 27.1 minutes and 172.6 CPU-minutes and closed with 454
 passed and 0 failed, with the mutant table counted as 63 rows killed,
-11 proved, 2 waived and 1 listed. The same run on 261e9cc, before
-contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
+12 proved and 2 waived. Its build folder peaked at 3.4 GB. The same run
+on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
+351 tests.
 
 ## Known issues
 
@@ -310,16 +311,19 @@ contexts, took 30.1 minutes and 129.9 CPU-minutes for 351 tests.
   runs are run only on the 64-PE build. No refused descriptor is run in
   a context of the 16-PE build, because the contexts mode of
   `dv/tb/run_tb.py` has no `--as-built`.
-- `.ci/run` took 170.0 CPU-minutes on a clean clone of e80e93a (33.3
+- `.ci/run` took 172.6 CPU-minutes on a clean clone of f2d2be2 (27.1
   minutes of wall time on the shared 8-core machine), against about 120
   aimed at for a 2-core machine. Before contexts it took 129.9
   CPU-minutes, and contexts added 75 unit, top-level, proof and mutant
   tests, which brought it to 198.8. Compiling the mutant copies and the
   unit and 16-PE builds whose runs are brief at `-O0` took it back to
-  170.0 (`doc/verification.rst`). The largest items are `equiv_M55`
-  (about 20 CPU-minutes, mostly flattening and reading its two copies),
-  the top-level coverage build (about 15) and `top_accuracy` (about 8).
-  No check was dropped or moved to `make long` to reach the aim.
+  170.0, and a lighter preparation of the equivalence proofs and
+  stopping a mutant's test at its first failed assertion save about 8
+  more (`doc/verification.rst`), which the abort sweeps, the 16-PE
+  tests and the comb-path checks added back. The largest items are
+  `equiv_M55` (14.3 CPU-minutes), the top-level coverage build (13.0,
+  in `top_regs`) and `top_accuracy` (7.4). No check was dropped or
+  moved to `make long` to reach the aim.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
