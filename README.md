@@ -297,11 +297,11 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   (`--rtl`). Only the solver product's netlist (6,365 cells, 20,000
   products) and the LLR lane's (20,245 cells, 3,000 of its 20,000
   vectors) have been run as gates, with the testbenches that came before
-  the shared vector harness, and both match. The PE lane and the
-  conditioner row unit netlists pass 3,000 vectors each in the harness
-  and two of their unit-testbench cases each (`syn/README.rst`). The
-  adder tree's netlist (13,666 cells) is synthesized but was not
-  simulated in the time available.
+  the shared vector harness, and both match. The PE lane, the adder
+  tree and the conditioner row unit netlists pass 3,000 vectors each in
+  the harness, and the PE lane and the row unit also pass every case of
+  their unit testbenches (`syn/README.rst`); the adder tree's run in the
+  array testbench has no result yet.
 - The 16-PE layout build is run at the top level on nine short cases
   (`top_pe16_*`): its antenna limit and above it, interpolation over
   multi-PRB blocks, whitening, iterative descriptors refused, a sample
