@@ -1702,8 +1702,12 @@ Fifth        M62 to M77   Lines of the scheduler (10) and the register file (6) 
                           seed velletri
 ============ ============ ================================================================
 
-Only M32 has left the table: it turned a nonblocking assignment into a
-comparison and did not build, and ``draw.py`` now masks such lines. Four
+Only M32 has left the table. Its fault, ``<`` for ``<=`` in the pivot
+slot write of ``vmd_iter_ctrl.v`` (``pivot_slot_reg[pivot_tail_reg] <=
+item_slot_reg[rt];``), turned a nonblocking assignment into a comparison,
+which does not build, so it was never a fault that a test could catch and
+is counted neither as killed nor as surviving. ``draw.py`` now masks such
+lines. Four
 other rows left earlier when their lines were rewritten, although the job
 that each faulted stayed in the RTL. They are back with their first
 faults on the lines that now do those jobs:
@@ -1723,8 +1727,10 @@ M57   bc10401 Iterative item taken on either     The drain of the demapper's    
 
 No row was redrawn and no fault was rewritten. The old and new text of
 M01 follow its register's rename from ``gram_ptr_reg`` to ``gram_ptr``
-(the fault, ``==`` for ``!=``, is the same), and those of M18 a change of
-spacing. Rows were repointed to new line numbers and files as their
+(the fault, ``==`` for ``!=``, is the same), those of M05 the
+sequencer's start ready, whose abort term became the registered
+``abort_flush_reg`` (the fault, ``||`` for ``&&``, is the same), and those
+of M18 a change of spacing. Rows were repointed to new line numbers and files as their
 lines moved, and some were given a test that reaches them: M02, M04, M06,
 M08, M09, M14, M15, M16, M18, M19, M21 and M23 after the first run; M02,
 M08, M09 and M14 then directed tests; M03 wr_limit; M04
