@@ -474,13 +474,12 @@ module vmd_tb_top;
     $fclose(file);
   endtask
 
-  task automatic read_regions(string path);
-    int              file;
-    string           line;
-    string           kind;
-    longint unsigned base;
-    longint unsigned length;
+  // Read the trimmed, non-blank lines of a file
+  task automatic read_lines(string path, bit skip_comments, output string lines[$]);
+    int    file;
+    string line;
 
+    lines.delete();
     file = $fopen(path, "r");
     if (file == 0) begin
       fail($sformatf("cannot open %s", path));
@@ -490,18 +489,30 @@ module vmd_tb_top;
         line, file
     ) != 0) begin
       line = hex_image::trim(line);
-      if (line.len() == 0 || line[0] == "#") continue;
+      if (line.len() == 0 || (skip_comments && line[0] == "#")) continue;
+      lines.push_back(line);
+    end
+    $fclose(file);
+  endtask
+
+  task automatic read_regions(string path);
+    string           lines  [$];
+    string           kind;
+    longint unsigned base;
+    longint unsigned length;
+
+    read_lines(path, 1, lines);
+    foreach (lines[i]) begin
       if ($sscanf(
-              line, "%s %h %d", kind, base, length
+              lines[i], "%s %h %d", kind, base, length
           ) != 3 || !(kind == "llr" || kind == "sinr" || kind == "cpl")) begin
-        fail($sformatf("%s: cannot parse '%s'", path, line));
+        fail($sformatf("%s: cannot parse '%s'", path, lines[i]));
         continue;
       end
       region_kind.push_back(kind);
       region_base.push_back(base);
       region_length.push_back(length);
     end
-    $fclose(file);
   endtask
 
   // Ring positions when the rings start at ring_start
@@ -2588,28 +2599,19 @@ module vmd_tb_top;
 
   // Read the events of a reference run of the same case and seed
   task automatic read_pass_reference(string path);
-    int              file;
-    string           line;
+    string           lines[$];
     string           kind;
     longint unsigned at;
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      fail($sformatf("cannot open %s", path));
-      return;
-    end
-    while ($fgets(
-        line, file
-    ) != 0) begin
-      line = hex_image::trim(line);
-      if (line.len() == 0) continue;
-      if ($sscanf(line, "%s %d", kind, at) != 2) begin
-        fail($sformatf("%s: cannot parse '%s'", path, line));
+
+    read_lines(path, 0, lines);
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "%s %d", kind, at) != 2) begin
+        fail($sformatf("%s: cannot parse '%s'", path, lines[i]));
         continue;
       end
       if (reference_event.exists(at)) reference_event[at] = {reference_event[at], ",", kind};
       else reference_event[at] = kind;
     end
-    $fclose(file);
   endtask
 
   always @(posedge clk) begin
