@@ -25,7 +25,10 @@ import simlib  # noqa: E402
 def item_define(name):
     """A value of the sequencer's item record header, such as a field's bit."""
     with open(os.path.join(HERE, "..", "..", "rtl", "vmd_seq_item.vh")) as handle:
-        return int(re.search(rf"`define {name} (\d+)", handle.read()).group(1))
+        found = re.search(rf"`define {name} (\d+)", handle.read())
+    if found is None:
+        raise SystemExit(f"FAIL: rtl/vmd_seq_item.vh defines no {name}")
+    return int(found.group(1))
 
 
 def hreg_owner_invariants():
@@ -140,6 +143,8 @@ PROOFS = {
 # assumptions and further invariants (asserted, so proved), and trackers, miter
 # registers of a width and next value that conditions can name. Every other
 # register is shared by both copies, which must compute the same next state.
+# Invariants that read the RTL's headers are given as a function, which is
+# called only when that proof runs, so that a changed header stops only it.
 INDUCTION = {
     # The issue ring takes item_data only with item_valid
     "M23": dict(module="vmd_seq_items", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
@@ -168,7 +173,7 @@ INDUCTION = {
                 assumes=["!{gold:rst_n} || !{gold:pass_done_valid} || {gold:slots.flight_fill_reg} != 5'd0",
                          "!{gold:rst_n} || !({gold:pass_valid} && {gold:pass_ready} && !{gold:pass_done_valid}) || "
                          "{gold:slots.flight_fill_reg} != 5'd16"],
-                invariants=hreg_owner_invariants(), engine="smtbmc bitwuzla", depth=2),
+                invariants=hreg_owner_invariants, engine="smtbmc bitwuzla", depth=2),
     # The scheduler starts jobs in slots 0 to 2, and a queue entry read while
     # invalid (slot 3 in the gate) would select an undefined bit of job_fail
     "M06": dict(module="vmd_array_seq", filelists=["rtl/vmd_array_seq.f"], reset="rst_n",
@@ -473,11 +478,20 @@ def tidy(work):
                 os.remove(os.path.join(folder, name))
 
 
+def built(proof):
+    """The proof with its invariants as text, calling the function that gives them if any."""
+    if callable(proof.get("invariants")):
+        return dict(proof, invariants=proof["invariants"]())
+    return proof
+
+
 def proof_key(mutant, proof, gold, gate, tree, relative):
     """Digest of everything a proof reads: its setup, this script, the gold
     and gate files, every other RTL file of the tree, any harness and the
     prover versions."""
-    digest = hashlib.sha256(repr((mutant, sorted(proof.items()), relative)).encode())
+    # Hash the text of every condition, never the repr of a function
+    setup = json.dumps([mutant, built(proof), relative], sort_keys=True)
+    digest = hashlib.sha256(setup.encode())
     paths = [os.path.abspath(__file__), gold, gate]
     rtl = os.path.join(tree, "rtl")
     paths += [os.path.join(rtl, name) for name in sorted(os.listdir(rtl))
@@ -534,6 +548,7 @@ def main():
     if proof is None:
         print(f"FAIL: no proof set up for {mutant}")
         return 1
+    proof = built(proof)
     row = run.load_row(mutant)
     tree = os.getcwd()
     work = os.path.join(os.environ.get("VMD_BUILD", os.path.join(tree, "build")), "equiv", mutant)
