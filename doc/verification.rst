@@ -751,6 +751,22 @@ that ring, that the page's counters, LAST_TAG, LAST_STATUS, CPL_PROD,
 DESC_CONS and STATUS match them, and that the line of an unused context
 never rose.
 
+The testbench also checks that no data byte is written twice without
+cause. It pairs every W beat with its burst in AW order (the block uses
+one AWID) and keeps, for every byte of a job's LLR and SINR regions, the
+flush count at the byte's last write. A byte written again fails the run
+unless a flush (``dut.flush``) came between the two writes and the byte's
+slice had not written all of its bytes at that flush. That is the one
+case the interface allows, a slice of another context that runs again
+after an abort drain, and the run prints its number of flushes and of
+bursts that wrote bytes again in such a replay. The check works on bytes
+and strobes, so two bursts to the same AWADDR and AWLEN that write
+different byte lanes are not counted. The block issues such pairs
+routinely: the 32-byte SINR records of neighbouring blocks share a beat,
+and so do the end of one LLR chunk and the start of the next when that
+chunk's first burst is cut at a 4 KB boundary. A reset in mid-traffic
+clears the record, because the case then runs again from a fresh image.
+
 The outcomes that the interface leaves free are accepted per job:
 
 =========================== ===================================================

@@ -1455,8 +1455,22 @@ module vmd_tb_top;
   longint unsigned ctx_start_cycle = 0;
   int              ctx_write_owner[$];
   bit              ctx_write_data[$];
-  int              ctx_repeats = 0;
-  bit              ctx_aw_seen[string];
+  // Byte rewrites: AW and W paired in order, every data byte with its last write
+  int              rewrite_aw_job[$];
+  longint unsigned rewrite_aw_addr[$];
+  int              rewrite_aw_len[$];
+  longint unsigned rewrite_aw_cycle[$];
+  logic     [63:0] rewrite_w_strobe[$];
+  int              rewrite_beat = 0;
+  bit              rewrite_repeated = 0;
+  bit              rewrite_replayed = 0;
+  int              ctx_flushes = 0;
+  int              byte_flush[longint unsigned];
+  longint unsigned byte_cycle[longint unsigned];
+  int              slice_done_flush[string];
+  int              replayed_bursts = 0;
+  int              repeated_bursts = 0;
+  string           repeated_first[$];
   bit              axil_busy = 0;
 
   task automatic read_ctx_setup(string path);
@@ -1700,6 +1714,83 @@ module vmd_tb_top;
     return -1;
   endfunction
 
+  // Slice of one byte of a job's LLR chunks or SINR records
+  function automatic int slice_of_byte(int job, longint unsigned address);
+    foreach (range_job[i])
+      if (range_job[i] == job && address >= range_base[i] &&
+          address < range_base[i] + range_length[i])
+        return range_slice[i];
+    return -1;
+  endfunction
+
+  // Note the slices whose data bytes are all written at a flush
+  function automatic void mark_flush();
+    bit done[string];
+    ctx_flushes++;
+    foreach (range_job[i]) begin
+      string key;
+      key = $sformatf("%0d %0d", range_job[i], range_slice[i]);
+      if (!done.exists(key)) done[key] = 1;
+      for (longint unsigned a = range_base[i]; a < range_base[i] + range_length[i]; a++)
+        if (!byte_flush.exists(a)) begin
+          done[key] = 0;
+          break;
+        end
+    end
+    foreach (done[key])
+      if (done[key] && !slice_done_flush.exists(key)) slice_done_flush[key] = ctx_flushes;
+  endfunction
+
+  // Pair W beats with their bursts and check every data byte against its last write.
+  // A byte may be written again only by a slice that runs again after a flush, which
+  // it had not finished at that flush
+  function automatic void check_rewrites();
+    while (rewrite_aw_job.size() != 0 && rewrite_w_strobe.size() != 0) begin
+      logic [63:0] strobe;
+      longint unsigned beat_addr;
+      int g;
+      strobe = rewrite_w_strobe.pop_front();
+      g = rewrite_aw_job[0];
+      beat_addr = {rewrite_aw_addr[0][63:6], 6'd0} + 64 * rewrite_beat;
+      for (int b = 0; b < 64 && g >= 0; b++) begin
+        longint unsigned a;
+        if (!strobe[b]) continue;
+        a = beat_addr + b;
+        if (byte_flush.exists(a)) begin
+          int slice;
+          string key;
+          slice = slice_of_byte(g, a);
+          key = $sformatf("%0d %0d", g, slice);
+          if (byte_flush[a] == ctx_flushes ||
+              (slice_done_flush.exists(key) && slice_done_flush[key] > byte_flush[a] &&
+               slice_done_flush[key] <= ctx_flushes)) begin
+            if (!rewrite_repeated && repeated_first.size() < 20)
+              repeated_first.push_back($sformatf(
+                  "job %0d slice %0d: burst of cycle %0d (%h, len %0d) wrote byte %h again (%0d)",
+                  g, slice, rewrite_aw_cycle[0], rewrite_aw_addr[0], rewrite_aw_len[0], a,
+                  byte_cycle[a]));
+            rewrite_repeated = 1;
+          end else rewrite_replayed = 1;
+        end
+        byte_flush[a] = ctx_flushes;
+        byte_cycle[a] = rewrite_aw_cycle[0];
+      end
+
+      // Count the burst at its last beat
+      if (rewrite_beat == rewrite_aw_len[0]) begin
+        if (rewrite_repeated) repeated_bursts++;
+        else if (rewrite_replayed) replayed_bursts++;
+        rewrite_repeated = 0;
+        rewrite_replayed = 0;
+        rewrite_beat = 0;
+        void'(rewrite_aw_job.pop_front());
+        void'(rewrite_aw_addr.pop_front());
+        void'(rewrite_aw_len.pop_front());
+        void'(rewrite_aw_cycle.pop_front());
+      end else rewrite_beat++;
+    end
+  endfunction
+
   // Watch the master: descriptor reads, first sample reads, write-backs and responses
   always @(posedge clk) begin
     if (ctx_mode && rst_n) begin
@@ -1724,13 +1815,6 @@ module vmd_tb_top;
         g = -1;
         if (r >= 0 && ctx_region_owner[r] >= 0) begin
           g = ctx_region_owner[r];
-          begin
-            string burst;
-            burst = $sformatf("%0d %0d %h %0d", g, slice_of_write(g, m_axi_awaddr), m_axi_awaddr,
-                              m_axi_awlen);
-            if (ctx_aw_seen.exists(burst)) ctx_repeats++;
-            ctx_aw_seen[burst] = 1;
-          end
           foreach (abort_ctx[a])
             if (!abort_fired[a] && abort_event[a] == "write_back" && abort_job[a] == g &&
                 slice_of_write(g, m_axi_awaddr) ==
@@ -1742,7 +1826,14 @@ module vmd_tb_top;
         end
         ctx_write_owner.push_back(g);
         ctx_write_data.push_back(r >= 0 && ctx_region_owner[r] >= 0);
+        rewrite_aw_job.push_back((r >= 0 && ctx_region_owner[r] >= 0) ? g : -1);
+        rewrite_aw_addr.push_back(m_axi_awaddr);
+        rewrite_aw_len.push_back(m_axi_awlen);
+        rewrite_aw_cycle.push_back(cycle);
       end
+      if (m_axi_wvalid && m_axi_wready) rewrite_w_strobe.push_back(m_axi_wstrb);
+      check_rewrites();
+      if (dut.flush) mark_flush();
       if (m_axi_bvalid && m_axi_bready && ctx_write_owner.size() != 0) begin
         int g;
         g = ctx_write_owner.pop_front();
@@ -2235,13 +2326,25 @@ module vmd_tb_top;
     slot_last.delete();
     ctx_write_owner.delete();
     ctx_write_data.delete();
-    ctx_aw_seen.delete();
+    rewrite_aw_job.delete();
+    rewrite_aw_addr.delete();
+    rewrite_aw_len.delete();
+    rewrite_aw_cycle.delete();
+    rewrite_w_strobe.delete();
+    rewrite_beat = 0;
+    rewrite_repeated = 0;
+    rewrite_replayed = 0;
+    byte_flush.delete();
+    byte_cycle.delete();
+    slice_done_flush.delete();
     abort_armed.delete();
     foreach (abort_fired[a]) abort_fired[a] = 0;
     chan_logged.delete();
     wb_logged.delete();
     sample_reads.delete();
-    ctx_repeats = 0;
+    replayed_bursts = 0;
+    repeated_bursts = 0;
+    repeated_first.delete();
     ctx_start_cycle = cycle;
   endtask
 
@@ -2370,7 +2473,12 @@ module vmd_tb_top;
     ctx_compare_outputs();
     ctx_check_slices();
     ctx_report_rates();
-    $display("ctx: %0d write bursts repeated an earlier burst of their slice", ctx_repeats);
+    $display("ctx: %0d flushes, %0d write bursts rewrote bytes of a slice running again after one",
+             ctx_flushes, replayed_bursts);
+    foreach (repeated_first[i]) $display("ctx: %s", repeated_first[i]);
+    check(repeated_bursts == 0, $sformatf(
+          "%0d write bursts wrote data bytes again outside a slice's run after a flush",
+          repeated_bursts));
     foreach (job_ctx[g])
       $display("ctx: job %0d of context %0d read %0d sample bursts", g, job_ctx[g],
                sample_reads.exists(g) ? sample_reads[g] : 0);
