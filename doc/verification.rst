@@ -755,11 +755,13 @@ The testbench also checks that no data byte is written twice without
 cause. It pairs every W beat with its burst in AW order (the block uses
 one AWID) and keeps, for every byte of a job's LLR and SINR regions, the
 flush count at the byte's last write. A byte written again fails the run
-unless a flush (``dut.flush``) came between the two writes and the byte's
-slice had not written all of its bytes at that flush. That is the one
-case the interface allows, a slice of another context that runs again
-after an abort drain, and the run prints its number of flushes and of
-bursts that wrote bytes again in such a replay. The check works on bytes
+unless a flush (``dut.flush``) came between the two writes, the byte's
+slice had not written all of its bytes at that flush, and the slice's
+context was not aborting (its CTRL.ABORT was low in the cycle of the
+flush). That is the one case the interface allows, a slice of another
+context that runs again after an abort drain, and the run prints its
+number of flushes and of bursts that wrote bytes again in such a
+replay. The check works on bytes
 and strobes, so two bursts to the same AWADDR and AWLEN that write
 different byte lanes are not counted. The block issues such pairs
 routinely: the 32-byte SINR records of neighbouring blocks share a beat,

@@ -1723,13 +1723,18 @@ module vmd_tb_top;
     return -1;
   endfunction
 
-  // Note the slices whose data bytes are all written at a flush
+  // Note the slices that end at a flush: every slice of an aborting context, and the
+  // slices of other contexts whose data bytes are all written
   function automatic void mark_flush();
     bit done[string];
     ctx_flushes++;
     foreach (range_job[i]) begin
       string key;
       key = $sformatf("%0d %0d", range_job[i], range_slice[i]);
+      if (dut.ctrl_abort[job_ctx[range_job[i]]] === 1'b1) begin
+        done[key] = 1;
+        continue;
+      end
       if (!done.exists(key)) done[key] = 1;
       for (longint unsigned a = range_base[i]; a < range_base[i] + range_length[i]; a++)
         if (!byte_flush.exists(a)) begin
@@ -1743,7 +1748,7 @@ module vmd_tb_top;
 
   // Pair W beats with their bursts and check every data byte against its last write.
   // A byte may be written again only by a slice that runs again after a flush, which
-  // it had not finished at that flush
+  // it had not finished and whose context was not aborting
   function automatic void check_rewrites();
     while (rewrite_aw_job.size() != 0 && rewrite_w_strobe.size() != 0) begin
       logic [63:0] strobe;
