@@ -572,8 +572,8 @@ when all of these hold:
 
 * its CTRL.ENABLE is 1, it has no abort in progress and it is not halted,
 * DESC_PROD differs from DESC_CONS,
-* it has fewer than two jobs in flight, and every slice of its jobs has
-  been picked (the job fetched last has left its context store),
+* it has fewer than three jobs in flight, and every slice of its jobs
+  has been picked (the job fetched last has left its context store),
 * its completion ring has more free entries than it has jobs in flight,
 * it has been at its fetch point in a cycle after reset or after its last
   fetch request.
@@ -672,7 +672,25 @@ without counting the descriptor (a descriptor read error, or a fetch cut
 off by an abort drain). Every record of a context, whether OK, an error,
 DESC_INVALID or ABORTED, therefore has space when it is written, and a
 slow consumer of one context's ring holds back only that context's
-fetches. Each context has at most two jobs in flight.
+fetches.
+
+Each context has at most three jobs in flight, as the block of version
+1.0 had. In a run of short jobs they are the job being fetched, the job
+computing and the job in write-back, so the fetch of job ``n + 2`` does
+not wait for the record of job ``n``. A context also holds no more jobs
+in flight than its completion ring has free entries, which limits a ring
+of SIZE 1 to one job at a time.
+
+For example, take a context with a completion ring of SIZE 2 (three
+usable entries), CPL_PROD and CPL_CONS both 0, and software that does not
+consume. Jobs 0, 1 and 2 are fetched, finding 3, 2 and 1 unreserved
+entries, and job 3 is not fetched, because it would be a fourth job
+in flight. When the record of job 0 is written, CPL_PROD becomes 1 and
+two entries are free, both reserved by jobs 1 and 2, so job 3 still
+waits. Jobs 1 and 2 complete without waiting, the ring is then full with
+CPL_PROD 3, and DESC_CONS stays at 3 until you write CPL_CONS. An abort
+of the context at that point completes at once, because it has no job in
+flight.
 
 Order
 ~~~~~
@@ -824,6 +842,15 @@ by which time a later slice may have issued bursts, and those bursts are
 written. Every byte written by a failed job equals the byte of the whole
 job.
 
+An error fails one job and never an earlier or later job of its context.
+For example, take one context with SLICE_PRBS 0 and three jobs in flight,
+job 0 in write-back, job 1 computing and the descriptor of job 2 being
+fetched. A sample read of job 1 returns SLVERR. Job 1 issues no further
+reads, its reads in flight drain and it completes with READ_ERROR and the
+address. Job 0 completes with its own status, and job 2 is validated,
+computed and completed as it would have been without the error. The three
+records are written in the order 0, 1, 2.
+
 Abort of one context
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -862,6 +889,19 @@ its CTRL.ENABLE is cleared.
 If no slice of A is computing, nothing drains. A's unfinished jobs
 complete with ABORTED once a descriptor fetch of A in flight has
 returned, and the other contexts are not disturbed.
+
+For example, take context A with SLICE_PRBS 0 and three short jobs in
+flight. Job 0 has issued all of its write bursts and waits for their
+responses, job 1 computes and job 2 has been fetched and waits to start
+computing. You write CTRL.ABORT of A. Because job 1 computes, the
+pipeline drains, and job 0 finishes its data writes during the drain and
+completes with its own status. Job 1 completes with ABORTED, with
+LLR_BYTES counting its bytes answered OKAY before the drain, and job 2
+completes with ABORTED and LLR_BYTES 0. The three records go into the
+entries that the jobs reserved, in the order 0, 1, 2, and then
+STATUS.ABORT_DONE is set. DESC_CONS has counted all three jobs, so when
+you write CTRL.ENABLE to 1, A fetches its next descriptor. A slice of
+another context that was computing runs again after the flush.
 
 A slice that starts again reads the same inputs and writes the same bytes
 at the same addresses, and only its last run adds to its job's record, so

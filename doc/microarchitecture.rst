@@ -1797,7 +1797,7 @@ Field          Bits  Meaning
 ============== ===== ========================================================
 state          2     EMPTY, FETCH (beats arriving), CHECK (validation),
                      HOLD (a valid job with slices left)
-seq            1     Sequence bit of the job, which names its record
+seq            2     Record count of the job, 0 to 2, which names its record
 prb_count      9     PRB_COUNT of the job, from beat 0
 block_shift    2     log2 of the block size, from beat 0
 slice_len      10    SLICE_PRBS rounded up to whole blocks, 0 for one slice
@@ -1829,7 +1829,7 @@ Field          Bits  Meaning
 descriptor     4096  Copy of the job's descriptor, unchanged, exported on
                      ``job_desc`` as today. PRB_COUNT is the job's
 ctx            2     Context of the job
-seq            1     Sequence bit of the job
+seq            2     Record count of the job
 first          9     First PRB of the slice, relative to the job, a
                      multiple of the block size
 prbs           9     PRBs of the slice, 1 to 273
@@ -1859,13 +1859,21 @@ order, and the only entry in LOAD is always the newest.
 Job records
 ~~~~~~~~~~~
 
-Each context has two job records, selected by the sequence bit, so that
-the job that finishes and the job that starts do not share one. The fetch
-of a job takes the record named by the context's fetch sequence bit, which
-toggles once the descriptor is counted, and the writer takes the records
-of a context in the same alternation. A context fetches only while the
-record at its fetch sequence bit is free, so it has at most two jobs in
-flight.
+Each context has three job records, so that the job being fetched, the
+job computing and the job in write-back each hold one. The scheduler keeps
+``RECORDS = 3 * CONTEXTS`` records, and record ``3 c + seq`` belongs to
+context ``c``. The fetch of a job takes the record named by the context's
+fetch count, a 2-bit count that steps 0, 1, 2, 0 once the descriptor is
+counted, and the writer takes the records of a context in the same order
+with its own write count. A context fetches only while the record at its
+fetch count is free, so it has at most three jobs in flight.
+
+The count wraps at three, not at four, because it indexes the records
+directly and because every busy record of a context must carry its own
+value. The job's count is copied into the store, into each table entry
+of its slices and into the cancel match, so three jobs of one context in
+the table are told apart by it. A 1-bit value would give job ``n`` and
+job ``n + 2`` the same one.
 
 ============== ===== ===========================================================
 Field          Bits  Meaning
@@ -1895,8 +1903,9 @@ record's CYCLES is chosen from the three counts: for an aborted job
 job ``done_cycles`` once a slice has ended with ``wr_job_done``, else
 ``resp_cycles`` if it wrote data, else ``cycles``. The writer samples the
 choice in ``CPL_SPACE``, so a job that wrote nothing counts until its
-record is issued. The eight records of four contexts hold about 2,500 flop
-bits.
+record is issued. The fields above come to 290 flop bits a record, so the
+twelve records of four contexts hold about 3,700 flop bits with their
+counts and control, about 1,200 more than two records per context.
 
 Fetch
 ~~~~~
@@ -1908,7 +1917,7 @@ fetched last that may fetch, registered from these terms:
 * CTRL.ENABLE, no abort request or abort state, no pending halt and no
   halt of the context,
 * ``desc_prod != desc_cons``,
-* an empty store and a free record at the fetch sequence bit,
+* an empty store and a free record at the fetch count,
 * a completion entry free and unreserved (below),
 * the context's fetch gate, no copy from its store in progress, and no
   abort drain in progress.
@@ -1931,6 +1940,13 @@ last slice, so one context with SLICE_PRBS 0 fetches as the release rule
 of version 1.0 did, one cycle later at the hint. The gate stays open
 until the fetch request, so a context that reaches its fetch point with
 nothing posted fetches at once when DESC_PROD moves.
+
+The gate and the record term are separate. In a run of short jobs of one
+context with SLICE_PRBS 0, the gate opens at the hint of job ``n + 1``
+while job ``n`` still waits for its write responses, and the third record
+lets job ``n + 2`` be fetched there, as the release rule did. If all three
+records are busy when the gate opens, the gate stays open and the fetch
+follows the write response of the oldest record, which frees it.
 
 ================== ===== ===== ================================================
 Register           Bits  Reset Meaning
@@ -2005,7 +2021,7 @@ counter of its own is needed. The fetch term is
 
 ``((cpl_cons - cpl_prod - 1) & mask) > busy``
 
-with ``busy`` 0, 1 or 2, registered one cycle behind the indices. A
+with ``busy`` 0 to 3, registered one cycle behind the indices. A
 written record is freed at the end of its ``cpl_event_valid`` cycle, the
 edge at which the register file advances CPL_PROD, so the free count and
 ``busy`` change at one edge and the registered term, formed from both in
@@ -2013,6 +2029,14 @@ one cycle, never opens early. A stale term can only be too late, and a
 second fetch cannot follow within the cycle of staleness, because the
 fetch machine is busy for at least four cycles. ``vmd_job_sched_checker`` asserts that
 a record is never issued while its ring is full (``a_cpl_reserved``).
+
+With three jobs in flight the term needs four free entries for a fourth
+fetch, which the record count already refuses, so the term binds only on a
+ring with fewer than three free entries. A ring of SIZE 2 and a
+consumer that stops lets three jobs be fetched. The first record then
+frees one record and fills one entry, so ``busy`` is 2 against 2 free
+entries and the fetch stays closed. The other two records are written
+into their reserved entries and the ring is full with no busy record.
 
 Look-ahead and pick
 ~~~~~~~~~~~~~~~~~~~
@@ -2067,14 +2091,19 @@ Records and the writer
 
 ``vmd_job_cpl`` keeps its states and writes one record at a time. In
 ``CPL_IDLE`` it looks at the record of each context named by that
-context's write sequence bit and takes the first ready one after the
-context written last. ``CPL_SPACE`` no longer waits, because the entry is
+context's write count and takes the first ready one after the context
+written last. ``CPL_SPACE`` no longer waits, because the entry is
 reserved. Its write response advances that context's CPL_PROD through
-``cpl_event_valid[c]``, toggles its write sequence bit and frees the
-record. A failed record write halts only its context (below). A context's
-write sequence bit follows its fetch sequence bit whenever the context has
-no busy record, which keeps the two in step after records were released
+``cpl_event_valid[c]``, steps its write count, wrapping from 2 to 0, and
+frees the record. A failed record write halts only its context (below). A
+context's write count takes its fetch count whenever the context has no
+busy record, which keeps the two in step after records were released
 without a write.
+
+The busy records of a context follow one another in count order from the
+write count, and they name successive ring entries. A ready record that is
+not at the write count waits, so a short job that ends before the job
+ahead of it keeps the context's order.
 
 Error cancellation
 ~~~~~~~~~~~~~~~~~~
@@ -2084,17 +2113,17 @@ channel stream, as ``wr_resp_valid`` with ``wr_resp_err``, or as
 ``wr_job_done_err`` at the slice's end, which is how the write engine
 reports write errors until it drives ``wr_resp_err``. Each source is
 registered for an entry in RUN. In the next cycle the scheduler marks the
-entry, and if the job's record has no error
-yet, it takes this one and the job fails: its record closes, its store
-empties if it still held the job, and every entry with the same ``ctx``
-and ``seq`` and a higher ``first`` is cancelled. A cancelled entry raises
-``job_fail`` for the sequencer (as a read error does) and ``job_cancel``
-for the write engine, both registered, two cycles after the error report.
-A cancelled entry in LOAD or READY has not been dispatched and is freed at
-once. The sequencer then issues no request and drops every group of the entry
-that has not been commanded, and the write engine drops every burst of it
-that has not been loaded. The failing entry's own ``job_fail`` rises for a
-read error as today. For a write error the entry keeps running, with its
+entry, and if the job's record has no error yet, it takes this one and the
+job fails: its record closes, its store empties if it is in HOLD with the
+job's ``seq``, and every entry with the same ``ctx`` and ``seq`` and a
+higher ``first`` is cancelled. A cancelled entry raises ``job_fail`` for
+the sequencer (as a read error does) and ``job_cancel`` for the write
+engine, both registered, two cycles after the error report. A cancelled
+entry in LOAD or READY has not been dispatched and is freed at once. The
+sequencer then issues no request and drops every group of the entry that
+has not been commanded, and the write engine drops every burst of it that
+has not been loaded. The failing entry's own ``job_fail`` rises for a read
+error as today. For a write error the entry keeps running, with its
 unloaded bursts dropped by the write engine's own error flag.
 
 A read error arrives with a beat of the failing slice. The later slices'
@@ -2115,6 +2144,17 @@ A cancelled entry ends with its end marker like a failed job, and it is
 freed at its ``wr_job_done``, adding the LLR bytes that were answered
 OKAY before its cancel. The record becomes ready when its last open
 slice has ended.
+
+Take one context with SLICE_PRBS 0 and counts 0, 1 and 2 for jobs 0, 1 and
+2, with job 0's entry in RUN and its end marker queued in the write
+engine, job 1's entry in RUN and job 2's store in FETCH. A sample read
+error of job 1 marks its entry and closes record 1 with the error. The
+cancel match on ``ctx`` and ``seq`` 1 finds no other entry, and the store,
+which holds count 2, is left to finish the fetch. Job 0's entry ends at
+its ``wr_job_done``, job 1's at its ``wr_job_done`` after its reads drain,
+and job 2 is validated, picked and dispatched as usual. The writer takes
+records 0, 1 and 2 in that order, and the record of job 1 carries
+READ_ERROR.
 
 Abort and replay
 ~~~~~~~~~~~~~~~~
@@ -2162,6 +2202,16 @@ when ``seq_lookahead``, which the flush sets, allows, so the replay waits
 for none of A's records. ``wr_llr_bytes`` and the write engine's per-slot
 counts are cleared by the flush, so a replay starts its figures from
 zero.
+
+With three jobs of A in flight the same rules apply to each record. Take A
+alone with SLICE_PRBS 0, job 0 (count 0) in RUN with its end marker queued
+in the write engine, job 1 (count 1) in RUN and job 2 (count 2) in READY
+and not offered. The abort ends job 2's entry at once, and record 2 closes
+with ``aborted`` and no bytes. Job 1's entry in RUN starts a drain, during
+which job 0's entry ends at its ``wr_job_done`` and record 0 becomes ready
+with its own status. The flush frees job 1's entry and closes record 1
+with ``aborted`` and the entry's ``wr_llr_bytes``. The writer then takes
+records 0, 1 and 2 in count order, and A's abort is done after the third.
 
 A's abort is done when A has no busy record left: A's
 ``abort_done`` pulses, and the register file clears A's ENABLE and ABORT.
@@ -2309,14 +2359,24 @@ the look-ahead hides, and one end marker in the demapper and the write
 engine. Below 64 antennas a block period can be shorter than the 300-cycle
 read latency plus these, so short slices then leave gaps.
 
-A context has at most two jobs in flight, where one context of release 1.0
-could hold three (one fetched, one computing, one writing back). For long
-jobs this changes nothing, because a job's descriptor is fetched only near
-the end of the job before. For runs of very short jobs in one context,
-such as ``top_iter_handover_16``, a third job's fetch now waits for the
-first job's record.
+A context has at most three jobs in flight, as one context of release 1.0
+had (one fetched, one computing, one writing back). For long jobs the third
+record changes nothing, because a job's descriptor is fetched only near
+the end of the job before. For runs of very short jobs in one context, it
+lets a job's fetch overlap the write-back of the job two before it.
+``top_iter_handover_16`` is therefore expected to span about 11,500 to
+11,600 cycles, the 11,472 of release 1.0 plus the pick and copy of about
+12 cycles, against 16,109 with two records.
 
-The scheduler gains the store macros and about 2,500 flop bits of records,
+Note that the scheduler RTL still keeps two records per context (``RECORDS
+= 2 * CONTEXTS``) and a 1-bit sequence value, and that the checker's
+``a_completed_le_consumed`` still holds a context to two counted jobs
+without a record. This chapter gives the design that replaces them. Until
+it is built, the gap is listed in ``dv/known_failures.txt`` as
+``ctx_two_jobs_in_flight``, and the expected span above has not been
+measured.
+
+The scheduler gains the store macros and about 3,700 flop bits of records,
 300 of entry fields beyond today's, and the pick, order list and per-context
 state. The register file gains about 1,400 flop bits.
 
@@ -2330,7 +2390,7 @@ assertions, bound with the scheduler's CONTEXTS:
 Assertion                Rule
 ======================== ==========================================================
 a_completed_le_consumed  Per context, records never outnumber counted descriptors,
-                         and at most two counted jobs wait for a record
+                         and at most three counted jobs wait for a record
 a_record_order           Per context, successive records name successive ring
                          entries
 a_one_record             One record write in flight
@@ -2354,8 +2414,8 @@ a_open_count             A record's open slices are its taken entries and the on
                          retired in the cycle before
 a_busy_count             Per context, busy records are the counted jobs without a
                          record, the fetch under way and the record being answered
-a_index_next             Per context, the newer of two busy records names the ring
-                         entry after the older one
+a_index_next             Per context, each busy record after the one at the write
+                         count names the ring entry after the record before it
 a_copy_time              A copy from the store takes at most 17 cycles
 a_record_idle            A counted job never waits while the scheduler has no
                          fetch, pick, copy, taken entry, record or drain in hand
