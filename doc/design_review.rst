@@ -786,3 +786,174 @@ and top_ctx_throughput fail for the lack of slices
        ``dv/known_failures.txt``.
      - Text only; top_ctx_single_span and top_ctx_throughput measure the
        one-cycle hint path, top_ctx_start_latency the fetch term
+
+Three job records per context
+-----------------------------
+
+The change to three job records per context, with the sequence bit
+widened to a record count that wraps at three, was read before its RTL
+against the requirements and the changed sections of the interface
+chapter (Scheduling, Completion space, Errors in a sliced job, Abort of
+one context) and of the microarchitecture chapter (Job records, Fetch,
+Completion reservation, Records and the writer, Error cancellation, Abort
+and replay). No RTL was read. Five cases were worked through the text,
+cycle by cycle where it allows, and each row gives the records that the
+case should produce. Cases 2 and 4 come out as the text states. The fixes
+below are not yet in the text, and none of the tests named in the last
+column exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - Four short jobs of one context at SLICE_PRBS 0, a completion ring
+       of SIZE 2 (three usable entries), CPL_PROD and CPL_CONS 0, and
+       software that writes CPL_CONS only after CPL_PROD reaches 3.
+       Jobs 0, 1 and 2 are fetched against 3, 2 and 1 unreserved
+       entries, DESC_CONS goes to 1, 2 and 3, records 0, 1 and 2 are
+       written OK into entries 0, 1 and 2 in that order, and CPL_PROD
+       goes to 1, 2 and 3. Job 3 is fetched into count 0 and entry 3
+       only after the CPL_CONS write. The text determines this, but two
+       sentences contradict it. The Fetch section says that with three
+       busy records the fetch follows the write response of the oldest
+       record, while here that response leaves ``busy`` 2 against 2 free
+       entries and the fetch follows the CPL_CONS write. The interface
+       row "Completion ring full" says that the record waits, while
+       Rings says that no record waits for ring space.
+     - Low
+     - Left open. The Fetch sentence should name the ring term as a
+       second condition, and the row should say that a full ring holds
+       back the context's fetches, not its records.
+     - top_ctx_three_records_ring (to be written): the four jobs with
+       CPL_CONS written late, CPL_PROD, DESC_CONS and record order
+       compared with the model, and job 3's fetch request checked to
+       follow the CPL_CONS write
+   * - 52
+     - Context 0 at SLICE_PRBS 0 with jobs 0, 1 and 2 (counts 0, 1, 2),
+       job 0 in write-back, job 1 computing and job 2 in its store, and
+       context 1 running slices of SLICE_PRBS 16 in the third entry. A
+       sample read of job 1 returns SLVERR. Context 0's records are 0
+       OK, 1 READ_ERROR (stream 2, the response and the first failing
+       beat's address) and 2 OK, in that order, and its DESC_CONS and
+       CPL_PROD each advance by 3. Context 1's records are unchanged
+       apart from CYCLES. The cancel match on ``ctx`` 0 and ``seq`` 1
+       finds no other entry, the store holds count 2 and is left alone,
+       and context 1's entries differ in ``ctx``. The text determines
+       this.
+     - None
+     - None needed
+     - top_ctx_three_records_read_error (to be written): the records and
+       bytes of both contexts compared with the model's error image
+   * - 53
+     - Context 0 at SLICE_PRBS 0 with job 0 in write-back (end marker
+       queued), job 1 computing and job 2's descriptor arriving, and
+       context 1's last slice in write-back with its end marker queued.
+       You write CTRL.ABORT of context 0, and job 1 starts a drain. The
+       interface expects records 0 (own status), 1 (ABORTED) and 2
+       (ABORTED), context 1's record with its own status, and then
+       ABORT_DONE. The microarchitecture empties the store and closes
+       busy records with ``aborted`` only on the path without a drain,
+       and its flush table names table entries only. On the drain path
+       job 2 is validated into HOLD and record 2, closed by the abort
+       with no slice open, is ready without ``aborted``, so it is
+       written as OK. Once the abort is done the pick sees a slice ready
+       (store in HOLD, no abort) and runs job 2 again after its record.
+     - High
+     - Left open. On the drain path the flush, or the return and
+       validation of a fetch in progress if that comes later, should
+       empty A's store and close with ``aborted`` every busy record of A
+       that has no table entry, as the path without a drain does.
+     - top_ctx_three_records_abort (to be written), with the abort
+       written while job 2's descriptor is in flight, and a scheduler
+       unit test that holds the descriptor's return past the flush
+   * - 54
+     - Case 53 with job 2's descriptor requested but its read burst not
+       yet issued when the drain starts, for example behind 32 sample
+       reads outstanding. The interface says that a descriptor whose
+       fetch was requested is read in full, counted in DESC_CONS and
+       completed with ABORTED, so DESC_CONS and CPL_PROD advance by 3.
+       Completion space in the same chapter ends the reservation of "a
+       fetch cut off by an abort drain" without counting it, and the
+       read engine drops the unissued remainder of its requests under
+       ``abort``, which gives DESC_CONS and CPL_PROD an advance of 2 and
+       record 2 released. Nothing says how ``vmd_job_fetch`` learns that
+       a dropped request has ended, so read the second way record 2
+       stays busy and the abort never completes.
+     - Medium
+     - Left open. One rule must be chosen. Keeping "read in full" needs
+       the read engine to issue an accepted descriptor request under
+       ``abort``, and the Completion space clause then goes.
+     - top_ctx_three_records_abort with 32 reads outstanding when the
+       abort is written, DESC_CONS and the records compared with the
+       model
+   * - 55
+     - Job 1's LLR_BYTES in case 53. The new interface example counts
+       the bytes answered OKAY before the drain. The flush takes the
+       entry's ``wr_llr_bytes``, which include the responses that the
+       drain collects for bursts issued before the abort, and the
+       interface's general rule counts every byte answered OKAY. With
+       bursts of job 1 issued before the abort, the example expects a
+       smaller LLR_BYTES than the microarchitecture gives.
+     - Medium
+     - Left open. The example should count the bytes answered OKAY up to
+       the flush.
+     - top_ctx_three_records_abort, with job 1's record compared with the
+       model when some of its bursts are answered during the drain
+   * - 56
+     - Job 0 in case 53 between the load of its last burst and the
+       queueing of its end marker. The example gives job 0 its own
+       status because it has issued all of its write bursts, but the
+       write engine queues an end marker only outside ``abort``. Job 0's
+       entry is then RUN at the flush and its record closes ABORTED with
+       all of its bytes written. Context 1's last slice in the same
+       window is replayed, so its record is unchanged but its CYCLES
+       include the drain and the second run, although the interface
+       calls a slice whose data writes finished before the flush
+       complete.
+     - Low
+     - Left open. The interface should state the outcome in terms of the
+       queued end marker, or the write engine should queue the end marker
+       of a fully loaded slice under ``abort``.
+     - A scheduler and write-engine unit test (to be written) that writes
+       the abort in each cycle from the last burst's load to the end
+       marker's queueing
+   * - 57
+     - Context 0 with job 0 in write-back and job 1 computing, and job
+       2's descriptor failing validation (MODE 2, code 1). DESC_CONS
+       advances by 3 as each fetch returns, records 0 OK, 1 OK and 2
+       DESC_INVALID with DETAIL 1 are written in that order, CPL_PROD
+       advances by 3, and job 2's CYCLES runs to the issue of its record
+       after record 1. The store empties at the end of validation and
+       the gate opens at once, because the entry picked last (job 1) has
+       given its hint. With records 0, 1 and 2 busy, job 3 is fetched at
+       record 0's write response. The text determines this.
+     - None
+     - None needed
+     - top_ctx_three_records_invalid (to be written): records, CYCLES and
+       the cycle of job 3's fetch request compared with the model
+   * - 58
+     - Reset in the middle of case 51, with DESC_CONS 3, CPL_PROD 1 and
+       record 1's write in flight. Every register returns to its reset
+       value, the records and counts are emptied, entry 0 holds record 0
+       and entry 1 may hold record 1 although CPL_PROD never moved, and
+       jobs 1 and 2 get no record until the context is programmed again.
+       Reset in the interface determines this, but Order and Normal
+       operation promise a record for every counted descriptor except
+       after a fatal completion write error, and reset is not among the
+       exceptions. The microarchitecture gives no reset value for the
+       fetch and write counts. Any value from 0 to 2 works, because the
+       write count takes the fetch count while no record is busy, but no
+       assertion keeps a count below 3, and a count of 3 names record
+       ``3 c + 3`` of the next context.
+     - Low
+     - Left open. Reset should join the exceptions, both counts should
+       reset to 0, and the checker should assert that they stay below 3.
+     - top_ctx_three_records_reset (to be written): reset at several
+       points of case 51 from random initial state, with an AXI4-Lite
+       access in the first cycle after reset ends
