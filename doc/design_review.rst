@@ -798,9 +798,11 @@ one context) and of the microarchitecture chapter (Job records, Fetch,
 Completion reservation, Records and the writer, Error cancellation, Abort
 and replay). No RTL was read. Five cases were worked through the text,
 cycle by cycle where it allows, and each row gives the records that the
-case should produce. Cases 2 and 4 come out as the text states. The fixes
-below are not yet in the text, and none of the tests named in the last
-column exists yet.
+case should produce. Cases 2 and 4 come out as the text states. The
+fixes in the fourth column are now in the text. For rows 54 and 56, which
+asked for a choice, the text takes the rule that the read engine, the
+write engine and ``vmd_job_fetch`` already followed under abort. The
+tests named in the last column are not yet in this tree.
 
 .. list-table::
    :header-rows: 1
@@ -827,9 +829,11 @@ column exists yet.
        row "Completion ring full" says that the record waits, while
        Rings says that no record waits for ring space.
      - Low
-     - Left open. The Fetch sentence should name the ring term as a
-       second condition, and the row should say that a full ring holds
-       back the context's fetches, not its records.
+     - The Fetch section now says that the fetch follows the first cycle
+       in which the record at the fetch count is free and the ring has
+       more free entries than busy records, which can be a CPL_CONS
+       write. The interface row "Completion ring full" says that the
+       context's fetches wait and its records do not.
      - top_ctx_three_records_ring (to be written): the four jobs with
        CPL_CONS written late, CPL_PROD, DESC_CONS and record order
        compared with the model, and job 3's fetch request checked to
@@ -865,10 +869,13 @@ column exists yet.
        written as OK. Once the abort is done the pick sees a slice ready
        (store in HOLD, no abort) and runs job 2 again after its record.
      - High
-     - Left open. On the drain path the flush, or the return and
-       validation of a fetch in progress if that comes later, should
-       empty A's store and close with ``aborted`` every busy record of A
-       that has no table entry, as the path without a drain does.
+     - The microarchitecture (Abort and replay) now states the rule for
+       both paths. While A stops, a store of A in HOLD empties and closes
+       its record with ``aborted``, and a fetch of A that ends validation
+       with a valid descriptor leaves the store empty and closes its
+       record with ``aborted``. The scheduler RTL already did both
+       through ``store_clear`` and the record's ``abort_close``, so job
+       2 completes ABORTED and is not run.
      - top_ctx_three_records_abort (to be written), with the abort
        written while job 2's descriptor is in flight, and a scheduler
        unit test that holds the descriptor's return past the flush
@@ -886,9 +893,15 @@ column exists yet.
        a dropped request has ended, so read the second way record 2
        stays busy and the abort never completes.
      - Medium
-     - Left open. One rule must be chosen. Keeping "read in full" needs
-       the read engine to issue an accepted descriptor request under
-       ``abort``, and the Completion space clause then goes.
+     - The cut-off rule is kept, as the RTL behaves. The interface (Abort
+       of one context) says that a fetch in progress when the drain
+       starts completes only if its read was issued before the drain,
+       and that otherwise the flush cuts it off, uncounted, with no record
+       and its entry released. The sentence on "read in full" now defers
+       to it. The microarchitecture says that a fetch in FETCH_REQ or
+       FETCH_BEATS at the flush is dropped and frees its record through
+       ``fetch_release``. In the case above, DESC_CONS and CPL_PROD
+       advance by 2 and the abort completes after record 1.
      - top_ctx_three_records_abort with 32 reads outstanding when the
        abort is written, DESC_CONS and the records compared with the
        model
@@ -901,8 +914,10 @@ column exists yet.
        bursts of job 1 issued before the abort, the example expects a
        smaller LLR_BYTES than the microarchitecture gives.
      - Medium
-     - Left open. The example should count the bytes answered OKAY up to
-       the flush.
+     - The interface example and the rule above it count the bytes
+       answered OKAY up to the flush, including the responses that the
+       drain collects, and the microarchitecture example says that
+       ``wr_llr_bytes`` includes them.
      - top_ctx_three_records_abort, with job 1's record compared with the
        model when some of its bursts are answered during the drain
    * - 56
@@ -917,9 +932,16 @@ column exists yet.
        calls a slice whose data writes finished before the flush
        complete.
      - Low
-     - Left open. The interface should state the outcome in terms of the
-       queued end marker, or the write engine should queue the end marker
-       of a fully loaded slice under ``abort``.
+     - The outcome is stated in terms of the queued end marker, as the
+       write engine behaves. The interface defines a slice as finishing
+       its data writes when the block closes it (its end is queued), says
+       that no slice is closed once the drain starts, and that a slice
+       with every burst issued but not closed is ended (A) or started
+       again (another context). The flush table row and the "Abort
+       written in the cycle a job finishes its data writes" row follow
+       it, and the example says that job 0 has been closed. A slice
+       counts as computing until its last write response, which is when
+       the scheduler's entry leaves RUN.
      - A scheduler and write-engine unit test (to be written) that writes
        the abort in each cycle from the last burst's load to the end
        marker's queueing
@@ -952,8 +974,10 @@ column exists yet.
        assertion keeps a count below 3, and a count of 3 names record
        ``3 c + 3`` of the next context.
      - Low
-     - Left open. Reset should join the exceptions, both counts should
-       reset to 0, and the checker should assert that they stay below 3.
+     - Reset joins the exceptions in Normal operation and Order, and
+       Reset says that a counted job gets no record after a reset. Both
+       counts reset to 0, and ``a_count_range`` in the Checkers table
+       holds them below 3.
      - top_ctx_three_records_reset (to be written): reset at several
        points of case 51 from random initial state, with an AXI4-Lite
        access in the first cycle after reset ends

@@ -264,7 +264,7 @@ when you see the index move. You consume records and write CPL_CONS.
 
 Every descriptor that DESC_CONS has counted gets exactly one completion
 record, whatever happens to it, except after a fatal completion write
-error (see below).
+error or a reset (see below).
 
 Rings
 ~~~~~
@@ -700,7 +700,7 @@ The block guarantees the following, and nothing else about order:
 * Within a context, descriptors are fetched and counted in ring order,
   jobs are picked and completed in descriptor order, and every descriptor
   counted in DESC_CONS gets exactly one record, except after that
-  context's fatal completion write error.
+  context's fatal completion write error and after a reset.
 * A record is written only after every data write of its job, in every
   run of its slices, has its response. No write of a job follows its
   record.
@@ -802,8 +802,10 @@ Every noise variance zero          The noise term is zero. A rank-deficient chan
 ================================== =====================================================
 
 An abort is in progress from the CTRL write until CTRL.ABORT reads 0. A
-descriptor whose fetch was already requested is read in full, counted in
-DESC_CONS and completed with ABORTED. The records of an abort have their
+descriptor whose fetch was already requested when the abort was written
+is counted in DESC_CONS and completed with ABORTED once it has been read,
+unless a drain cuts its fetch off (see Abort of one context). The records
+of an abort have their
 completion entries reserved, so an abort finishes whether or not you
 consume records. While an abort is in progress, writes of ENABLE and of
 ABORT of that context have no effect.
@@ -855,19 +857,28 @@ Abort of one context
 ~~~~~~~~~~~~~~~~~~~~
 
 When you write CTRL.ABORT of context A, A stops fetching at once. If a
-slice of A is computing, that is, it has been started and has not
-finished its data writes, the whole pipeline drains as in the table above,
+slice of A is computing, that is, it has been started and has not yet had
+every write response, the whole pipeline drains as in the table above,
 and no slice is picked and no descriptor fetched for any context until the
-flush that ends the drain. At the flush the slices in the job table end as
-follows:
+flush that ends the drain.
+
+A slice finishes its data writes when the block closes it, which happens
+once its last write burst has been issued, in the same cycle or a few
+cycles later. Its write responses may still be outstanding, and the drain
+collects them. The drain starts a few cycles after the CTRL write, and no
+slice is closed from then on. A slice that has issued every write burst
+but has not been closed when the drain starts has not finished its data
+writes, so it is ended if it belongs to A and started again otherwise.
+
+At the flush the slices in the job table end as follows:
 
 ================================ =================================================
 Slice                            Outcome
 ================================ =================================================
 Of A                             It ends. Its job completes with ABORTED, or with
                                  its own error status if it had already failed
-Of another context, data writes  It is complete: its figures count, and if it was
-finished before the flush        its job's last slice, the job's record is written
+Of another context, closed       It is complete: its figures count, and if it was
+before the drain started         its job's last slice, the job's record is written
 Of another context whose job has It ends. Its LLR bytes answered OKAY count, and
 failed                           the job's record carries its error
 Of another context, every other  It starts again from its first PRB as soon as the
@@ -877,8 +888,9 @@ Of another context, every other  It starts again from its first PRB as soon as t
 
 Every job of A that has not finished its data writes then completes with
 ABORTED, in A's order: the jobs with slices in the job table, the job in
-A's context store and a job whose descriptor fetch was requested. Its
-LLR_BYTES counts the bytes of its slices answered OKAY, and its CYCLES
+A's context store and a job whose descriptor has been read. Its
+LLR_BYTES counts the bytes of its slices answered OKAY up to the flush,
+including the responses that the drain collects, and its CYCLES
 ends at its last data write response, or at its record if it wrote no
 data. A job of A whose slices all finished, or that has DESC_INVALID or
 an earlier error, completes with its own status. The slices of the other
@@ -886,22 +898,38 @@ contexts start again without waiting for A's records. When A's last
 record is written, A's STATUS.ABORT_DONE and IRQ ABORT_DONE are set and
 its CTRL.ENABLE is cleared.
 
+A descriptor fetch in progress when the drain starts, of any context, is
+completed only if its read was issued on the bus before the drain
+started. Its descriptor then arrives during the drain and is counted in
+DESC_CONS, and a job of A completes with ABORTED. Otherwise the flush cuts
+the fetch off. The descriptor is not counted, it gets no record and its
+completion entry is no longer reserved. A cut-off descriptor of A is
+fetched when you next enable A, and one of another context is fetched
+again after the drain. Read DESC_CONS to see which of the two happened.
+
 If no slice of A is computing, nothing drains. A's unfinished jobs
 complete with ABORTED once a descriptor fetch of A in flight has
 returned, and the other contexts are not disturbed.
 
 For example, take context A with SLICE_PRBS 0 and three short jobs in
-flight. Job 0 has issued all of its write bursts and waits for their
-responses, job 1 computes and job 2 has been fetched and waits to start
-computing. You write CTRL.ABORT of A. Because job 1 computes, the
-pipeline drains, and job 0 finishes its data writes during the drain and
-completes with its own status. Job 1 completes with ABORTED, with
-LLR_BYTES counting its bytes answered OKAY before the drain, and job 2
-completes with ABORTED and LLR_BYTES 0. The three records go into the
-entries that the jobs reserved, in the order 0, 1, 2, and then
+flight. Job 0 has issued all of its write bursts, has been closed and
+waits for their responses, job 1 computes and job 2 has been fetched and
+waits to start computing. You write CTRL.ABORT of A. Because job 1
+computes, the pipeline drains, and job 0 gets its write responses during
+the drain and completes with its own status. Job 1 completes with
+ABORTED, with LLR_BYTES counting its bytes answered OKAY up to the flush,
+and job 2 completes with ABORTED and LLR_BYTES 0. The three records go
+into the entries that the jobs reserved, in the order 0, 1, 2, and then
 STATUS.ABORT_DONE is set. DESC_CONS has counted all three jobs, so when
 you write CTRL.ENABLE to 1, A fetches its next descriptor. A slice of
 another context that was computing runs again after the flush.
+
+Had job 0 issued its last write burst without being closed when the drain
+started, it would complete with ABORTED, with every byte written. Had job
+2's descriptor still been on its way, it would complete with ABORTED if
+its read was issued before the drain, and otherwise the flush would cut
+its fetch off, DESC_CONS would stop at job 2's index, and only records 0
+and 1 would be written before STATUS.ABORT_DONE.
 
 A slice that starts again reads the same inputs and writes the same bytes
 at the same addresses, and only its last run adds to its job's record, so
@@ -920,7 +948,8 @@ reset synchronizer inside the block, and every flop then resets
 synchronously. Reset returns every register of every page to its reset
 value, empties the job table, the context stores, the job records and
 every buffer, and drops every transaction in flight on both AXI ports.
-Every context must be programmed again. Memory is not touched by the reset itself, but a write burst
+A job counted in DESC_CONS before the reset gets no record, even if its
+record write was in flight. Every context must be programmed again. Memory is not touched by the reset itself, but a write burst
 that was in flight may have been partly written. Because transactions in
 flight are lost, the interconnect and the memory behind the master must be
 reset together with the block. Keep ``rst_n`` low for at least 8 cycles.
@@ -971,10 +1000,11 @@ DESC_PROD and CPL_CONS written at any    Taken modulo the ring size
 time
 Descriptor ring empty (DESC_PROD equal   No fetch
 to DESC_CONS)
-Completion ring full                     The record waits, see Rings
-Abort written in the cycle a job         A job whose data writes are all answered
-finishes its data writes                 completes with its own status, otherwise with
-                                         ABORTED
+Completion ring full                     The context's fetches wait and its records do
+                                         not, see Rings
+Abort written in the cycle a job         The job completes with its own status,
+finishes its data writes                 because the drain starts later (see Abort of
+                                         one context)
 Abort of a context written in the cycle  The slice's figures count. Its job completes
 one of its slices finishes its data      with its own status if this was its last
 writes                                   slice, otherwise with ABORTED

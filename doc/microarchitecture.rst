@@ -1865,8 +1865,9 @@ job computing and the job in write-back each hold one. The scheduler keeps
 context ``c``. The fetch of a job takes the record named by the context's
 fetch count, a 2-bit count that steps 0, 1, 2, 0 once the descriptor is
 counted, and the writer takes the records of a context in the same order
-with its own write count. A context fetches only while the record at its
-fetch count is free, so it has at most three jobs in flight.
+with its own write count. Both counts reset to 0. A context fetches only
+while the record at its fetch count is free, so it has at most three jobs
+in flight.
 
 The count wraps at three, not at four, because it indexes the records
 directly and because every busy record of a context must carry its own
@@ -1945,8 +1946,12 @@ The gate and the record term are separate. In a run of short jobs of one
 context with SLICE_PRBS 0, the gate opens at the hint of job ``n + 1``
 while job ``n`` still waits for its write responses, and the third record
 lets job ``n + 2`` be fetched there, as the release rule did. If all three
-records are busy when the gate opens, the gate stays open and the fetch
-follows the write response of the oldest record, which frees it.
+records are busy when the gate opens, the gate stays open, and the fetch
+follows the first cycle in which the record at the fetch count is free and
+the ring has more free entries than the context has busy records. That is
+usually the write response of the oldest record, but on a ring with fewer
+than four usable entries it can be a later CPL_CONS write (see Completion
+reservation).
 
 ================== ===== ===== ================================================
 Register           Bits  Reset Meaning
@@ -2165,12 +2170,18 @@ stop term per context, which is ``ctrl_abort`` or the halt of a failed
 record write. A stop of context A first stops A's fetches, picks and
 dispatch offers, and at any time, drained or not, A's entries in LOAD and
 A's READY entries that are not offered end at once. An entry of A already offered on ``job_start_valid`` cannot be
-withdrawn without a flush, so it counts as RUN. If no entry of A is in
-RUN, A needs no drain: its LOAD and READY entries are freed, its store empties, and once a fetch of A in progress has returned
-and been validated, its busy records that are not ready close with
-``aborted`` set. A record that is ready keeps its own status, and the
-writer's order of statuses (DESC_INVALID, READ_ERROR, WRITE_ERROR,
-ABORTED, OK) is today's.
+withdrawn without a flush, so it counts as RUN.
+
+For as long as A stops, drained or not, a store of A in HOLD empties and
+its record closes with ``aborted`` (``store_clear``), and a fetch of A
+that ends validation with a valid descriptor leaves the store empty and
+closes its record with ``aborted`` in the same cycle. A record of A with
+slices in the table closes when they end, at their ``wr_job_done`` or at
+the flush. A record that is ready keeps its own status, and the writer's
+order of statuses (DESC_INVALID, READ_ERROR, WRITE_ERROR, ABORTED, OK) is
+today's. If no entry of A is in RUN, A needs no drain, so once a fetch of
+A in progress has returned and been validated every busy record of A is
+ready.
 
 A drain is started when an aborting context has an entry in RUN, and it
 runs as today for every unit. In the flush cycle the scheduler samples
@@ -2191,12 +2202,25 @@ FREE                            Nothing. A slice that ended during the
                                 drain was freed at its ``wr_job_done``
 =============================== ==========================================
 
+A descriptor fetch in FETCH_REQ or FETCH_BEATS at the flush is dropped,
+whichever context it belongs to. The read engine drops its requests that
+have no burst issued once ``abort`` rises, and the flush waits for
+``rd_quiet``, so a fetch whose burst was issued before the drain has
+taken all of its beats by then and goes on to validation. A dropped fetch
+raises ``fetch_release``, which frees its record without a write, so its
+reservation ends, DESC_CONS does not count it and the descriptor is
+fetched again. A fetch in FETCH_CHECK holds back the flush through
+``fetch_settled`` and finishes as above.
+
 The write engine takes an end marker into its end queue only outside
 ``abort``, and only after every burst of the slice has been loaded, and it
-reports the end once the slice's responses are in. A slice whose end was
-queued before the abort therefore ends during the drain with all of its
-bytes written and is complete. Any other slice in the table may have lost
-bursts or passes to the abort, and it is either ended or replayed. Dispatch restarts at
+reports the end once the slice's responses are in. An end marker that
+reaches the head of its queue under ``abort`` is dropped. A slice whose
+end was queued before the abort therefore ends during the drain with all
+of its bytes written and is complete. Any other slice in the table may
+have lost bursts or passes to the abort, and it is either ended or
+replayed, also when every burst of it had been loaded. The interface
+chapter calls a slice closed once its end is queued. Dispatch restarts at
 the oldest READY entry in the cycle after the flush, and picks resume
 when ``seq_lookahead``, which the flush sets, allows, so the replay waits
 for none of A's records. ``wr_llr_bytes`` and the write engine's per-slot
@@ -2210,8 +2234,12 @@ and not offered. The abort ends job 2's entry at once, and record 2 closes
 with ``aborted`` and no bytes. Job 1's entry in RUN starts a drain, during
 which job 0's entry ends at its ``wr_job_done`` and record 0 becomes ready
 with its own status. The flush frees job 1's entry and closes record 1
-with ``aborted`` and the entry's ``wr_llr_bytes``. The writer then takes
-records 0, 1 and 2 in count order, and A's abort is done after the third.
+with ``aborted`` and the entry's ``wr_llr_bytes``, which include the
+responses collected during the drain. The writer then takes records 0, 1
+and 2 in count order, and A's abort is done after the third. Had job 2's
+descriptor been in FETCH_BEATS at the flush with its burst not issued,
+the fetch would be dropped and record 2 released, and A's abort would be
+done after record 1.
 
 A's abort is done when A has no busy record left: A's
 ``abort_done`` pulses, and the register file clears A's ENABLE and ABORT.
@@ -2416,6 +2444,8 @@ a_busy_count             Per context, busy records are the counted jobs without 
                          record, the fetch under way and the record being answered
 a_index_next             Per context, each busy record after the one at the write
                          count names the ring entry after the record before it
+a_count_range            Per context, the fetch count and the write count stay
+                         below 3
 a_copy_time              A copy from the store takes at most 17 cycles
 a_record_idle            A counted job never waits while the scheduler has no
                          fetch, pick, copy, taken entry, record or drain in hand
