@@ -2394,15 +2394,8 @@ the end of the job before. For runs of very short jobs in one context, it
 lets a job's fetch overlap the write-back of the job two before it.
 ``top_iter_handover_16`` is therefore expected to span about 11,500 to
 11,600 cycles, the 11,472 of release 1.0 plus the pick and copy of about
-12 cycles, against 16,109 with two records.
-
-Note that the scheduler RTL still keeps two records per context (``RECORDS
-= 2 * CONTEXTS``) and a 1-bit sequence value, and that the checker's
-``a_completed_le_consumed`` still holds a context to two counted jobs
-without a record. This chapter gives the design that replaces them. Until
-it is built, the gap is listed in ``dv/known_failures.txt`` as
-``ctx_two_jobs_in_flight``, and the expected span above has not been
-measured.
+12 cycles, against 16,109 with two records. It spans 11,556 cycles
+(``make test``, top_iter_handover_16).
 
 The scheduler gains the store macros and about 3,700 flop bits of records,
 300 of entry fields beyond today's, and the pick, order list and per-context
@@ -2446,6 +2439,8 @@ a_index_next             Per context, each busy record after the one at the writ
                          count names the ring entry after the record before it
 a_count_range            Per context, the fetch count and the write count stay
                          below 3
+a_busy_run               Per context, the busy records follow one another in count
+                         order from the write count
 a_copy_time              A copy from the store takes at most 17 cycles
 a_record_idle            A counted job never waits while the scheduler has no
                          fetch, pick, copy, taken entry, record or drain in hand

@@ -1137,8 +1137,9 @@ the doorbell to the last write response (1,006 per job) and
 top_iter_handover_alt 20,967 (1,310 per job), with CYCLES of 1,416 to
 1,776 and 1,666 to 2,660 per job, at f2d2be2 with write responses 300
 cycles after WLAST. Before contexts (1a59678) the first spanned 11,472
-cycles. The difference is the two jobs in flight per context (see the
-known issues in the README); no stage of a job became slower.
+cycles. The difference was the two jobs in flight per context; no stage
+of a job became slower. With three job records per context it spans
+11,556 cycles.
 
 top_shift_range passes. It failed on the direct build before the
 scheduler counted the items whose pass shifts fall out of range: its LLR
@@ -1453,7 +1454,7 @@ a real slice. The release harness's k-induction invariants name the release sche
 abort states, which the scheduler of contexts no longer has. Those that
 still apply are carried over per context where they concern records:
 busy records against the counted jobs, the fetch under way and the record
-being answered, the ring order of a context's two records, the fetch and
+being answered, the ring order of a context's busy records, the fetch and
 check states against the store, the state encodings and outputs, and the
 kill. The harness adds the open slices of each record, the running
 entries against its own runs, the ring pointers in range and the kill
@@ -1639,7 +1640,7 @@ Scheduler                  ``vmd_job_sched_checker``: per context one record per
                            cancel and replay rules listed in the microarchitecture's
                            contexts chapter. The invariants of the unbounded tasks that
                            concern the scheduler alone: busy records against the counts
-                           (``a_busy_count``), ring order of the two records
+                           (``a_busy_count``), ring order of the busy records
                            (``a_index_next``), open slices per record
                            (``a_open_count``), fetch and check against the store
                            (``a_fetch_store``, ``a_check_store``), the state encodings and

@@ -4,7 +4,8 @@
 
 module vmd_job_cpl #(
     parameter CONTEXTS = 1,
-    parameter CTX_W    = (CONTEXTS > 2) ? 2 : 1
+    parameter CTX_W    = (CONTEXTS > 2) ? 2 : 1,
+    parameter SEQ_W    = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,16 +14,16 @@ module vmd_job_cpl #(
     input wire [CONTEXTS*`VMD_AXI_ADDR_W-1:0] cpl_base,
     input wire [CONTEXTS*`VMD_RING_IDX_W-1:0] cpl_prod,
 
-    // Records at each context's write sequence bit
-    input  wire [CONTEXTS-1:0] record_ready,
-    input  wire [CONTEXTS-1:0] kill,
-    input  wire [CONTEXTS-1:0] ctx_busy,
-    input  wire [CONTEXTS-1:0] fetch_seq,
-    output wire [CONTEXTS-1:0] write_seq,
+    // Records at each context's write count
+    input  wire [      CONTEXTS-1:0] record_ready,
+    input  wire [      CONTEXTS-1:0] kill,
+    input  wire [      CONTEXTS-1:0] ctx_busy,
+    input  wire [CONTEXTS*SEQ_W-1:0] fetch_seq,
+    output wire [CONTEXTS*SEQ_W-1:0] write_seq,
 
     // Selected record, muxed by head_ctx and head_seq
     output wire [          CTX_W-1:0] head_ctx,
-    output wire                       head_seq,
+    output wire [          SEQ_W-1:0] head_seq,
     input  wire [               31:0] head_tag,
     input  wire                       head_invalid,
     input  wire [   `VMD_FIELD_W-1:0] head_field,
@@ -50,7 +51,7 @@ module vmd_job_cpl #(
     output wire                       cpl_idle,
     output wire [                2:0] cpl_state,
     output wire [       CONTEXTS-1:0] event_valid,
-    output wire                       event_seq,
+    output wire [          SEQ_W-1:0] event_seq,
     output wire [               31:0] event_tag,
     output wire [  `VMD_STATUS_W-1:0] event_status,
     output wire [   `VMD_FIELD_W-1:0] event_detail,
@@ -62,6 +63,8 @@ module vmd_job_cpl #(
   localparam IDX_W = `VMD_RING_IDX_W;
   localparam [CTX_W:0] CTX_COUNT = CONTEXTS[CTX_W:0];
   localparam [CTX_W-1:0] LAST_CTX = CTX_COUNT[CTX_W-1:0] - 1'b1;
+  localparam integer LAST_SEQ_INDEX = 2;
+  localparam [SEQ_W-1:0] LAST_SEQ = LAST_SEQ_INDEX[SEQ_W-1:0];
 
   // Completion states
   localparam [2:0] CPL_IDLE = 3'd0;
@@ -73,9 +76,9 @@ module vmd_job_cpl #(
 
   reg [2:0] cpl_state_reg;
   reg [CTX_W-1:0] head_ctx_reg;
-  reg head_seq_reg;
+  reg [SEQ_W-1:0] head_seq_reg;
   reg [CTX_W-1:0] last_ctx_reg;
-  reg [CONTEXTS-1:0] write_seq_reg;
+  reg [CONTEXTS*SEQ_W-1:0] write_seq_reg;
   reg [32:0] cpl_addr_lo_reg;
   reg [ADDR_W-1:0] cpl_addr_reg;
   reg cpl_valid_reg;
@@ -119,7 +122,7 @@ module vmd_job_cpl #(
       cpl_state_reg   <= CPL_IDLE;
       cpl_valid_reg   <= 1'b0;
       head_ctx_reg    <= {CTX_W{1'b0}};
-      head_seq_reg    <= 1'b0;
+      head_seq_reg    <= {SEQ_W{1'b0}};
       last_ctx_reg    <= LAST_CTX;
       event_valid_reg <= 1'b0;
     end else begin
@@ -129,7 +132,7 @@ module vmd_job_cpl #(
           if (found) begin
             cpl_state_reg <= CPL_BUILD;
             head_ctx_reg  <= next_ctx;
-            head_seq_reg  <= write_seq_reg[next_ctx];
+            head_seq_reg  <= write_seq_reg[SEQ_W*next_ctx+:SEQ_W];
           end
         end
         CPL_BUILD: begin
@@ -160,17 +163,20 @@ module vmd_job_cpl #(
     end
   end
 
-  // Toggle the write sequence bit per record, and follow the fetch bit once a context is empty
+  // Step the write count per record, and follow the fetch count once a context is empty
   genvar ctx_g;
   generate
     for (ctx_g = 0; ctx_g < CONTEXTS; ctx_g = ctx_g + 1) begin : gen_seq
+      wire [SEQ_W-1:0] count = write_seq_reg[SEQ_W*ctx_g+:SEQ_W];
+
       always @(posedge clk) begin
         if (!rst_n) begin
-          write_seq_reg[ctx_g] <= 1'b0;
+          write_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= {SEQ_W{1'b0}};
         end else if (retire && head_ctx_reg == ctx_g) begin
-          write_seq_reg[ctx_g] <= !write_seq_reg[ctx_g];
+          write_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= (count == LAST_SEQ) ? {SEQ_W{1'b0}} :
+              count + 1'b1;
         end else if (!ctx_busy[ctx_g]) begin
-          write_seq_reg[ctx_g] <= fetch_seq[ctx_g];
+          write_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= fetch_seq[SEQ_W*ctx_g+:SEQ_W];
         end
       end
 

@@ -6,7 +6,8 @@ module vmd_job_fetch #(
     parameter [4:0] FEATURES     = 5'b00000,
     parameter       MAX_ANTENNAS = 64,
     parameter       CONTEXTS     = 1,
-    parameter       CTX_W        = (CONTEXTS > 2) ? 2 : 1
+    parameter       CTX_W        = (CONTEXTS > 2) ? 2 : 1,
+    parameter       SEQ_W        = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -55,16 +56,16 @@ module vmd_job_fetch #(
 
     // Store state per context
     output wire [ CONTEXTS*2-1:0] store_state,
-    output wire [   CONTEXTS-1:0] store_seq,
+    output wire [CONTEXTS*SEQ_W-1:0] store_seq,
     output wire [ CONTEXTS*9-1:0] store_next_first,
     output wire [ CONTEXTS*9-1:0] store_left,
     output wire [CONTEXTS*10-1:0] store_slice_len,
-    output wire [   CONTEXTS-1:0] fetch_seq,
+    output wire [CONTEXTS*SEQ_W-1:0] fetch_seq,
 
     // Fetch events, all of the fetch context
     output wire                    fetch_alloc,
     output wire [       CTX_W-1:0] fetch_ctx,
-    output wire                    fetch_rec_seq,
+    output wire [       SEQ_W-1:0] fetch_rec_seq,
     output wire                    fetch_requesting,
     output wire                    fetch_release,
     output wire                    fetch_tag_valid,
@@ -85,6 +86,8 @@ module vmd_job_fetch #(
   localparam [2:0] LAST_BEAT = LAST_BEAT_INDEX[2:0];
   localparam [CTX_W:0] CTX_COUNT = CONTEXTS[CTX_W:0];
   localparam [CTX_W-1:0] LAST_CTX = CTX_COUNT[CTX_W-1:0] - 1'b1;
+  localparam integer LAST_SEQ_INDEX = 2;
+  localparam [SEQ_W-1:0] LAST_SEQ = LAST_SEQ_INDEX[SEQ_W-1:0];
 
   // Fetch states
   localparam [2:0] FETCH_IDLE = 3'd0;
@@ -103,7 +106,7 @@ module vmd_job_fetch #(
   reg [2:0] fetch_state_reg;
   reg [CTX_W-1:0] fetch_ctx_reg;
   reg [CTX_W-1:0] last_ctx_reg;
-  reg fetch_rec_seq_reg;
+  reg [SEQ_W-1:0] fetch_rec_seq_reg;
   reg [IDX_W-1:0] fetch_index_reg;
   reg [32:0] fetch_addr_lo_reg;
   reg [ADDR_W-1:0] fetch_addr_reg;
@@ -116,7 +119,7 @@ module vmd_job_fetch #(
   reg [CONTEXTS-1:0] gate_reg;
   reg [CONTEXTS-1:0] stop_reg;
   reg [CONTEXTS-1:0] stop_reported_reg;
-  reg [CONTEXTS-1:0] fetch_seq_reg;
+  reg [CONTEXTS*SEQ_W-1:0] fetch_seq_reg;
 
   wire check_done;
   wire fetch_stopped = ctx_stop[fetch_ctx_reg] || drain_level;
@@ -245,7 +248,7 @@ module vmd_job_fetch #(
   always @(posedge clk) begin
     if (fetch_alloc) begin
       fetch_index_reg   <= desc_cons[IDX_W*alloc_ctx+:IDX_W];
-      fetch_rec_seq_reg <= fetch_seq_reg[alloc_ctx];
+      fetch_rec_seq_reg <= fetch_seq_reg[SEQ_W*alloc_ctx+:SEQ_W];
       slice_prbs_reg    <= slice_prbs[9*alloc_ctx+:9];
     end
     if (fetch_state_reg == FETCH_ADDR_LO) begin
@@ -268,7 +271,8 @@ module vmd_job_fetch #(
       wire [9:0] block_round = ({1'b0, slice_prbs_reg} + ~({10{1'b1}} << block_shift)) >>
           block_shift;
       reg [1:0] state_reg;
-      reg seq_reg;
+      reg [SEQ_W-1:0] seq_reg;
+      wire [SEQ_W-1:0] count = fetch_seq_reg[SEQ_W*ctx_g+:SEQ_W];
       reg [8:0] next_first_reg;
       reg [8:0] left_reg;
       reg [9:0] slice_len_reg;
@@ -276,7 +280,7 @@ module vmd_job_fetch #(
       always @(posedge clk) begin
         if (!rst_n) begin
           state_reg                <= STORE_EMPTY;
-          fetch_seq_reg[ctx_g]     <= 1'b0;
+          fetch_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= {SEQ_W{1'b0}};
           gate_reg[ctx_g]          <= 1'b1;
           stop_reg[ctx_g]          <= 1'b0;
           stop_reported_reg[ctx_g] <= 1'b0;
@@ -284,14 +288,16 @@ module vmd_job_fetch #(
           // Advance the store
           if (fetch_alloc && alloc_ctx == ctx_g) begin
             state_reg <= STORE_FETCH;
-            seq_reg   <= fetch_seq_reg[ctx_g];
+            seq_reg   <= count;
           end
           if (is_fetch && (fetch_cancel || fetch_drop || beat_failed)) begin
             state_reg <= STORE_EMPTY;
           end
+          // Step the record count, wrapping at three
           if (is_fetch && beat_passed) begin
-            state_reg            <= STORE_CHECK;
-            fetch_seq_reg[ctx_g] <= !fetch_seq_reg[ctx_g];
+            state_reg                         <= STORE_CHECK;
+            fetch_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= (count == LAST_SEQ) ? {SEQ_W{1'b0}} :
+                count + 1'b1;
           end
           if (is_fetch && check_finish) begin
             state_reg <= (check_field == `VMD_FIELD_NONE && !ctx_stop[ctx_g]) ? STORE_HOLD :
@@ -347,7 +353,7 @@ module vmd_job_fetch #(
       end
 
       assign store_state[2*ctx_g+:2] = state_reg;
-      assign store_seq[ctx_g] = seq_reg;
+      assign store_seq[SEQ_W*ctx_g+:SEQ_W] = seq_reg;
       assign store_next_first[9*ctx_g+:9] = next_first_reg;
       assign store_left[9*ctx_g+:9] = left_reg;
       assign store_slice_len[10*ctx_g+:10] = slice_len_reg;
@@ -387,8 +393,8 @@ module vmd_job_fetch #(
   assign fetch_seq = fetch_seq_reg;
 
   assign fetch_ctx = (fetch_state_reg == FETCH_IDLE) ? alloc_ctx : fetch_ctx_reg;
-  assign fetch_rec_seq = (fetch_state_reg == FETCH_IDLE) ? fetch_seq_reg[alloc_ctx] :
-      fetch_rec_seq_reg;
+  assign fetch_rec_seq = (fetch_state_reg == FETCH_IDLE) ?
+      fetch_seq_reg[SEQ_W*alloc_ctx+:SEQ_W] : fetch_rec_seq_reg;
   assign fetch_requesting = fetch_state_reg == FETCH_ADDR_HI && !fetch_stopped;
   assign fetch_release = fetch_cancel || fetch_drop || beat_failed;
   assign fetch_tag_valid = beat_take && beat_count_reg == 3'd0;

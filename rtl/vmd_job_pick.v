@@ -4,7 +4,8 @@
 
 module vmd_job_pick #(
     parameter CONTEXTS = 1,
-    parameter CTX_W    = (CONTEXTS > 2) ? 2 : 1
+    parameter CTX_W    = (CONTEXTS > 2) ? 2 : 1,
+    parameter SEQ_W    = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,7 +16,7 @@ module vmd_job_pick #(
     input wire [CONTEXTS*4-1:0] weight,
 
     // Store state per context
-    input wire [   CONTEXTS-1:0] store_seq,
+    input wire [CONTEXTS*SEQ_W-1:0] store_seq,
     input wire [ CONTEXTS*9-1:0] store_next_first,
     input wire [ CONTEXTS*9-1:0] store_left,
     input wire [CONTEXTS*10-1:0] store_slice_len,
@@ -24,7 +25,7 @@ module vmd_job_pick #(
     output wire             pick_busy,
     output wire             pick_commit,
     output wire [CTX_W-1:0] pick_ctx,
-    output wire             pick_seq,
+    output wire [SEQ_W-1:0] pick_seq,
     output wire [      8:0] pick_first,
     output wire [      8:0] pick_prbs,
     output wire             pick_last,
@@ -99,7 +100,7 @@ module vmd_job_pick #(
 
   assign pick_busy  = pending_reg;
   assign pick_ctx   = pending_ctx_reg;
-  assign pick_seq   = store_seq[pending_ctx_reg];
+  assign pick_seq   = store_seq[SEQ_W*pending_ctx_reg+:SEQ_W];
   assign pick_first = store_next_first[9*pending_ctx_reg+:9];
   assign pick_prbs  = prbs;
   assign pick_last  = whole;

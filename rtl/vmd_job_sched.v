@@ -110,15 +110,19 @@ module vmd_job_sched #(
   localparam CTX_W = (CONTEXTS > 2) ? 2 : 1;
   localparam ADDR_W = `VMD_AXI_ADDR_W;
   localparam IDX_W = `VMD_RING_IDX_W;
-  localparam RECORDS = 2 * CONTEXTS;
-  localparam REC_W = (CONTEXTS > 2) ? 3 : (CONTEXTS > 1) ? 2 : 1;
+  localparam SEQ_W = 2;
+  localparam KEY_W = CTX_W + SEQ_W;
+  localparam RECORDS = 3 * CONTEXTS;
+  localparam REC_W = (CONTEXTS > 2) ? 4 : (CONTEXTS > 1) ? 3 : 2;
 
-  // Record of a context and sequence bit; one context needs the sequence bit only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [REC_W-1:0] record_of(input [CTX_W:0] key);
-    record_of = key[REC_W-1:0];
+  // Record 3 c + n of context c and record count n
+  function [REC_W-1:0] record_of(input [KEY_W-1:0] key);
+    reg [REC_W-1:0] ctx_part;
+    begin
+      ctx_part  = {{(REC_W - CTX_W) {1'b0}}, key[KEY_W-1:SEQ_W]};
+      record_of = (ctx_part << 1) + ctx_part + {{(REC_W - SEQ_W) {1'b0}}, key[SEQ_W-1:0]};
+    end
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Entry states, as in vmd_job_slot
   localparam [2:0] SLOT_FREE = 3'd0;
@@ -140,7 +144,7 @@ module vmd_job_sched #(
   // Entry fields
   wire [2:0] slot_state[0:SLOTS-1];
   wire [CTX_W-1:0] slot_ctx[0:SLOTS-1];
-  wire slot_seq[0:SLOTS-1];
+  wire [SEQ_W-1:0] slot_seq[0:SLOTS-1];
   wire [8:0] slot_first[0:SLOTS-1];
   wire [8:0] slot_prbs[0:SLOTS-1];
   wire [31:0] slot_end_llr[0:SLOTS-1];
@@ -155,7 +159,7 @@ module vmd_job_sched #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3*SLOTS-1:0] slot_state_flat;
   wire [CTX_W*SLOTS-1:0] slot_ctx_flat;
-  wire [SLOTS-1:0] slot_seq_flat;
+  wire [SEQ_W*SLOTS-1:0] slot_seq_flat;
   wire [9*SLOTS-1:0] slot_first_flat;
   wire [RECORDS-1:0] rec_open_nonzero;
   wire [IDX_W*RECORDS-1:0] rec_index_flat;
@@ -187,7 +191,7 @@ module vmd_job_sched #(
   wire [CONTEXTS-1:0] gate_open;
   wire [CONTEXTS-1:0] cpl_failed;
   wire [CONTEXTS-1:0] fatal_desc_fire;
-  wire [CONTEXTS-1:0] write_seq;
+  wire [CONTEXTS*SEQ_W-1:0] write_seq;
   wire [CONTEXTS-1:0] head_ready_vec;
   reg [CONTEXTS-1:0] kill_reg;
   reg [CONTEXTS-1:0] abort_done_reg;
@@ -210,7 +214,7 @@ module vmd_job_sched #(
   // Descriptor fetch
   wire fetch_alloc;
   wire [CTX_W-1:0] fetch_ctx;
-  wire fetch_rec_seq;
+  wire [SEQ_W-1:0] fetch_rec_seq;
   wire fetch_requesting;
   wire fetch_release;
   wire fetch_tag_valid;
@@ -221,11 +225,11 @@ module vmd_job_sched #(
   wire beat_write;
   wire [2:0] beat_index;
   wire [CONTEXTS*2-1:0] store_state;
-  wire [CONTEXTS-1:0] store_seq;
+  wire [CONTEXTS*SEQ_W-1:0] store_seq;
   wire [CONTEXTS*9-1:0] store_next_first;
   wire [CONTEXTS*9-1:0] store_left;
   wire [CONTEXTS*10-1:0] store_slice_len;
-  wire [CONTEXTS-1:0] fetch_seq;
+  wire [CONTEXTS*SEQ_W-1:0] fetch_seq;
   wire [CONTEXTS-1:0] stop_pending;
   wire [CONTEXTS*IDX_W-1:0] stop_index;
   wire [CONTEXTS-1:0] record_free;
@@ -234,7 +238,7 @@ module vmd_job_sched #(
   // Pick
   wire pick_commit;
   wire [CTX_W-1:0] pick_ctx;
-  wire pick_seq;
+  wire [SEQ_W-1:0] pick_seq;
   wire [8:0] pick_first;
   wire [8:0] pick_prbs;
   wire pick_last;
@@ -479,9 +483,9 @@ module vmd_job_sched #(
   end
 
   // Keys of the failing slices; of two in one job the lower first PRB wins
-  wire [CTX_W:0] rd_key = {slot_ctx[rd_e_slot_reg], slot_seq[rd_e_slot_reg]};
-  wire [CTX_W:0] wr_key = {slot_ctx[wr_e_slot_reg], slot_seq[wr_e_slot_reg]};
-  wire [CTX_W:0] dn_key = {slot_ctx[dn_e_slot_reg], slot_seq[dn_e_slot_reg]};
+  wire [KEY_W-1:0] rd_key = {slot_ctx[rd_e_slot_reg], slot_seq[rd_e_slot_reg]};
+  wire [KEY_W-1:0] wr_key = {slot_ctx[wr_e_slot_reg], slot_seq[wr_e_slot_reg]};
+  wire [KEY_W-1:0] dn_key = {slot_ctx[dn_e_slot_reg], slot_seq[dn_e_slot_reg]};
   wire [8:0] rd_first = slot_first[rd_e_slot_reg];
   wire [8:0] wr_first = slot_first[wr_e_slot_reg];
   wire [8:0] dn_first = slot_first[dn_e_slot_reg];
@@ -498,7 +502,7 @@ module vmd_job_sched #(
   // Cancel the later slices of a failing job
   generate
     for (slot_g = 0; slot_g < SLOTS; slot_g = slot_g + 1) begin : gen_cancel
-      wire [CTX_W:0] key = {slot_ctx[slot_g], slot_seq[slot_g]};
+      wire [KEY_W-1:0] key = {slot_ctx[slot_g], slot_seq[slot_g]};
       wire taken = slot_state[slot_g] == SLOT_LOAD || slot_state[slot_g] == SLOT_READY ||
           slot_state[slot_g] == SLOT_RUN;
       assign cancel_now[slot_g] = taken &&
@@ -510,7 +514,7 @@ module vmd_job_sched #(
 
   // Retire one ended entry a cycle into its record
   reg retire_valid_reg;
-  reg [CTX_W:0] retire_key_reg;
+  reg [KEY_W-1:0] retire_key_reg;
   reg [31:0] retire_llr_reg;
   reg [15:0] retire_pivots_reg;
   reg retire_aborted_reg;
@@ -536,7 +540,7 @@ module vmd_job_sched #(
   generate
     for (slot_g = 0; slot_g < SLOTS; slot_g = slot_g + 1) begin : gen_slot
       wire offered = job_start_valid_reg && job_start_slot_reg == slot_g;
-      wire [CTX_W:0] key = {slot_ctx[slot_g], slot_seq[slot_g]};
+      wire [KEY_W-1:0] key = {slot_ctx[slot_g], slot_seq[slot_g]};
       wire stop = ctx_stop[slot_ctx[slot_g]];
       // An error still in its register stage fails the job for the flush as well
       wire error_here = (rd_e_valid_reg && rd_key == key) || (wr_e_valid_reg && wr_key == key) ||
@@ -590,20 +594,20 @@ module vmd_job_sched #(
       assign job_slice[`VMD_SLICE_W*slot_g+:`VMD_SLICE_W] = {slot_prbs[slot_g], slot_first[slot_g]};
       assign slot_state_flat[3*slot_g+:3] = slot_state[slot_g];
       assign slot_ctx_flat[CTX_W*slot_g+:CTX_W] = slot_ctx[slot_g];
-      assign slot_seq_flat[slot_g] = slot_seq[slot_g];
+      assign slot_seq_flat[SEQ_W*slot_g+:SEQ_W] = slot_seq[slot_g];
       assign slot_first_flat[9*slot_g+:9] = slot_first[slot_g];
     end
   endgenerate
 
   // Completion writer
   wire [CTX_W-1:0] head_ctx;
-  wire head_seq;
-  wire [CTX_W:0] head_key = {head_ctx, head_seq};
+  wire [SEQ_W-1:0] head_seq;
+  wire [KEY_W-1:0] head_key = {head_ctx, head_seq};
   wire cpl_idle;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] cpl_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire event_seq;
+  wire [SEQ_W-1:0] event_seq;
   wire [IDX_W-1:0] cpl_failed_index;
 
   vmd_job_cpl #(
@@ -650,25 +654,28 @@ module vmd_job_sched #(
       .event_pivot_blocks(cpl_event_pivot_blocks)
   );
 
-  // Job records, two per context by sequence bit
-  wire [CTX_W:0] fetch_key = {fetch_ctx, fetch_rec_seq};
-  wire [CTX_W:0] pick_key = {pick_ctx, pick_seq};
-  wire [CTX_W:0] done_key = {slot_ctx[wr_job_done_slot], slot_seq[wr_job_done_slot]};
-  wire [CTX_W:0] resp_key = {slot_ctx[wr_resp_slot], slot_seq[wr_resp_slot]};
+  // Job records, three per context by record count
+  wire [KEY_W-1:0] fetch_key = {fetch_ctx, fetch_rec_seq};
+  wire [KEY_W-1:0] pick_key = {pick_ctx, pick_seq};
+  wire [KEY_W-1:0] done_key = {slot_ctx[wr_job_done_slot], slot_seq[wr_job_done_slot]};
+  wire [KEY_W-1:0] resp_key = {slot_ctx[wr_resp_slot], slot_seq[wr_resp_slot]};
   wire done_run = wr_job_done_valid && slot_state[wr_job_done_slot] == SLOT_RUN;
   wire resp_run = wr_resp_valid && slot_state[wr_resp_slot] == SLOT_RUN;
 
   genvar rec_g;
   generate
     for (rec_g = 0; rec_g < RECORDS; rec_g = rec_g + 1) begin : gen_rec
-      localparam integer REC_CTX = rec_g / 2;
-      wire rec_seq = (rec_g % 2) != 0;
-      wire is_fetch = fetch_key == rec_g;
+      localparam integer REC_CTX = rec_g / 3;
+      localparam integer REC_INDEX = rec_g % 3;
+      localparam [SEQ_W-1:0] REC_SEQ = REC_INDEX[SEQ_W-1:0];
+      localparam [KEY_W-1:0] REC_KEY = {REC_CTX[CTX_W-1:0], REC_SEQ};
+      wire is_fetch = fetch_key == REC_KEY;
       wire stop = ctx_stop[REC_CTX];
-      wire store_held = store_state[2*REC_CTX+:2] == STORE_HOLD && store_seq[REC_CTX] == rec_seq;
-      wire error_rd = rd_win && rd_key == rec_g;
-      wire error_wr = wr_win && wr_key == rec_g;
-      wire error_dn = dn_win && dn_key == rec_g;
+      wire store_held = store_state[2*REC_CTX+:2] == STORE_HOLD &&
+          store_seq[SEQ_W*REC_CTX+:SEQ_W] == REC_SEQ;
+      wire error_rd = rd_win && rd_key == REC_KEY;
+      wire error_wr = wr_win && wr_key == REC_KEY;
+      wire error_dn = dn_win && dn_key == REC_KEY;
       wire [1:0] open;
 
       vmd_job_record u_record (
@@ -682,21 +689,21 @@ module vmd_job_sched #(
           .tag_data(desc_beat_data[`VMD_D_TAG]),
           .checked(check_finish && is_fetch),
           .check_field(check_field),
-          .pick(pick_commit && pick_key == rec_g),
+          .pick(pick_commit && pick_key == REC_KEY),
           .pick_last(pick_last),
-          .retire(retire_valid_reg && retire_key_reg == rec_g),
+          .retire(retire_valid_reg && retire_key_reg == REC_KEY),
           .retire_llr_bytes(retire_llr_reg),
           .retire_pivots(retire_pivots_reg),
           .retire_aborted(retire_aborted_reg),
-          .slice_done(done_run && done_key == rec_g),
-          .slice_resp(resp_run && resp_key == rec_g),
+          .slice_done(done_run && done_key == REC_KEY),
+          .slice_resp(resp_run && resp_key == REC_KEY),
           .error_valid(error_rd || error_wr || error_dn),
           .error_write(!error_rd),
           .error_detail(error_rd ? rd_e_detail_reg : error_wr ? wr_e_detail_reg : dn_e_detail_reg),
           .error_addr(error_rd ? rd_e_addr_reg : error_wr ? wr_e_addr_reg : dn_e_addr_reg),
           .abort_close     (stop && (store_held || (check_finish && is_fetch &&
                                                     check_field == `VMD_FIELD_NONE))),
-          .written(cpl_event_valid[REC_CTX] && event_seq == rec_seq),
+          .written(cpl_event_valid[REC_CTX] && event_seq == REC_SEQ),
           .busy(rec_busy[rec_g]),
           .ready(rec_ready[rec_g]),
           .failed(rec_failed[rec_g]),
@@ -729,10 +736,14 @@ module vmd_job_sched #(
       wire [IDX_W-1:0] cons = cpl_cons[IDX_W*ctx_g+:IDX_W];
       wire [IDX_W-1:0] mask = ~({IDX_W{1'b1}} << cpl_size[`VMD_RING_LOG2_W*ctx_g+:`VMD_RING_LOG2_W]);
       wire [IDX_W-1:0] free_entries = (cons - prod - 1'b1) & mask;
-      wire [1:0] reserved = {1'b0, rec_busy[2*ctx_g]} + {1'b0, rec_busy[2*ctx_g+1]};
+      wire [2:0] busy_here = rec_busy[3*ctx_g+:3];
+      wire [2:0] ready_here = rec_ready[3*ctx_g+:3];
+      wire [SEQ_W-1:0] fetch_count = fetch_seq[SEQ_W*ctx_g+:SEQ_W];
+      wire [SEQ_W-1:0] write_count = write_seq[SEQ_W*ctx_g+:SEQ_W];
+      wire [1:0] reserved = {1'b0, busy_here[0]} + {1'b0, busy_here[1]} + {1'b0, busy_here[2]};
       wire [SLOTS-1:0] run_here;
       wire held = store_state[2*ctx_g+:2] == STORE_HOLD;
-      wire [CTX_W:0] held_key = {CTX_ID[CTX_W-1:0], store_seq[ctx_g]};
+      wire [KEY_W-1:0] held_key = {CTX_ID[CTX_W-1:0], store_seq[SEQ_W*ctx_g+:SEQ_W]};
       wire held_fails = (rd_e_valid_reg && rd_key == held_key) ||
           (wr_e_valid_reg && wr_key == held_key) || (dn_e_valid_reg && dn_key == held_key);
 
@@ -742,13 +753,13 @@ module vmd_job_sched #(
              (job_start_valid_reg && job_start_slot_reg == slot_g));
       end
 
-      assign ctx_busy[ctx_g] = rec_busy[2*ctx_g] || rec_busy[2*ctx_g+1];
+      assign ctx_busy[ctx_g] = busy_here != 3'd0;
       assign ctx_stop[ctx_g] = ctrl_abort[ctx_g] || kill_reg[ctx_g];
       assign ctx_has_run[ctx_g] = run_here != {SLOTS{1'b0}};
       assign store_clear[ctx_g] = held && (ctx_stop[ctx_g] || held_fails);
       assign slice_ready[ctx_g] = held && !store_clear[ctx_g];
-      assign record_free[ctx_g] = fetch_seq[ctx_g] ? !rec_busy[2*ctx_g+1] : !rec_busy[2*ctx_g];
-      assign head_ready_vec[ctx_g] = write_seq[ctx_g] ? rec_ready[2*ctx_g+1] : rec_ready[2*ctx_g];
+      assign record_free[ctx_g] = !busy_here[fetch_count];
+      assign head_ready_vec[ctx_g] = ready_here[write_count];
       assign gate_open[ctx_g] = store_state[2*ctx_g+:2] == STORE_EMPTY &&
           (pick_skip[ctx_g] || work_ending);
       assign fatal_desc_fire[ctx_g] = stop_pending[ctx_g] && !ctx_busy[ctx_g];

@@ -3,7 +3,8 @@
 `include "vmd_defs.vh"
 
 module vmd_job_slot #(
-    parameter CTX_W = 1
+    parameter CTX_W = 1,
+    parameter SEQ_W = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,7 +12,7 @@ module vmd_job_slot #(
     // Pick into this entry
     input wire             alloc,
     input wire [CTX_W-1:0] alloc_ctx,
-    input wire             alloc_seq,
+    input wire [SEQ_W-1:0] alloc_seq,
     input wire [      8:0] alloc_first,
     input wire [      8:0] alloc_prbs,
 
@@ -34,7 +35,7 @@ module vmd_job_slot #(
     // Entry fields
     output wire [      2:0] state,
     output wire [CTX_W-1:0] ctx,
-    output wire             seq,
+    output wire [SEQ_W-1:0] seq,
     output wire [      8:0] first,
     output wire [      8:0] prbs,
     output wire             fail,
@@ -55,7 +56,7 @@ module vmd_job_slot #(
 
   reg [2:0] state_reg;
   reg [CTX_W-1:0] ctx_reg;
-  reg seq_reg;
+  reg [SEQ_W-1:0] seq_reg;
   reg [8:0] first_reg;
   reg [8:0] prbs_reg;
   reg read_failed_reg;

@@ -5,7 +5,7 @@
 module vmd_job_sched_checker #(
     parameter int CONTEXTS = 1,
     parameter int CTX_W    = 1,
-    parameter int RECORDS  = 2
+    parameter int RECORDS  = 3
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -56,14 +56,14 @@ module vmd_job_sched_checker #(
     input logic                     wr_quiet,
     input logic [              8:0] slot_state_flat,
     input logic [      3*CTX_W-1:0] slot_ctx_flat,
-    input logic [              2:0] slot_seq_flat,
+    input logic [              5:0] slot_seq_flat,
     input logic [             26:0] slot_first_flat,
     input logic [      RECORDS-1:0] rec_busy,
     input logic [      RECORDS-1:0] rec_ready,
     input logic [      RECORDS-1:0] rec_failed,
     input logic [      RECORDS-1:0] rec_open_nonzero,
     input logic [        CTX_W-1:0] head_ctx,
-    input logic                     head_seq,
+    input logic [              1:0] head_seq,
     input logic [   CONTEXTS*2-1:0] store_state,
     input logic [   CONTEXTS*9-1:0] store_left,
     input logic                     pick_commit,
@@ -83,17 +83,17 @@ module vmd_job_sched_checker #(
     input logic [             15:0] record_index,
     input logic [   RECORDS*16-1:0] rec_index_flat,
     input logic [    RECORDS*2-1:0] rec_open_flat,
-    input logic [          CTX_W:0] retire_key,
-    input logic [     CONTEXTS-1:0] write_seq,
+    input logic [        CTX_W+1:0] retire_key,
+    input logic [   CONTEXTS*2-1:0] write_seq,
     input logic [              1:0] drain_state,
     input logic                     pick_busy,
     input logic                     retire_valid,
     input logic [  CONTEXTS*64-1:0] cpl_base,
     input logic [      RECORDS-1:0] rec_invalid,
     input logic [      RECORDS-1:0] rec_aborted,
-    input logic [     CONTEXTS-1:0] store_seq,
-    input logic [     CONTEXTS-1:0] fetch_seq,
-    input logic                     fetch_rec_seq,
+    input logic [   CONTEXTS*2-1:0] store_seq,
+    input logic [   CONTEXTS*2-1:0] fetch_seq,
+    input logic [              1:0] fetch_rec_seq,
     input logic [        CTX_W-1:0] turn_ctx,
     input logic [        CTX_W-1:0] fetch_last_ctx,
     input logic [        CTX_W-1:0] cpl_last_ctx,
@@ -151,7 +151,16 @@ module vmd_job_sched_checker #(
   endfunction
 
   function automatic int record_of(input logic [1:0] slot);
-    return 2 * ctx_of(slot) + int'(slot_seq_flat[slot]);
+    return 3 * ctx_of(slot) + int'(slot_seq_flat[2*slot+:2]);
+  endfunction
+
+  // Record counts step 0, 1, 2 and wrap
+  function automatic logic [1:0] count_after(input logic [1:0] count, input int steps);
+    return 2'((int'(count) + steps) % 3);
+  endfunction
+
+  function automatic logic [1:0] count_of(input logic [CONTEXTS*2-1:0] counts, input int c);
+    return counts[2*c+:2];
   endfunction
 
   function automatic logic [8:0] first_of(input logic [1:0] slot);
@@ -194,14 +203,18 @@ module vmd_job_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(cpl_valid && record_pending));
   a_record_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid |-> rec_ready[2*int'(head_ctx)+int'(head_seq)]);
+    cpl_valid |-> rec_ready[3*int'(head_ctx)+int'(head_seq)]);
   a_cpl_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid |-> ((cpl_prod[16*head_ctx+:16] + 16'd1) & mask_of(int'(head_ctx))) !=
       cpl_cons[16*head_ctx+:16]);
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : gen_ctx
-    wire [1:0] reserved = 2'(rec_busy[2*c]) + 2'(rec_busy[2*c+1]);
+    wire [2:0] busy_here = rec_busy[3*c+:3];
+    wire [1:0] reserved = 2'(busy_here[0]) + 2'(busy_here[1]) + 2'(busy_here[2]);
+    wire [1:0] write_count = count_of(write_seq, c);
+    wire [1:0] fetch_count = count_of(fetch_seq, c);
+    wire [1:0] store_count = count_of(store_seq, c);
     wire [15:0] desc_mask = 16'((32'd1 << desc_size[4*c+:4]) - 1);
     wire record_fire = cpl_valid && cpl_ready && int'(head_ctx) == c;
     int consumed;
@@ -210,8 +223,10 @@ module vmd_job_sched_checker #(
     logic [15:0] last_index;
     logic [8:0] next_first;
 
-    wire [15:0] index_a = rec_index_flat[16*(2*c)+:16];
-    wire [15:0] index_b = rec_index_flat[16*(2*c+1)+:16];
+    wire [15:0] index_at[3];
+    for (genvar n = 0; n < 3; n++) begin : gen_index
+      assign index_at[n] = rec_index_flat[16*(3*c+n)+:16];
+    end
     wire [1:0] pending = 2'(cpl_state == CPL_RESP && int'(head_ctx) == c) + 2'(cpl_event_valid[c]);
     wire [1:0] fetch_here = 2'(fetching && int'(fetch_ctx) == c);
     int idle_cycles;
@@ -241,7 +256,7 @@ module vmd_job_sched_checker #(
 
     a_completed_le_consumed :
     assert property (@(posedge clk) disable iff (!rst_n)
-      completed <= consumed && consumed - completed <= 2);
+      completed <= consumed && consumed - completed <= 3);
     a_record_order :
     assert property (@(posedge clk) disable iff (!rst_n)
       record_fire && chain_valid |->
@@ -249,17 +264,22 @@ module vmd_job_sched_checker #(
 
     // Invariants of the release proof carried over per context: busy records are the
     // counted jobs without a record, the fetch in progress and the record being answered,
-    // and the newer busy record names the next ring entry. The write sequence bit moves
-    // on at the record's response, a cycle before the written record is freed.
+    // and each busy record after the one at the write count names the ring entry after the
+    // record before it. The write count moves on at the record's response, a cycle before
+    // the written record is freed.
     a_busy_count :
     assert property (@(posedge clk) disable iff (!rst_n)
       !kill[c] |-> int'(reserved) == consumed + int'(desc_cons_inc[c]) - completed +
         int'(fetch_here) + int'(pending));
-    a_index_next :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rec_busy[2*c] && rec_busy[2*c+1] && !kill[c] && !cpl_event_valid[c] |->
-        (write_seq[c] ? index_a : index_b) ==
-        (((write_seq[c] ? index_b : index_a) + 16'd1) & desc_mask));
+    for (genvar k = 1; k < 3; k++) begin : gen_index_next
+      wire [1:0] older = count_after(write_count, k - 1);
+      wire [1:0] newer = count_after(write_count, k);
+
+      a_index_next :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        busy_here[older] && busy_here[newer] && !kill[c] && !cpl_event_valid[c] |->
+          index_at[newer] == ((index_at[older] + 16'd1) & desc_mask));
+    end
     a_fetch_store :
     assert property (@(posedge clk) disable iff (!rst_n)
       fetching && int'(fetch_ctx) == c |-> store_state[2*c+:2] == STORE_FETCH);
@@ -313,27 +333,39 @@ module vmd_job_sched_checker #(
       store_state[2*c+:2] == STORE_CHECK |-> check_here);
     a_fetch_record :
     assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_ctx_here |-> rec_busy[2*c+int'(fetch_rec_seq)] && fetch_rec_seq == store_seq[c] &&
-        fetch_rec_seq == (fetch_seq[c] ^ check_here));
+      fetch_ctx_here |-> busy_here[fetch_rec_seq] && fetch_rec_seq == store_count &&
+        fetch_count == count_after(fetch_rec_seq, int'(check_here)));
     a_hold_record :
     assert property (@(posedge clk) disable iff (!rst_n)
-      store_state[2*c+:2] == STORE_HOLD |-> store_seq[c] != fetch_seq[c] &&
-        rec_busy[2*c+int'(store_seq[c])] && !rec_invalid[2*c+int'(store_seq[c])] &&
-        !rec_failed[2*c+int'(store_seq[c])]);
+      store_state[2*c+:2] == STORE_HOLD |-> fetch_count == count_after(store_count, 1) &&
+        busy_here[store_count] && !rec_invalid[3*c+int'(store_count)] &&
+        !rec_failed[3*c+int'(store_count)]);
 
-    // The write sequence bit names the oldest busy record, the fetch bit the next free one
+    // Both record counts, and the count of a held job, stay below three
+    a_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_count < 2'd3 && write_count < 2'd3 &&
+        (store_state[2*c+:2] == STORE_EMPTY || store_count < 2'd3));
+
+    // The write count names the oldest busy record, and the busy records follow it in count
+    // order up to the fetch count
     a_write_seq :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !kill[c] && !cpl_event_valid[c] && reserved != 2'd0 |-> rec_busy[2*c+int'(write_seq[c])]);
+      !kill[c] && !cpl_event_valid[c] && reserved != 2'd0 |-> busy_here[write_count]);
+    a_busy_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !kill[c] && !cpl_event_valid[c] |->
+        busy_here[count_after(write_count, 1)] == (reserved >= 2'd2) &&
+        busy_here[count_after(write_count, 2)] == (reserved == 2'd3));
     a_seq_chain :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !kill[c] |-> fetch_seq[c] == (write_seq[c] ^ settled_busy[0]));
+      !kill[c] |-> fetch_count == count_after(write_count, int'(settled_busy)));
     a_head_seq :
     assert property (@(posedge clk) disable iff (!rst_n)
-      int'(head_ctx) == c && cpl_state != CPL_IDLE |-> head_seq == write_seq[c]);
+      int'(head_ctx) == c && cpl_state != CPL_IDLE |-> head_seq == write_count);
     a_written_seq :
     assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_event_valid[c] |-> head_seq != write_seq[c]);
+      cpl_event_valid[c] |-> write_count == count_after(head_seq, 1));
   end
 
   // Context fields name a context
@@ -342,7 +374,7 @@ module vmd_job_sched_checker #(
     int'(head_ctx) < CONTEXTS && int'(fetch_ctx) < CONTEXTS && int'(turn_ctx) < CONTEXTS &&
     int'(fetch_last_ctx) < CONTEXTS && int'(cpl_last_ctx) < CONTEXTS &&
     (!pick_busy || int'(pick_ctx) < CONTEXTS) && (!copy_busy || copy_ctx != '0) &&
-    (!retire_valid || int'(retire_key[CTX_W:1]) < CONTEXTS));
+    (!retire_valid || (int'(retire_key[CTX_W+1:2]) < CONTEXTS && retire_key[1:0] != 2'd3)));
 
   // Records are written at the producer index of the head context's ring
   a_cpl_addr :
@@ -353,10 +385,10 @@ module vmd_job_sched_checker #(
   // Records: the fetch's is new, a free one has no open slices, an invalid one never had any,
   // and a busy one outside the fetch and the store is ready once its slices are retired
   for (genvar r = 0; r < RECORDS; r++) begin : gen_phase
-    localparam int C = r / 2;
+    localparam int C = r / 3;
     wire fetch_record = fetch_state != FETCH_IDLE && int'(fetch_ctx) == C &&
-        int'(fetch_rec_seq) == r % 2;
-    wire held_record = store_state[2*C+:2] == STORE_HOLD && int'(store_seq[C]) == r % 2;
+        int'(fetch_rec_seq) == r % 3;
+    wire held_record = store_state[2*C+:2] == STORE_HOLD && int'(store_seq[2*C+:2]) == r % 3;
     wire [1:0] open = rec_open_flat[2*r+:2];
 
     a_record_free :
@@ -387,11 +419,11 @@ module vmd_job_sched_checker #(
     cpl_valid == (cpl_state == CPL_REQ) && record_pending == (cpl_state == CPL_RESP));
   a_record_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_state != CPL_IDLE |-> rec_ready[2*int'(head_ctx)+int'(head_seq)] && !kill[head_ctx]);
+    cpl_state != CPL_IDLE |-> rec_ready[3*int'(head_ctx)+int'(head_seq)] && !kill[head_ctx]);
   a_record_index_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_state != CPL_IDLE && cpl_state != CPL_BUILD |->
-      record_index == rec_index_flat[16*(2*int'(head_ctx)+int'(head_seq))+:16]);
+      record_index == rec_index_flat[16*(3*int'(head_ctx)+int'(head_seq))+:16]);
   a_drain_state :
   assert property (@(posedge clk) disable iff (!rst_n)
     abort == (drain_state == DRAIN_WAIT) && flush == (drain_state == DRAIN_POST));
@@ -403,7 +435,7 @@ module vmd_job_sched_checker #(
   for (genvar r = 0; r < RECORDS; r++) begin : gen_open
     logic [1:0] taken;
     always_comb begin
-      taken = 2'(retire_valid && int'(retire_key) == r);
+      taken = 2'(retire_valid && 3 * int'(retire_key[CTX_W+1:2]) + int'(retire_key[1:0]) == r);
       for (int e = 0; e < 3; e++)
         if (state_of(2'(e)) != SLOT_FREE && record_of(2'(e)) == r) taken = taken + 2'd1;
     end

@@ -236,24 +236,11 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   cycles per item against 106 and 118 of array work, because the path
   from a Gram pass through the step sizes to the next MF pass needs 26
   cycles.
-- A context holds at most two jobs in flight, because the scheduler
-  keeps two job records per context and a record stays busy until its
-  completion record's write response. The requirements ask the
-  scheduler to keep three jobs in flight (fetch, compute, write-back),
-  as it did before contexts. Short back-to-back jobs pay for it: 16
-  single-item iterative jobs span 16,109 cycles against 11,472 before
-  contexts (`top_iter_handover_16`, 1a59678 against f2d2be2), and six
-  short direct jobs 16,472 against 15,811, because the fetch of job n+2
-  waits for job n's record response. Each job's own stages take as long
-  as before. Long jobs are not affected (`top_throughput`). The fix, a
-  third record per context, changes the contexts chapter and is not
-  made (listed in `dv/known_failures.txt`).
 - Back-to-back iterative jobs overlap in the array and the iterative
   control, but at 16 layers a direct-to-iterative hand-over still waits
   for the direct job's W slots, and jobs of one item are bound by the
-  two jobs in flight per context (above), the 300-cycle read latency and
-  the completion records, which are written one at a time, each after
-  the response of the one before.
+  300-cycle read latency and the completion records, which are written
+  one at a time, each after the response of the one before.
 - In direct mode the estimate FIFO's two groups give a loop of about 100
   cycles from reservation to release, so RE passes at 64 x 16 come 48
   and 52 cycles apart where the array alone would allow 48.
