@@ -981,3 +981,100 @@ tests named in the last column are not yet in this tree.
      - top_ctx_three_records_reset (to be written): reset at several
        points of case 51 from random initial state, with an AXI4-Lite
        access in the first cycle after reset ends
+
+A second reading of the fixed text, again without the RTL, worked twelve
+cases of short one-PRB jobs through the same sections and the contexts
+chapter's neighbours (the write engine contract, flush and results in
+flight). Seven came out as written, among them the fixes of rows 51 to
+58. The rows below are the others. For row 59 and row 63 the RTL of the
+write engine and the scheduler was read, and the text now says what it
+does. No test named below is in this tree yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 59
+     - Context 0 with job 0 in write-back and its end marker queued, job
+       1 computing, and CTRL.ABORT of context 0 written. The contexts
+       chapter calls job 0 complete, but the write engine contract said
+       that end markers are dropped under abort and that those jobs
+       report no done, which would leave job 0 in RUN at the flush and
+       complete it ABORTED.
+     - Medium
+     - The contract now says that an end marker taken from the command
+       queue under abort is dropped and that one taken into the end queue
+       before ``abort`` rose still reports its done, which is what
+       ``vmd_wr_axi`` does (``end_push`` is ``take_end`` outside
+       ``abort``). Abort and replay names the command queue.
+     - top_ctx_abort_closed_slice (to be written): abort while the end
+       marker is queued and the responses are held 300 cycles, job 0
+       expected OK with all of its bytes and context 1's slice not
+       replayed
+   * - 60
+     - An abort written near job 0's last write burst, or near a
+       descriptor read. "Issued" was not defined, and the windows of a
+       few cycles let a testbench written from the interface expect
+       either outcome.
+     - Low
+     - The interface defines a burst and a descriptor read as issued when
+       AWVALID or ARVALID has risen with it, and says that an abort close
+       to either may give either outcome, which the records and DESC_CONS
+       show.
+     - top_ctx_abort_window (to be written): the abort swept from 4
+       cycles before to 4 after the last AWVALID and the descriptor
+       ARVALID, either outcome accepted when the records agree with
+       DESC_CONS
+   * - 61
+     - Context 0 with three jobs, record 0's completion write answered
+       SLVERR while job 1 is in RUN, and CTRL.ENABLE written 1 during the
+       drain that the kill starts. The chapter said that the flush
+       samples only ``ctrl_abort``, so job 1 would be replayed after the
+       halt was cleared, possibly without a busy record.
+     - Medium
+     - The RTL already takes the stop term (``ctrl_abort`` or
+       ``kill_reg``) as the flush's abort of each entry, keeps the kill
+       until the context has no busy record, refuses fetches while it
+       lasts, and releases each record of the context as it becomes
+       ready. Abort and replay and Fatal halts now say so, and the
+       interface says that the stopped jobs never run again and that
+       fetching resumes only once they have ended.
+     - top_ctx_cpl_write_err_reenable (to be written): SLVERR on a
+       record write with a job in RUN and ENABLE written 1 within 10
+       cycles of HALTED; no write of job 1 after the flush, and the next
+       job complete with all of its bytes
+   * - 62
+     - Context 0 aborted while its job 2 descriptor read returns SLVERR,
+       with no slice of context 0 computing. The text did not say whether
+       the abort, the halt or both complete.
+     - Low
+     - Requests that meet gives the outcome that the scheduler's RTL
+       forms, read and not run: both events fire in the first cycle in
+       which the context has no busy record, so ABORT_DONE and HALTED
+       are both set with FATAL_CAUSE 1.
+     - top_ctx_abort_desc_err (to be written)
+   * - 63
+     - CTRL.ABORT written in the cycle of the context's fetch request.
+       The interface did not say whether that fetch counts as requested.
+     - Low
+     - Requests that meet says that an abort written in the cycle of the
+       fetch request or the cycle after cancels the fetch, uncounted and
+       without a record. The fetch machine cancels a fetch stopped in
+       FETCH_ADDR_LO or FETCH_ADDR_HI, the two cycles before the read
+       request.
+     - top_ctx_abort_at_fetch (to be written): the abort write aligned to
+       the fetch request and to the two cycles after it
+   * - 64
+     - Registers and scheduler said that one ``vmd_job_slot`` per entry
+       keeps the record fields and that ``vmd_top`` builds one context,
+       and the Job table said that a validated job enters compute in
+       descriptor order.
+     - Low
+     - Both paragraphs now name the slices, ``vmd_job_record``, four
+       contexts and pick order.
+     - Text only

@@ -815,7 +815,9 @@ halt, writing CTRL.ENABLE to 1 clears HALTED, FATAL_CAUSE and FATAL_INDEX
 and fetching resumes at DESC_CONS. After a descriptor read error, the failing
 descriptor is fetched again. After a completion write error, the jobs that
 were stopped without a record have been counted in DESC_CONS, so you must
-account for them in software.
+account for them in software. Those jobs are stopped as in an abort and
+never run again, and the context fetches only once all of them have
+ended, even if you write CTRL.ENABLE to 1 before that.
 
 Errors in a sliced job
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -863,12 +865,15 @@ and no slice is picked and no descriptor fetched for any context until the
 flush that ends the drain.
 
 A slice finishes its data writes when the block closes it, which happens
-once its last write burst has been issued, in the same cycle or a few
-cycles later. Its write responses may still be outstanding, and the drain
+once its last write burst has been issued (its AWVALID has risen), in the
+same cycle or a few cycles later. Its write responses may still be outstanding, and the drain
 collects them. The drain starts a few cycles after the CTRL write, and no
 slice is closed from then on. A slice that has issued every write burst
 but has not been closed when the drain starts has not finished its data
 writes, so it is ended if it belongs to A and started again otherwise.
+Because these windows are a few cycles long, an abort written close to a
+slice's last write burst or to a descriptor read may give either outcome,
+and the records and DESC_CONS tell which one it was.
 
 At the flush the slices in the job table end as follows:
 
@@ -899,8 +904,8 @@ record is written, A's STATUS.ABORT_DONE and IRQ ABORT_DONE are set and
 its CTRL.ENABLE is cleared.
 
 A descriptor fetch in progress when the drain starts, of any context, is
-completed only if its read was issued on the bus before the drain
-started. Its descriptor then arrives during the drain and is counted in
+completed only if its read was issued on the bus (its ARVALID had risen)
+before the drain started. Its descriptor then arrives during the drain and is counted in
 DESC_CONS, and a job of A completes with ABORTED. Otherwise the flush cuts
 the fetch off. The descriptor is not counted, it gets no record and its
 completion entry is no longer reserved. A cut-off descriptor of A is
@@ -1011,6 +1016,13 @@ writes                                   slice, otherwise with ABORTED
 Abort of a context in the cycle a slice  The slice is complete and is not run again
 of another context finishes its data
 writes
+Abort of a context whose descriptor      Both complete in one cycle: ABORT_DONE and
+read returns an error                    HALTED are set, with FATAL_CAUSE 1 and the
+                                         failing index, both interrupt causes are set
+                                         and ENABLE ends 0
+Abort of a context written in the cycle  The fetch is cancelled: the descriptor is not
+of its fetch request or the cycle after  counted, gets no record and is fetched when you
+                                         next enable the context
 CTRL.ABORT of a second context written   Served by that drain if written before its
 while a drain for another is in progress flush, otherwise by a drain of its own after
                                          the first has ended

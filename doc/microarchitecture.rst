@@ -1189,14 +1189,16 @@ update LAST_TAG, LAST_STATUS and the counters, and raise the interrupt
 bits), and reports ``abort_done``, ``fatal_valid`` with ``fatal_cause``
 and ``fatal_index``, and ``sched_idle`` and ``sched_busy`` for STATUS.
 Each of these ports is a vector with one field per context (see Register
-pages), and ``vmd_top`` builds the register file with one context until
-the scheduler serves several.
+pages), and ``vmd_top`` builds the register file and the scheduler with
+four contexts.
 
-Inside the scheduler, ``vmd_job_fetch`` fetches descriptors, runs
-``vmd_desc_check`` and stores the job table, one ``vmd_job_slot`` per
-table entry keeps the job's state and record fields, and ``vmd_job_cpl``
-writes the records in order. ``vmd_job_sched`` holds dispatch, abort and
-the fatal halts.
+Inside the scheduler, ``vmd_job_fetch`` fetches descriptors into the
+context stores and runs ``vmd_desc_check``, ``vmd_job_pick`` cuts slices
+from the stores, one ``vmd_job_slot`` per table entry keeps a slice's
+state and figures, one ``vmd_job_record`` per job record keeps the job's
+record fields, and ``vmd_job_cpl`` writes the records in order within
+each context. ``vmd_job_sched`` holds dispatch, abort and the fatal
+halts (see Scheduler structure).
 
 Job table
 ~~~~~~~~~
@@ -1211,7 +1213,7 @@ completion.
 ================= ========== ===================================================
 Signal            Direction  Meaning
 ================= ========== ===================================================
-job_start_valid   sched>seq  A validated job enters compute, in descriptor order
+job_start_valid   sched>seq  A picked slice enters compute, in pick order
 job_start_ready   seq>sched  The sequencer can take another job (two active);
                              low in the cycles of ``abort`` and ``flush``
 job_start_slot    sched>seq  Slot of the job
@@ -1638,8 +1640,10 @@ cost an item (``sinr_report_item_backlog``).
 The write engine reports ``wr_job_done_valid`` with ``wr_job_done_slot``,
 ``wr_job_done_err``, ``wr_job_err_resp``, ``wr_job_err_addr`` and
 ``wr_job_llr_bytes`` once a job's end marker has passed and every one of its
-data writes has its response. Under abort the end markers are dropped, so
-those jobs report no done. The write engine also pulses ``wr_resp_valid``
+data writes has its response. An end marker that ``vmd_wr_axi`` takes from
+its command queue under abort is dropped, so that job reports no done. An
+end marker taken into the end queue before ``abort`` rose still reports
+its done once the job's responses are in, also during the drain. The write engine also pulses ``wr_resp_valid``
 with ``wr_resp_slot`` one cycle after each LLR or SINR write response and
 shows on ``wr_llr_bytes`` (32 bits per slot) the LLR bytes of each slot
 answered OKAY since the slot's last job end or flush. At the flush of an
@@ -2183,9 +2187,10 @@ today's. If no entry of A is in RUN, A needs no drain, so once a fetch of
 A in progress has returned and been validated every busy record of A is
 ready.
 
-A drain is started when an aborting context has an entry in RUN, and it
-runs as today for every unit. In the flush cycle the scheduler samples
-``ctrl_abort`` of every context into ``flush_abort`` and ends the entries:
+A drain is started when a stopping context has an entry in RUN, and it
+runs as today for every unit. In the flush cycle the scheduler takes the
+stop term of every context (``ctrl_abort`` or the kill of a failed record
+write) as ``flush_abort`` and ends the entries:
 
 =============================== ==========================================
 Entry at the flush              Action
@@ -2215,7 +2220,8 @@ fetched again. A fetch in FETCH_CHECK holds back the flush through
 The write engine takes an end marker into its end queue only outside
 ``abort``, and only after every burst of the slice has been loaded, and it
 reports the end once the slice's responses are in. An end marker that
-reaches the head of its queue under ``abort`` is dropped. A slice whose
+reaches the head of the write engine's command queue under ``abort`` is
+dropped. A slice whose
 end was queued before the abort therefore ends during the drain with all
 of its bytes written and is complete. Any other slice in the table may
 have lost bursts or passes to the abort, and it is either ended or
@@ -2257,9 +2263,12 @@ once its other records have been written, as the block does today. A
 failed completion write of context A kills A's records: A's other busy
 records are released without being written, A stops as in an abort
 (drained only if it has an entry in RUN, and no record is written for
-it), and A halts with FATAL_CAUSE 2 in the cycle after the response. The
-writer goes on with the records of the other contexts. A's kill ends
-once A has no busy record.
+it), and A halts with FATAL_CAUSE 2 in the cycle after the response. Each
+of A's busy records is released without a write once it is ready, and
+an entry of A in the table at a flush ends, because the kill is part of
+A's stop term. The writer goes on with the records of the other
+contexts. A's kill ends once A has no busy record, and until then A
+fetches nothing, also when CTRL.ENABLE has been written 1 again.
 
 Job-relative indices
 ~~~~~~~~~~~~~~~~~~~~
