@@ -64,7 +64,8 @@ module job_sched_formal (
   // for IDLE_BOUND cycles while a consumed job waits for its record.
   localparam integer COPY_BOUND = 17;
   localparam integer IDLE_BOUND = 3;
-  localparam integer JOBS = 2;
+  // Three jobs fill one context's records; two contexts keep two jobs each
+  localparam integer JOBS = (C > 1) ? 2 : 3;
   // Context 1 consumes its records at once; with two contexts, context 0's
   // ring holds one record and is read only when the environment chooses
   localparam [3:0] CPL_LOG2_0 = (C > 1) ? 4'd1 : 4'd2;
@@ -101,7 +102,7 @@ module job_sched_formal (
 `endif
 
   // ---------------------------------------------------------------------------
-  // Register file: two descriptors posted per context in four-entry rings
+  // Register file: JOBS descriptors posted per context in four-entry rings
   // ---------------------------------------------------------------------------
 
   wire [C-1:0] desc_cons_inc;
@@ -470,7 +471,7 @@ module job_sched_formal (
   wire [2:0] cpl_state = u_sched.cpl_state;
   wire [1:0] drain_state = u_sched.drain_state_reg;
   wire fetching = fetch_state != 3'd0 && fetch_state != 3'd5;
-  wire [2:0] head_record = 3'd2 * u_sched.head_ctx + u_sched.head_seq;
+  wire [3:0] head_record = 4'd3 * u_sched.head_ctx + u_sched.head_seq;
 
   // Fetch, check, record and drain states agree with their outputs
   a_state_range : assert property (@(posedge clk)
@@ -515,13 +516,14 @@ module job_sched_formal (
   // Each record counts its taken entries, and an entry retired last cycle
   genvar rec_g;
   generate
-    for (rec_g = 0; rec_g < 2 * C; rec_g = rec_g + 1) begin : gen_open
+    for (rec_g = 0; rec_g < 3 * C; rec_g = rec_g + 1) begin : gen_open
       function automatic [1:0] taken(input integer i);
         taken = (u_sched.slot_state_flat[3*i+:3] != 3'd0 &&
-                 2 * u_sched.slot_ctx_flat[i] + u_sched.slot_seq_flat[i] == rec_g) ? 2'd1 : 2'd0;
+                 3 * u_sched.slot_ctx_flat[i] + u_sched.slot_seq_flat[2*i+:2] == rec_g) ?
+                2'd1 : 2'd0;
       endfunction
       wire [1:0] retiring = (u_sched.retire_valid_reg &&
-                             2 * u_sched.retire_key_reg[1] + u_sched.retire_key_reg[0] == rec_g) ?
+                             3 * u_sched.retire_key_reg[2] + u_sched.retire_key_reg[1:0] == rec_g) ?
                             2'd1 : 2'd0;
       a_open_count : assert property (@(posedge clk)
           init_reg || u_sched.gen_rec[rec_g].open == taken(0) + taken(1) + taken(2) + retiring);
@@ -537,10 +539,15 @@ module job_sched_formal (
       wire killed = gen_count[ctx_g].killed_reg || u_sched.kill_reg[ctx_g];
       wire pending = (cpl_pending_reg && cpl_ctx_reg == ctx_g) || cpl_event_valid[ctx_g];
       wire fetch_here = fetching && u_sched.u_fetch.fetch_ctx_reg == ctx_g;
-      wire [2:0] busy = {2'd0, u_sched.rec_busy[2*ctx_g]} + {2'd0, u_sched.rec_busy[2*ctx_g+1]};
-      wire older_seq = u_sched.write_seq[ctx_g];
-      wire [15:0] older_index = u_sched.rec_index_flat[16*(2*ctx_g+older_seq)+:16];
-      wire [15:0] newer_index = u_sched.rec_index_flat[16*(2*ctx_g+!older_seq)+:16];
+      wire [2:0] busy_here = u_sched.rec_busy[3*ctx_g+:3];
+      wire [2:0] busy = {2'd0, busy_here[0]} + {2'd0, busy_here[1]} + {2'd0, busy_here[2]};
+      // Record counts after the oldest busy record, wrapping at three
+      wire [1:0] older_seq = u_sched.write_seq[2*ctx_g+:2];
+      wire [1:0] second_seq = (older_seq == 2'd2) ? 2'd0 : older_seq + 2'd1;
+      wire [1:0] third_seq = (second_seq == 2'd2) ? 2'd0 : second_seq + 2'd1;
+      wire [15:0] older_index = u_sched.rec_index_flat[16*(3*ctx_g+older_seq)+:16];
+      wire [15:0] second_index = u_sched.rec_index_flat[16*(3*ctx_g+second_seq)+:16];
+      wire [15:0] third_index = u_sched.rec_index_flat[16*(3*ctx_g+third_seq)+:16];
 
       a_ring_range : assert property (@(posedge clk)
           init_reg || ((cpl_prod_reg[16*ctx_g+:16] & ~gen_regs[ctx_g].cpl_mask) == 16'd0 &&
@@ -559,11 +566,21 @@ module job_sched_formal (
           init_reg || !(fetch_state == 3'd5 && u_sched.u_fetch.fetch_ctx_reg == ctx_g) ||
           u_sched.store_state[2*ctx_g+:2] == 2'd2);
       a_older_index : assert property (@(posedge clk)
-          init_reg || killed || pending || !u_sched.rec_busy[2*ctx_g+older_seq] ||
+          init_reg || killed || pending || !busy_here[older_seq] ||
           older_index == {13'd0, completed});
       a_index_next : assert property (@(posedge clk)
-          init_reg || killed || cpl_event_valid[ctx_g] || busy != 3'd2 ||
-          newer_index == ((older_index + 16'd1) & 16'd3));
+          init_reg || killed || cpl_event_valid[ctx_g] || busy < 3'd2 ||
+          second_index == ((older_index + 16'd1) & 16'd3));
+      a_index_third : assert property (@(posedge clk)
+          init_reg || killed || cpl_event_valid[ctx_g] || busy != 3'd3 ||
+          third_index == ((second_index + 16'd1) & 16'd3));
+      a_busy_run : assert property (@(posedge clk)
+          init_reg || killed || cpl_event_valid[ctx_g] ||
+          (busy_here[second_seq] == (busy >= 3'd2) && busy_here[third_seq] == (busy == 3'd3)));
+      a_count_range : assert property (@(posedge clk)
+          init_reg || (older_seq != 2'd3 && u_sched.fetch_seq[2*ctx_g+:2] != 2'd3 &&
+                       (u_sched.store_state[2*ctx_g+:2] == 2'd0 ||
+                        u_sched.store_seq[2*ctx_g+:2] != 2'd3)));
       a_killed : assert property (@(posedge clk)
           init_reg || !gen_count[ctx_g].killed_reg ||
           (completed == consumed && (u_sched.kill_reg[ctx_g] ||
@@ -571,9 +588,9 @@ module job_sched_formal (
             !(cpl_state != 3'd0 && u_sched.head_ctx == ctx_g) && !pending))));
       // The record being answered, or written last cycle, holds the last counted index, and
       // the fetch's record the next one to be consumed
-      wire [15:0] head_index = u_sched.rec_index_flat[16*(2*ctx_g+u_sched.head_seq)+:16];
+      wire [15:0] head_index = u_sched.rec_index_flat[16*(3*ctx_g+u_sched.head_seq)+:16];
       wire [15:0] fetch_index =
-          u_sched.rec_index_flat[16*(2*ctx_g+u_sched.u_fetch.fetch_rec_seq_reg)+:16];
+          u_sched.rec_index_flat[16*(3*ctx_g+u_sched.u_fetch.fetch_rec_seq_reg)+:16];
       wire check_counted = fetch_state == 3'd5 && !desc_cons_inc[ctx_g];
       a_head_index : assert property (@(posedge clk)
           init_reg || killed || u_sched.head_ctx != ctx_g || cpl_state == 3'd0 ||
@@ -585,17 +602,21 @@ module job_sched_formal (
           init_reg || !(fetch_here || (fetch_state == 3'd5 &&
                                       u_sched.u_fetch.fetch_ctx_reg == ctx_g)) ||
           fetch_index + {15'd0, check_counted} == {13'd0, consumed});
-      // The write sequence bit names the oldest busy record, and the fetch bit the next free
+      // The write count names the oldest busy record, and the fetch count the next free
       wire [2:0] settled_busy = busy - {2'd0, fetch_here} - {2'd0, cpl_event_valid[ctx_g]};
+      wire [1:0] chain_seq = (settled_busy == 3'd1) ? second_seq :
+          (settled_busy == 3'd2) ? third_seq : older_seq;
+      wire [1:0] head_next = (u_sched.head_seq == 2'd2) ? 2'd0 : u_sched.head_seq + 2'd1;
       a_write_seq : assert property (@(posedge clk)
           init_reg || killed || cpl_event_valid[ctx_g] || busy == 3'd0 ||
-          u_sched.rec_busy[2*ctx_g+older_seq]);
+          busy_here[older_seq]);
       a_seq_chain : assert property (@(posedge clk)
-          init_reg || killed || u_sched.fetch_seq[ctx_g] == (older_seq ^ settled_busy[0]));
+          init_reg || killed || (settled_busy <= 3'd3 &&
+                                 u_sched.fetch_seq[2*ctx_g+:2] == chain_seq));
       a_head_seq : assert property (@(posedge clk)
           init_reg || u_sched.head_ctx != ctx_g ||
           (cpl_state == 3'd0 || u_sched.head_seq == older_seq) &&
-          (!cpl_event_valid[ctx_g] || u_sched.head_seq != older_seq));
+          (!cpl_event_valid[ctx_g] || head_next == older_seq));
       a_kill_counted : assert property (@(posedge clk)
           init_reg || !u_sched.kill_reg[ctx_g] || gen_count[ctx_g].killed_reg);
       a_kill : assert property (@(posedge clk)
@@ -611,7 +632,8 @@ module job_sched_formal (
                    u_sched.u_pick.turn_ctx_reg < C &&
                    (!u_sched.u_pick.pending_reg || u_sched.u_pick.pending_ctx_reg < C) &&
                    (!u_sched.u_store.copy_busy_reg || u_sched.u_store.copy_ctx_reg < C) &&
-                   (!u_sched.retire_valid_reg || u_sched.retire_key_reg[1] < C) &&
+                   (!u_sched.retire_valid_reg || (u_sched.retire_key_reg[2] < C &&
+                                                  u_sched.retire_key_reg[1:0] != 2'd3)) &&
                    (u_sched.slot_state_flat[2:0] == 3'd0 || u_sched.slot_ctx_flat[0] < C) &&
                    (u_sched.slot_state_flat[5:3] == 3'd0 || u_sched.slot_ctx_flat[1] < C) &&
                    (u_sched.slot_state_flat[8:6] == 3'd0 || u_sched.slot_ctx_flat[2] < C)));
@@ -630,9 +652,11 @@ module job_sched_formal (
   generate
     for (slot_g = 0; slot_g < 3; slot_g = slot_g + 1) begin : gen_entry
       wire [2:0] state = u_sched.slot_state_flat[3*slot_g+:3];
-      wire [2:0] record = 3'd2 * u_sched.slot_ctx_flat[slot_g] + u_sched.slot_seq_flat[slot_g];
+      wire [1:0] seq = u_sched.slot_seq_flat[2*slot_g+:2];
+      wire [3:0] record = 4'd3 * u_sched.slot_ctx_flat[slot_g] + seq;
 
-      a_entry_range : assert property (@(posedge clk) init_reg || state <= 3'd4);
+      a_entry_range : assert property (@(posedge clk)
+          init_reg || (state <= 3'd4 && (state == 3'd0 || seq != 2'd3)));
       a_entry_record : assert property (@(posedge clk)
           init_reg || state == 3'd0 ||
           (u_sched.rec_busy[record] && u_sched.rec_open_flat[2*record+:2] != 2'd0));
@@ -650,12 +674,12 @@ module job_sched_formal (
 
   // Records: the fetch's is new, the held one open, the others invalid or closed
   generate
-    for (rec_g = 0; rec_g < 2 * C; rec_g = rec_g + 1) begin : gen_phase
-      wire [1:0] store = u_sched.store_state[2*(rec_g/2)+:2];
+    for (rec_g = 0; rec_g < 3 * C; rec_g = rec_g + 1) begin : gen_phase
+      wire [1:0] store = u_sched.store_state[2*(rec_g/3)+:2];
       wire fetch_record = (fetching || fetch_state == 3'd5) &&
-          u_sched.u_fetch.fetch_ctx_reg == rec_g / 2 &&
-          u_sched.u_fetch.fetch_rec_seq_reg == rec_g % 2;
-      wire held_record = store == 2'd3 && u_sched.store_seq[rec_g/2] == rec_g % 2;
+          u_sched.u_fetch.fetch_ctx_reg == rec_g / 3 &&
+          u_sched.u_fetch.fetch_rec_seq_reg == rec_g % 3;
+      wire held_record = store == 2'd3 && u_sched.store_seq[2*(rec_g/3)+:2] == rec_g % 3;
       wire busy = u_sched.gen_rec[rec_g].u_record.busy_reg;
       wire closed = u_sched.gen_rec[rec_g].u_record.closed_reg;
       wire [1:0] open = u_sched.gen_rec[rec_g].u_record.open_reg;
@@ -681,7 +705,11 @@ module job_sched_formal (
     for (ctx_g = 0; ctx_g < C; ctx_g = ctx_g + 1) begin : gen_store
       wire [1:0] store = u_sched.store_state[2*ctx_g+:2];
       wire here = u_sched.u_fetch.fetch_ctx_reg == ctx_g;
-      wire fetch_record_seq = u_sched.u_fetch.fetch_rec_seq_reg;
+      wire [1:0] fetch_record_seq = u_sched.u_fetch.fetch_rec_seq_reg;
+      wire [1:0] fetch_next = (fetch_record_seq == 2'd2) ? 2'd0 : fetch_record_seq + 2'd1;
+      wire [1:0] store_seq = u_sched.store_seq[2*ctx_g+:2];
+      wire [1:0] store_next = (store_seq == 2'd2) ? 2'd0 : store_seq + 2'd1;
+      wire [1:0] fetch_seq = u_sched.fetch_seq[2*ctx_g+:2];
 
       a_store_fetch : assert property (@(posedge clk)
           init_reg || (store == 2'd1) == (fetching && here));
@@ -689,17 +717,16 @@ module job_sched_formal (
           init_reg || (store == 2'd2) == (fetch_state == 3'd5 && here));
       a_fetch_record : assert property (@(posedge clk)
           init_reg || !(fetching || fetch_state == 3'd5) || !here ||
-          (u_sched.rec_busy[2*ctx_g+fetch_record_seq] &&
-           fetch_record_seq == u_sched.store_seq[ctx_g]));
+          (u_sched.rec_busy[3*ctx_g+fetch_record_seq] && fetch_record_seq == store_seq));
       a_fetch_seq : assert property (@(posedge clk)
           init_reg || !(fetching || fetch_state == 3'd5) || !here ||
-          fetch_record_seq == (u_sched.fetch_seq[ctx_g] ^ (fetch_state == 3'd5)));
+          fetch_seq == ((fetch_state == 3'd5) ? fetch_next : fetch_record_seq));
       a_hold_record : assert property (@(posedge clk)
           init_reg || store != 2'd3 ||
-          (u_sched.store_seq[ctx_g] != u_sched.fetch_seq[ctx_g] &&
-           u_sched.rec_busy[2*ctx_g+u_sched.store_seq[ctx_g]] &&
-           !(u_sched.store_seq[ctx_g] ? u_sched.gen_rec[2*ctx_g+1].u_record.closed_reg :
-             u_sched.gen_rec[2*ctx_g].u_record.closed_reg)));
+          (fetch_seq == store_next && u_sched.rec_busy[3*ctx_g+store_seq] &&
+           !((store_seq == 2'd0) ? u_sched.gen_rec[3*ctx_g].u_record.closed_reg :
+             (store_seq == 2'd1) ? u_sched.gen_rec[3*ctx_g+1].u_record.closed_reg :
+             u_sched.gen_rec[3*ctx_g+2].u_record.closed_reg)));
     end
   endgenerate
 `endif
@@ -766,6 +793,7 @@ module job_sched_formal (
       cover (flush && replay_due);
 `else
       cover (gen_count[0].completed_reg == 3'd2);
+      cover (u_sched.rec_busy[2:0] == 3'b111);
       cover (gen_count[0].completed_reg == 3'd2 && abort_done[0]);
       cover (fatal_valid[0] && gen_count[0].consumed_reg == 3'd1);
       cover (gen_count[0].killed_reg && gen_count[0].consumed_reg == 3'd2 && sched_idle[0]);
