@@ -1359,16 +1359,17 @@ array_seq_formal_pair_reach    cover, yices       27      48    1500     The sam
 array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
                                pdr                                       under free timing, unbounded; does not
                                                                          close (known failure)
-job_sched_proof                k-induction,       length  8     600      One context at SLICE_PRBS 0 and WEIGHT 1,
-                               yices              3                      two jobs: every record names the next
+job_sched_proof                k-induction,       length  9     600      One context at SLICE_PRBS 0 and WEIGHT 1,
+                               yices              3                      three jobs: every record names the next
                                                                          consumed ring entry, once; a failed record
                                                                          write resolves the jobs in flight
-job_sched_order                BMC, abc bmc3      40      13    1800     The same under free timing
-job_sched_bound                BMC, abc bmc3      60      113   1800     The same with every unit answering at once:
+job_sched_order                BMC, abc bmc3      40      9     1800     The same under free timing
+job_sched_bound                BMC, abc bmc3      60      105   1800     The same with every unit answering at once:
                                                                          every consumed job gets its record within
                                                                          40 cycles of progress, 32 without an abort
-job_sched_reach                cover, bitwuzla    64      85    1800     Two completions, abort, fatal halt, drain
-                                                                         after a failed record write
+job_sched_reach                cover, bitwuzla    64      127   1800     Two completions, three busy records (step
+                                                                         53), abort, fatal halt, drain after a
+                                                                         failed record write
 job_sched_ctx_order            BMC, abc bmc3      36      14    1800     Two contexts of two jobs each, one-block
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per

@@ -173,8 +173,7 @@ module vmd_job_cpl #(
         if (!rst_n) begin
           write_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= {SEQ_W{1'b0}};
         end else if (retire && head_ctx_reg == ctx_g) begin
-          write_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= (count == LAST_SEQ) ? {SEQ_W{1'b0}} :
-              count + 1'b1;
+          write_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= (count == LAST_SEQ) ? {SEQ_W{1'b0}} : count + 1'b1;
         end else if (!ctx_busy[ctx_g]) begin
           write_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= fetch_seq[SEQ_W*ctx_g+:SEQ_W];
         end

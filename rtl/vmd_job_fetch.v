@@ -55,10 +55,10 @@ module vmd_job_fetch #(
     output wire [2:0] beat_index,
 
     // Store state per context
-    output wire [ CONTEXTS*2-1:0] store_state,
+    output wire [CONTEXTS*2-1:0] store_state,
     output wire [CONTEXTS*SEQ_W-1:0] store_seq,
-    output wire [ CONTEXTS*9-1:0] store_next_first,
-    output wire [ CONTEXTS*9-1:0] store_left,
+    output wire [CONTEXTS*9-1:0] store_next_first,
+    output wire [CONTEXTS*9-1:0] store_left,
     output wire [CONTEXTS*10-1:0] store_slice_len,
     output wire [CONTEXTS*SEQ_W-1:0] fetch_seq,
 
@@ -279,11 +279,11 @@ module vmd_job_fetch #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          state_reg                <= STORE_EMPTY;
+          state_reg                         <= STORE_EMPTY;
           fetch_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= {SEQ_W{1'b0}};
-          gate_reg[ctx_g]          <= 1'b1;
-          stop_reg[ctx_g]          <= 1'b0;
-          stop_reported_reg[ctx_g] <= 1'b0;
+          gate_reg[ctx_g]                   <= 1'b1;
+          stop_reg[ctx_g]                   <= 1'b0;
+          stop_reported_reg[ctx_g]          <= 1'b0;
         end else begin
           // Advance the store
           if (fetch_alloc && alloc_ctx == ctx_g) begin
@@ -295,9 +295,8 @@ module vmd_job_fetch #(
           end
           // Step the record count, wrapping at three
           if (is_fetch && beat_passed) begin
-            state_reg                         <= STORE_CHECK;
-            fetch_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= (count == LAST_SEQ) ? {SEQ_W{1'b0}} :
-                count + 1'b1;
+            state_reg <= STORE_CHECK;
+            fetch_seq_reg[SEQ_W*ctx_g+:SEQ_W] <= (count == LAST_SEQ) ? {SEQ_W{1'b0}} : count + 1'b1;
           end
           if (is_fetch && check_finish) begin
             state_reg <= (check_field == `VMD_FIELD_NONE && !ctx_stop[ctx_g]) ? STORE_HOLD :

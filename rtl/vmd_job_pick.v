@@ -17,8 +17,8 @@ module vmd_job_pick #(
 
     // Store state per context
     input wire [CONTEXTS*SEQ_W-1:0] store_seq,
-    input wire [ CONTEXTS*9-1:0] store_next_first,
-    input wire [ CONTEXTS*9-1:0] store_left,
+    input wire [CONTEXTS*9-1:0] store_next_first,
+    input wire [CONTEXTS*9-1:0] store_left,
     input wire [CONTEXTS*10-1:0] store_slice_len,
 
     // Committed pick
