@@ -802,7 +802,9 @@ case should produce. Cases 2 and 4 come out as the text states. The
 fixes in the fourth column are now in the text. For rows 54 and 56, which
 asked for a choice, the text takes the rule that the read engine, the
 write engine and ``vmd_job_fetch`` already followed under abort. The
-tests named in the last column are not yet in this tree.
+tests named in the last column are not yet in this tree. The
+job_sched_three tests are written on the scheduler unit testbench's own
+branch and pass on this RTL merged there.
 
 .. list-table::
    :header-rows: 1
@@ -837,7 +839,8 @@ tests named in the last column are not yet in this tree.
      - top_ctx_three_records_ring (to be written): the four jobs with
        CPL_CONS written late, CPL_PROD, DESC_CONS and record order
        compared with the model, and job 3's fetch request checked to
-       follow the CPL_CONS write
+       follow the CPL_CONS write; job_sched_three_ring at the scheduler's
+       ports
    * - 52
      - Context 0 at SLICE_PRBS 0 with jobs 0, 1 and 2 (counts 0, 1, 2),
        job 0 in write-back, job 1 computing and job 2 in its store, and
@@ -853,7 +856,8 @@ tests named in the last column are not yet in this tree.
      - None
      - None needed
      - top_ctx_three_records_read_error (to be written): the records and
-       bytes of both contexts compared with the model's error image
+       bytes of both contexts compared with the model's error image;
+       job_sched_three_read_error
    * - 53
      - Context 0 at SLICE_PRBS 0 with job 0 in write-back (end marker
        queued), job 1 computing and job 2's descriptor arriving, and
@@ -877,8 +881,9 @@ tests named in the last column are not yet in this tree.
        through ``store_clear`` and the record's ``abort_close``, so job
        2 completes ABORTED and is not run.
      - top_ctx_three_records_abort (to be written), with the abort
-       written while job 2's descriptor is in flight, and a scheduler
-       unit test that holds the descriptor's return past the flush
+       written while job 2's descriptor is in flight;
+       job_sched_three_abort_fetch, with the descriptor returning in the
+       drain, cut off or already stored
    * - 54
      - Case 53 with job 2's descriptor requested but its read burst not
        yet issued when the drain starts, for example behind 32 sample
@@ -904,7 +909,7 @@ tests named in the last column are not yet in this tree.
        advance by 2 and the abort completes after record 1.
      - top_ctx_three_records_abort with 32 reads outstanding when the
        abort is written, DESC_CONS and the records compared with the
-       model
+       model; job_sched_three_abort_fetch
    * - 55
      - Job 1's LLR_BYTES in case 53. The new interface example counts
        the bytes answered OKAY before the drain. The flush takes the
@@ -919,7 +924,8 @@ tests named in the last column are not yet in this tree.
        drain collects, and the microarchitecture example says that
        ``wr_llr_bytes`` includes them.
      - top_ctx_three_records_abort, with job 1's record compared with the
-       model when some of its bursts are answered during the drain
+       model when some of its bursts are answered during the drain;
+       job_sched_three_abort_fetch
    * - 56
      - Job 0 in case 53 between the load of its last burst and the
        queueing of its end marker. The example gives job 0 its own
@@ -942,9 +948,12 @@ tests named in the last column are not yet in this tree.
        it, and the example says that job 0 has been closed. A slice
        counts as computing until its last write response, which is when
        the scheduler's entry leaves RUN.
-     - A scheduler and write-engine unit test (to be written) that writes
-       the abort in each cycle from the last burst's load to the end
-       marker's queueing
+     - job_sched_three_abort_window: the testbench's write engine queues
+       the end marker three cycles after the last load and only outside
+       ``abort``, and the abort is written in each cycle of that window.
+       The scheduler's half is checked (own status when the end was
+       queued, ABORTED with every byte or a replay otherwise); the write
+       engine's own rule has no unit test
    * - 57
      - Context 0 with job 0 in write-back and job 1 computing, and job
        2's descriptor failing validation (MODE 2, code 1). DESC_CONS
@@ -980,7 +989,7 @@ tests named in the last column are not yet in this tree.
        holds them below 3.
      - top_ctx_three_records_reset (to be written): reset at several
        points of case 51 from random initial state, with an AXI4-Lite
-       access in the first cycle after reset ends
+       access in the first cycle after reset ends; job_sched_three_reset
 
 A second reading of the fixed text, again without the RTL, worked twelve
 cases of short one-PRB jobs through the same sections and the contexts
