@@ -1380,20 +1380,20 @@ job_sched_ctx_bound (long)     BMC, abc bmc3      72      \-    2400     The sam
                                                                          cycles on a scheduler without work,
                                                                          whatever context 0's software does; not
                                                                          completed (known failure)
-job_sched_ctx_reach (long)     cover, yices       70      580   1800     Every unit answering at once, no errors,
+job_sched_ctx_reach (long)     cover, yices       70      471   1800     Every unit answering at once, no errors,
                                                                          slices held up to 15 cycles: context 1
                                                                          writes a record while context 0's ring is
                                                                          full (step 42), context 0 completes twice
                                                                          (52) and then ends an abort (55), a flush
                                                                          replays a slice (56)
-job_sched_ctx_reach_fault      cover, yices       70      188   1800     Every unit answering at once: a descriptor
+job_sched_ctx_reach_fault      cover, yices       70      184   1800     Every unit answering at once: a descriptor
                                                                          read halt of context 0 (step 27), and
                                                                          context 0 idle after a failed record write
                                                                          with both jobs consumed (55)
-job_sched_ctx_reach_ok (long)  cover, yices       120     394   1800     Every unit answering at once, no abort,
+job_sched_ctx_reach_ok (long)  cover, yices       120     347   1800     Every unit answering at once, no abort,
                                                                          error or invalid descriptor: both contexts'
                                                                          second records with status OK (step 113)
-job_sched_ctx_pair (long)      BMC, yices         115     509   1800     The rules of job_sched_ctx_order and
+job_sched_ctx_pair (long)      BMC, yices         115     519   1800     The rules of job_sched_ctx_order and
                                                                          job_sched_ctx_bound in the environment of
                                                                          job_sched_ctx_reach_ok, past both
                                                                          contexts' second records
