@@ -802,9 +802,10 @@ case should produce. Cases 2 and 4 come out as the text states. The
 fixes in the fourth column are now in the text. For rows 54 and 56, which
 asked for a choice, the text takes the rule that the read engine, the
 write engine and ``vmd_job_fetch`` already followed under abort. The
-tests named in the last column are not yet in this tree. The
-job_sched_three tests are written on the scheduler unit testbench's own
-branch and pass on this RTL merged there.
+top_ctx_three_records tests are written on the top-level verification
+branch and the job_sched_three tests on the scheduler unit testbench's
+branch, and each passes on this RTL merged there. Neither set is in this
+tree yet.
 
 .. list-table::
    :header-rows: 1
@@ -836,7 +837,7 @@ branch and pass on this RTL merged there.
        more free entries than busy records, which can be a CPL_CONS
        write. The interface row "Completion ring full" says that the
        context's fetches wait and its records do not.
-     - top_ctx_three_records_ring (to be written): the four jobs with
+     - top_ctx_three_records_ring: the four jobs with
        CPL_CONS written late, CPL_PROD, DESC_CONS and record order
        compared with the model, and job 3's fetch request checked to
        follow the CPL_CONS write; job_sched_three_ring at the scheduler's
@@ -855,7 +856,7 @@ branch and pass on this RTL merged there.
        this.
      - None
      - None needed
-     - top_ctx_three_records_read_error (to be written): the records and
+     - top_ctx_three_records_read_error: the records and
        bytes of both contexts compared with the model's error image;
        job_sched_three_read_error
    * - 53
@@ -880,7 +881,7 @@ branch and pass on this RTL merged there.
        record with ``aborted``. The scheduler RTL already did both
        through ``store_clear`` and the record's ``abort_close``, so job
        2 completes ABORTED and is not run.
-     - top_ctx_three_records_abort (to be written), with the abort
+     - top_ctx_three_records_abort, with the abort
        written while job 2's descriptor is in flight;
        job_sched_three_abort_fetch, with the descriptor returning in the
        drain, cut off or already stored
@@ -907,9 +908,10 @@ branch and pass on this RTL merged there.
        FETCH_BEATS at the flush is dropped and frees its record through
        ``fetch_release``. In the case above, DESC_CONS and CPL_PROD
        advance by 2 and the abort completes after record 1.
-     - top_ctx_three_records_abort with 32 reads outstanding when the
-       abort is written, DESC_CONS and the records compared with the
-       model; job_sched_three_abort_fetch
+     - top_ctx_three_records_abort_reads: the abort written with 32
+       reads outstanding while job 1 reads its samples and job 2's
+       descriptor read waits behind them, DESC_CONS and the records
+       compared with the model; job_sched_three_abort_fetch
    * - 55
      - Job 1's LLR_BYTES in case 53. The new interface example counts
        the bytes answered OKAY before the drain. The flush takes the
@@ -923,8 +925,8 @@ branch and pass on this RTL merged there.
        answered OKAY up to the flush, including the responses that the
        drain collects, and the microarchitecture example says that
        ``wr_llr_bytes`` includes them.
-     - top_ctx_three_records_abort, with job 1's record compared with the
-       model when some of its bursts are answered during the drain;
+     - top_ctx_three_records_abort_drain: job 1's record compared with
+       the model when some of its bursts are answered during the drain;
        job_sched_three_abort_fetch
    * - 56
      - Job 0 in case 53 between the load of its last burst and the
@@ -966,7 +968,7 @@ branch and pass on this RTL merged there.
        record 0's write response. The text determines this.
      - None
      - None needed
-     - top_ctx_three_records_invalid (to be written): records, CYCLES and
+     - top_ctx_three_records_invalid: records, CYCLES and
        the cycle of job 3's fetch request compared with the model
    * - 58
      - Reset in the middle of case 51, with DESC_CONS 3, CPL_PROD 1 and
@@ -987,7 +989,7 @@ branch and pass on this RTL merged there.
        Reset says that a counted job gets no record after a reset. Both
        counts reset to 0, and ``a_count_range`` in the Checkers table
        holds them below 3.
-     - top_ctx_three_records_reset (to be written): reset at several
+     - top_ctx_three_records_reset: reset at several
        points of case 51 from random initial state, with an AXI4-Lite
        access in the first cycle after reset ends; job_sched_three_reset
 
