@@ -1155,8 +1155,9 @@ the doorbell to the last write response (1,006 per job) and
 top_iter_handover_alt 20,967 (1,310 per job), with CYCLES of 1,416 to
 1,776 and 1,666 to 2,660 per job, at f2d2be2 with write responses 300
 cycles after WLAST. Before contexts (1a59678) the first spanned 11,472
-cycles. The difference is the two jobs in flight per context (see the
-known issues in the README); no stage of a job became slower.
+cycles. The difference was the two jobs in flight per context; no stage
+of a job became slower. With three job records per context it spans
+11,556 cycles.
 
 top_shift_range passes. It failed on the direct build before the
 scheduler counted the items whose pass shifts fall out of range: its LLR
@@ -1376,16 +1377,17 @@ array_seq_formal_pair_reach    cover, yices       27      48    1500     The sam
 array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
                                pdr                                       under free timing, unbounded; does not
                                                                          close (known failure)
-job_sched_proof                k-induction,       length  8     600      One context at SLICE_PRBS 0 and WEIGHT 1,
-                               yices              3                      two jobs: every record names the next
+job_sched_proof                k-induction,       length  9     600      One context at SLICE_PRBS 0 and WEIGHT 1,
+                               yices              3                      three jobs: every record names the next
                                                                          consumed ring entry, once; a failed record
                                                                          write resolves the jobs in flight
-job_sched_order                BMC, abc bmc3      40      13    1800     The same under free timing
-job_sched_bound                BMC, abc bmc3      60      113   1800     The same with every unit answering at once:
+job_sched_order                BMC, abc bmc3      40      9     1800     The same under free timing
+job_sched_bound                BMC, abc bmc3      60      105   1800     The same with every unit answering at once:
                                                                          every consumed job gets its record within
                                                                          40 cycles of progress, 32 without an abort
-job_sched_reach                cover, bitwuzla    64      85    1800     Two completions, abort, fatal halt, drain
-                                                                         after a failed record write
+job_sched_reach                cover, bitwuzla    64      127   1800     Two completions, three busy records (step
+                                                                         53), abort, fatal halt, drain after a
+                                                                         failed record write
 job_sched_ctx_order            BMC, abc bmc3      36      14    1800     Two contexts of two jobs each, one-block
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
@@ -1396,20 +1398,20 @@ job_sched_ctx_bound (long)     BMC, abc bmc3      72      \-    2400     The sam
                                                                          cycles on a scheduler without work,
                                                                          whatever context 0's software does; not
                                                                          completed (known failure)
-job_sched_ctx_reach (long)     cover, yices       70      580   1800     Every unit answering at once, no errors,
+job_sched_ctx_reach (long)     cover, yices       70      471   1800     Every unit answering at once, no errors,
                                                                          slices held up to 15 cycles: context 1
                                                                          writes a record while context 0's ring is
                                                                          full (step 42), context 0 completes twice
                                                                          (52) and then ends an abort (55), a flush
                                                                          replays a slice (56)
-job_sched_ctx_reach_fault      cover, yices       70      188   1800     Every unit answering at once: a descriptor
+job_sched_ctx_reach_fault      cover, yices       70      184   1800     Every unit answering at once: a descriptor
                                                                          read halt of context 0 (step 27), and
                                                                          context 0 idle after a failed record write
                                                                          with both jobs consumed (55)
-job_sched_ctx_reach_ok (long)  cover, yices       120     394   1800     Every unit answering at once, no abort,
+job_sched_ctx_reach_ok (long)  cover, yices       120     347   1800     Every unit answering at once, no abort,
                                                                          error or invalid descriptor: both contexts'
                                                                          second records with status OK (step 113)
-job_sched_ctx_pair (long)      BMC, yices         115     509   1800     The rules of job_sched_ctx_order and
+job_sched_ctx_pair (long)      BMC, yices         115     519   1800     The rules of job_sched_ctx_order and
                                                                          job_sched_ctx_bound in the environment of
                                                                          job_sched_ctx_reach_ok, past both
                                                                          contexts' second records
@@ -1471,7 +1473,7 @@ a real slice. The release harness's k-induction invariants name the release sche
 abort states, which the scheduler of contexts no longer has. Those that
 still apply are carried over per context where they concern records:
 busy records against the counted jobs, the fetch under way and the record
-being answered, the ring order of a context's two records, the fetch and
+being answered, the ring order of a context's busy records, the fetch and
 check states against the store, the state encodings and outputs, and the
 kill. The harness adds the open slices of each record, the running
 entries against its own runs, the ring pointers in range and the kill
@@ -1657,7 +1659,7 @@ Scheduler                  ``vmd_job_sched_checker``: per context one record per
                            cancel and replay rules listed in the microarchitecture's
                            contexts chapter. The invariants of the unbounded tasks that
                            concern the scheduler alone: busy records against the counts
-                           (``a_busy_count``), ring order of the two records
+                           (``a_busy_count``), ring order of the busy records
                            (``a_index_next``), open slices per record
                            (``a_open_count``), fetch and check against the store
                            (``a_fetch_store``, ``a_check_store``), the state encodings and
