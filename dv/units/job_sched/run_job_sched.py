@@ -37,10 +37,14 @@ def main():
     parser.add_argument("--contexts", type=int, default=1,
                         help="1 runs the register file; 2 to 4 model it in the testbench")
     args = parser.parse_args()
-    name, defines = "job_sched", {}
-    if args.contexts > 1:
+    top, sources, name, defines = "tb_job_sched", SOURCES, "job_sched", {}
+    if args.scenario.startswith("three_"):
+        # Directed cases of three jobs in flight per context, in their own testbench
+        top, sources = "tb_job_sched_three", SOURCES[:-1] + ["dv/units/job_sched/tb_job_sched_three.sv"]
+        name, defines = f"job_sched_three_ctx{args.contexts}", {"TB_CONTEXTS": args.contexts}
+    elif args.contexts > 1:
         name, defines = f"job_sched_ctx{args.contexts}", {"TB_MULTI": 1, "TB_CONTEXTS": args.contexts}
-    binary = simlib.build(name, "tb_job_sched", SOURCES, defines=defines,
+    binary = simlib.build(name, top, sources, defines=defines,
                           flags=["-I" + os.path.join(simlib.ROOT, "dv", "units", "regs")])
     failed = 0
     seen = dict.fromkeys(STATES, 0)
