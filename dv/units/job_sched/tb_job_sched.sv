@@ -418,11 +418,18 @@ module tb_job_sched;
                              fatal_cause[2*c+:2], fatal_index[16*c+:16], halt_index[c]));
             if (in_flight[c] != 0 || record_queue[c].size() != 0)
               fail($sformatf("context %0d halted with %0d records to write", c, record_queue[c].size()));
-            for (int k = 0; k < C; k++)
-              if (k != c && (u_sched.rec_busy[2*k] || u_sched.rec_busy[2*k+1])) begin
+            // Records of context k sit at k * per + count
+            for (int k = 0; k < C; k++) begin
+              int per;
+              bit busy;
+              per = $bits(u_sched.rec_busy) / C;
+              busy = 0;
+              for (int r = 0; r < per; r++) if (u_sched.rec_busy[per*k+r]) busy = 1;
+              if (k != c && busy) begin
                 halts_beside_jobs++;
                 break;
               end
+            end
             halts++;
             halt_due[c] = 0;
             halted[c] = 1;
@@ -556,7 +563,7 @@ module tb_job_sched;
           if (in_flight[c] > free_entries(c))
             fail($sformatf("context %0d fetched with %0d jobs in flight and %0d free entries", c,
                            in_flight[c], free_entries(c)));
-          if (in_flight[c] > 2) fail($sformatf("context %0d has %0d jobs in flight", c, in_flight[c]));
+          if (in_flight[c] > 3) fail($sformatf("context %0d has %0d jobs in flight", c, in_flight[c]));
           jobs[n].requested = 1;
           jobs[n].req_cycle = req_start;
           jobs[n].slice_len = slice_len_of(slice_cfg[c], jobs[n].block_prbs, jobs[n].prb_count);
