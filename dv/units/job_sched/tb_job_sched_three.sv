@@ -189,6 +189,7 @@ module tb_job_sched_three;
     bit     hold_compute;     // the last burst waits for the test
     bit     hold_done;        // the end report waits for the test
     bit     hold_beats;       // the descriptor's beats wait for the test or the drain
+    int     done_delay;       // cycles from the close to the end report, at least
     // what happened
     int     fetches;
     bit     counted;
@@ -219,6 +220,7 @@ module tb_job_sched_three;
   int cpl_log2[C];
   int fetch_expect[C];
   int in_flight[C];           // fetch requests whose record is not answered
+  int max_in_flight[C];
   int record_queue[C][$];     // counted jobs in ring order
   int desc_incs[C];
   int cpl_events[C];
@@ -375,6 +377,7 @@ module tb_job_sched_three;
         else begin
           n = ring_job[c][index];
           in_flight[c]++;
+          if (in_flight[c] > max_in_flight[c]) max_in_flight[c] = in_flight[c];
           if (in_flight[c] > 3) fail($sformatf("context %0d has %0d jobs in flight", c, in_flight[c]));
           if (in_flight[c] > free_entries(c))
             fail($sformatf("context %0d fetched job %0d with %0d jobs in flight and %0d free entries",
@@ -603,6 +606,7 @@ module tb_job_sched_three;
         s = slices[0];
         n = s.job;
         if (s.closed && s.answered == jobs[n].bursts && cycle > s.last_resp && !jobs[n].hold_done &&
+            cycle >= jobs[n].close_cycle + jobs[n].done_delay &&
             !(resp_given && s.answered == jobs[n].bursts && s.last_resp == cycle)) begin
           wr_job_done_valid <= 1'b1;
           wr_job_done_slot  <= 2'(s.slot);
@@ -749,6 +753,7 @@ module tb_job_sched_three;
       sw_prod[c] = 0;
       fetch_expect[c] = 0;
       in_flight[c] = 0;
+      max_in_flight[c] = 0;
       desc_incs[c] = 0;
       cpl_events[c] = 0;
       counted_jobs[c] = 0;
@@ -913,14 +918,15 @@ module tb_job_sched_three;
   // ---------------------------------------------------------------------------
 
   // Three short jobs of one context in flight, then a fetch held by three busy records
-  task automatic run_overlap();
+  task automatic run_overlap(input int c);
     int j[$];
     bit ok;
     longint released;
-    start_run(1, 4);
-    for (int i = 0; i < 6; i++) j.push_back(add_job(0));
+    start_run(1 << c, 4);
+    $display("-- three jobs in flight in context %0d", c);
+    for (int i = 0; i < 6; i++) j.push_back(add_job(c));
     jobs[j[0]].hold_done = 1;
-    post(0, j);
+    post(c, j);
 
     // Job 2 is fetched while job 0 waits in write-back and job 1 computes
     wait_for(j[2], EV_FETCH, 2000, "job 2 fetched while job 0 waits in write-back", ok);
@@ -928,12 +934,14 @@ module tb_job_sched_three;
       if (!jobs[j[0]].closed || jobs[j[0]].ended) fail("job 0 not in write-back at job 2's fetch");
       if (jobs[j[1]].dispatches != 1 || jobs[j[1]].closed) fail("job 1 not computing at job 2's fetch");
       if (jobs[j[0]].records + jobs[j[1]].records != 0) fail("a record written before job 2's fetch");
+      // The gate opens at job 1's hint and the third record is free, so the fetch follows the hint
       $display("job 2 fetched %0d cycles after job 1's hint, three jobs in flight",
                jobs[j[2]].req_cycle - jobs[j[1]].hint_cycle);
+      if (jobs[j[2]].req_cycle - jobs[j[1]].hint_cycle > 16) fail("job 2 fetched more than 16 cycles after job 1's hint");
     end
     wait_for(j[2], EV_COUNT, 200, "job 2 descriptor", ok);
     repeat (3) @(posedge clk);
-    check_counts(0, 3, 0, "three jobs counted");
+    check_counts(c, 3, 0, "three jobs counted");
 
     // With three records busy, job 3 is fetched after record 0's response
     hold_cpl_resp = 1;
@@ -945,7 +953,7 @@ module tb_job_sched_three;
     hold_cpl_resp = 0;
     wait_for(j[3], EV_FETCH, 200, "job 3 fetched after record 0's response", ok);
     if (ok) begin
-      released = last_cpl_resp[0];
+      released = last_cpl_resp[c];
       $display("job 3 fetch request %0d cycles after record 0's response", jobs[j[3]].req_cycle - released);
       if (jobs[j[3]].req_cycle <= released || jobs[j[3]].req_cycle > released + 16)
         fail($sformatf("job 3 fetched at cycle %0d, record 0 answered at %0d", jobs[j[3]].req_cycle,
@@ -953,9 +961,32 @@ module tb_job_sched_three;
     end
 
     // The rest in order
-    wait_records(0, 6, 5000);
-    check_counts(0, 6, 6, "end of run");
+    wait_records(c, 6, 5000);
+    check_counts(c, 6, 6, "end of run");
     foreach (j[i]) expect_record(j[i], `VMD_ST_OK, "end of run");
+  endtask
+
+  // Both contexts with three jobs in flight at once, each job's end report held back
+  task automatic run_both();
+    int j[C][$];
+    start_run('1, 4);
+    $display("-- three jobs in flight in every context");
+    for (int i = 0; i < 9; i++)
+      for (int c = 0; c < C; c++) begin
+        int n;
+        n = add_job(c);
+        jobs[n].done_delay = 150 + $urandom_range(0, 100);
+        j[c].push_back(n);
+      end
+    for (int c = 0; c < C; c++) post(c, j[c]);
+    for (int c = 0; c < C; c++) wait_records(c, 9, 20000);
+    for (int c = 0; c < C; c++) begin
+      check_counts(c, 9, 9, "end of run");
+      foreach (j[c][i]) expect_record(j[c][i], `VMD_ST_OK, "end of run");
+      $display("context %0d: at most %0d jobs in flight", c, max_in_flight[c]);
+    end
+    // The pick order decides which context reaches three, so the run needs one of them to
+    if (max_in_flight.max() != '{3}) fail("no context had three jobs in flight beside the other's jobs");
   endtask
 
   // Row 51: four short jobs against a completion ring of SIZE 2 that software empties late
@@ -1197,7 +1228,11 @@ module tb_job_sched_three;
     clear_model();
     $display("scenario %s seed %0d contexts %0d", scenario, seed, C);
     case (scenario)
-      "three_overlap": run_overlap();
+      "three_overlap": begin
+        run_overlap(0);
+        run_overlap(C - 1);
+        run_both();
+      end
       "three_ring": run_ring();
       "three_abort_fetch": begin
         for (int late = 0; late < 8; late++) run_abort_fetch(1, late, late % 2);
