@@ -48,6 +48,9 @@ module tb_job_sched_three;
   logic desc_beat_valid, desc_beat_last;
   logic [1:0] desc_beat_slot;
   logic [511:0] desc_beat_data;
+  logic rd_err_valid;
+  logic [1:0] rd_err_slot, rd_err_stream, rd_err_resp;
+  logic [63:0] rd_err_addr;
   logic [SLOTS*DESC_W-1:0] job_desc;
   logic [SLOTS*`VMD_SLICE_W-1:0] job_slice;
   logic job_start_valid, job_start_ready;
@@ -107,11 +110,11 @@ module tb_job_sched_three;
       .desc_beat_last        (desc_beat_last),
       .desc_beat_err         (1'b0),
       .desc_beat_slot        (desc_beat_slot),
-      .rd_err_valid          (1'b0),
-      .rd_err_slot           (2'd0),
-      .rd_err_stream         (2'd0),
-      .rd_err_resp           (2'd0),
-      .rd_err_addr           (64'd0),
+      .rd_err_valid          (rd_err_valid),
+      .rd_err_slot           (rd_err_slot),
+      .rd_err_stream         (rd_err_stream),
+      .rd_err_resp           (rd_err_resp),
+      .rd_err_addr           (rd_err_addr),
       .job_desc              (job_desc),
       .job_slice             (job_slice),
       .job_start_valid       (job_start_valid),
@@ -190,6 +193,7 @@ module tb_job_sched_three;
     bit     hold_done;        // the end report waits for the test
     bit     hold_beats;       // the descriptor's beats wait for the test or the drain
     int     done_delay;       // cycles from the close to the end report, at least
+    int     read_error_at;    // cycles from the hint to a sample read error
     // what happened
     int     fetches;
     bit     counted;
@@ -211,6 +215,9 @@ module tb_job_sched_three;
     longint resp_cycle;
     bit     wrote;
     longint bytes;            // answered OKAY in the run that counts
+    bit     failed;
+    logic [3:0] err_detail;
+    logic [63:0] err_addr;
   } job_t;
 
   job_t jobs[$];
@@ -267,6 +274,7 @@ module tb_job_sched_three;
     j.compute_len = 30 + $urandom_range(0, 4);
     j.bursts = 3;
     j.status_seen = -1;
+    j.read_error_at = 1 << 20;
     jobs.push_back(j);
     return jobs.size() - 1;
   endfunction
@@ -331,6 +339,7 @@ module tb_job_sched_three;
   bit req_open;
   longint req_start;
   bit desc_stall;
+  bit hold_lookahead;
   bit desc_issued;            // a fetch in flight at the drain was issued on the bus
   int rd_quiet_delay;         // cycles from the drain's last descriptor beat to rd_quiet
   longint rd_quiet_at;
@@ -443,6 +452,8 @@ module tb_job_sched_three;
     longint last_resp;
     bit     hinted;
     bit     closed;
+    bit     failed;           // a read error: no further burst
+    longint fail_at;
   } slice_t;
 
   slice_t slices[$];
@@ -478,12 +489,14 @@ module tb_job_sched_three;
       wr_job_done_valid <= 1'b0;
       wr_resp_valid     <= 1'b0;
       wr_llr_bytes      <= '0;
+      rd_err_valid      <= 1'b0;
       slices.delete();
     end else begin
       bit look, hint_given, resp_given, older_open;
       fetch_hint        <= 1'b0;
       wr_job_done_valid <= 1'b0;
       wr_resp_valid     <= 1'b0;
+      rd_err_valid      <= 1'b0;
 
       // Flush: slices of aborting contexts end, the others run again
       if (flush) begin
@@ -542,7 +555,7 @@ module tb_job_sched_three;
 
       look = 1;
       foreach (slices[i]) if (cycle < slices[i].look_at) look = 0;
-      seq_lookahead <= look && !(job_start_valid && job_start_ready);
+      seq_lookahead <= look && !(job_start_valid && job_start_ready) && !hold_lookahead;
 
       // Hints, burst loads and closes stop under abort
       hint_given = 0;
@@ -560,8 +573,27 @@ module tb_job_sched_three;
             jobs[n].hint_cycle = cycle + 1;
             hint_given = 1;
           end
+          // A sample read error stops the slice's reads and its further bursts
+          if (slices[i].hinted && !slices[i].failed &&
+              cycle >= jobs[n].hint_cycle + jobs[n].read_error_at) begin
+            logic [1:0] resp;
+            logic [63:0] addr;
+            resp = 2'($urandom_range(2, 3));
+            addr = {$urandom, $urandom};
+            rd_err_valid  <= 1'b1;
+            rd_err_slot   <= 2'(slices[i].slot);
+            rd_err_stream <= 2'd2;
+            rd_err_resp   <= resp;
+            rd_err_addr   <= addr;
+            jobs[n].failed = 1;
+            jobs[n].err_detail = {2'd2, resp};
+            jobs[n].err_addr = {addr[63:6], 6'd0};
+            slices[i].failed = 1;
+            slices[i].fail_at = cycle;
+            $display("cycle %0d: sample read error of job %0d", cycle + 1, n);
+          end
           // Bursts follow pick order, so a slice loads only behind closed ones
-          if (slices[i].hinted && slices[i].issued < jobs[n].bursts && !older_open &&
+          if (slices[i].hinted && slices[i].issued < jobs[n].bursts && !older_open && !slices[i].failed &&
               cycle >= burst_time(slices[i], slices[i].issued) &&
               !(slices[i].issued == jobs[n].bursts - 1 && jobs[n].hold_compute)) begin
             if (slices[i].issued == slices[i].answered) slices[i].answer_at = cycle + RESP_LATENCY;
@@ -572,6 +604,14 @@ module tb_job_sched_three;
             end
           end
           // The end marker is queued a few cycles after the last burst's load, never under abort
+          // Its end marker follows the dropped groups through the demapper
+          if (slices[i].failed && !slices[i].closed && slices[i].issued < jobs[n].bursts &&
+              cycle >= slices[i].fail_at + 12) begin
+            slices[i].last_load = cycle;
+            slices[i].closed = 1;
+            jobs[n].closed = 1;
+            jobs[n].close_cycle = cycle;
+          end
           if (!slices[i].closed && slices[i].issued == jobs[n].bursts &&
               cycle >= slices[i].last_load + CLOSE_DELAY) begin
             slices[i].closed = 1;
@@ -605,7 +645,7 @@ module tb_job_sched_three;
         int n;
         s = slices[0];
         n = s.job;
-        if (s.closed && s.answered == jobs[n].bursts && cycle > s.last_resp && !jobs[n].hold_done &&
+        if (s.closed && s.answered == s.issued && cycle > s.last_resp && !jobs[n].hold_done &&
             cycle >= jobs[n].close_cycle + jobs[n].done_delay &&
             !(resp_given && s.answered == jobs[n].bursts && s.last_resp == cycle)) begin
           wr_job_done_valid <= 1'b1;
@@ -695,7 +735,8 @@ module tb_job_sched_three;
           if (cpl_data[`VMD_C_TAG] != TAG_BASE + n)
             fail($sformatf("context %0d record tag %h, expected job %0d", c, cpl_data[`VMD_C_TAG], n));
           // Own status once its slice ended, else ABORTED by its context's abort
-          if (jobs[n].ended) exp_status = `VMD_ST_OK;
+          if (jobs[n].failed) exp_status = `VMD_ST_READ_ERROR;
+          else if (jobs[n].ended) exp_status = `VMD_ST_OK;
           else if (abort_written[c]) exp_status = `VMD_ST_ABORTED;
           else begin
             exp_status = -1;
@@ -705,8 +746,10 @@ module tb_job_sched_three;
           jobs[n].records++;
           jobs[n].status_seen = int'(cpl_data[`VMD_C_STATUS]);
           jobs[n].llr_seen = longint'(cpl_data[`VMD_C_LLR_BYTES]);
-          if (int'(cpl_data[`VMD_C_STATUS]) != exp_status || cpl_data[`VMD_C_DETAIL] != 0 ||
-              cpl_data[`VMD_C_ERROR_ADDR] != 0)
+          if (jobs[n].failed && !jobs[n].ended) fail($sformatf("record of failed job %0d before its slice ended", n));
+          if (int'(cpl_data[`VMD_C_STATUS]) != exp_status ||
+              cpl_data[`VMD_C_DETAIL] != (jobs[n].failed ? 8'(jobs[n].err_detail) : 8'd0) ||
+              cpl_data[`VMD_C_ERROR_ADDR] != (jobs[n].failed ? jobs[n].err_addr : 64'd0))
             fail($sformatf("job %0d status %0d detail %0d, expected %0d", n, cpl_data[`VMD_C_STATUS],
                            cpl_data[`VMD_C_DETAIL], exp_status));
           if (cpl_data[`VMD_C_DESC_INDEX] != jobs[n].ring_index)
@@ -765,6 +808,7 @@ module tb_job_sched_three;
       abort_write_cycle[c] = 0;
     end
     desc_stall = 0;
+    hold_lookahead = 0;
     desc_issued = 1;
     rd_quiet_delay = 0;
     hold_cpl_resp = 0;
@@ -1148,6 +1192,40 @@ module tb_job_sched_three;
     end
   endtask
 
+  // Row 52: a read error fails one job of three in flight. The job in write-back and the job
+  // in the store keep their own status, so the store of count 2 survives an error of count 0 or 1
+  task automatic run_read_error(input int failing);
+    int j[$];
+    bit ok;
+    start_run(1, 4);
+    $display("-- sample read error in job %0d of three in flight", failing);
+    for (int i = 0; i < 4; i++) j.push_back(add_job(0));
+    if (failing == 1) begin
+      // Job 0 in write-back, job 1 fails while job 2's descriptor arrives
+      jobs[j[0]].hold_done = 1;
+      jobs[j[1]].read_error_at = 12;
+      post(0, j);
+      wait_for(j[1], EV_CLOSE, 2000, "failed job 1 closed", ok);
+      if (jobs[j[2]].fetches == 0) fail("job 2 not fetched at the error of job 1");
+      jobs[j[0]].hold_done = 0;
+    end else begin
+      // Job 0 fails while job 1 computes and job 2 waits in its store for a pick
+      jobs[j[0]].hold_compute = 1;
+      post(0, j);
+      wait_for(j[1], EV_DISPATCH, 2000, "job 1 dispatched", ok);
+      hold_lookahead = 1;
+      wait_for(j[2], EV_COUNT, 2000, "job 2 counted", ok);
+      repeat (12) @(posedge clk);
+      if (jobs[j[2]].dispatches != 0) fail("job 2 left its store before the error");
+      jobs[j[0]].read_error_at = 0;
+      repeat (20) @(posedge clk);
+      hold_lookahead = 0;
+    end
+    wait_records(0, 4, 5000);
+    for (int i = 0; i < 4; i++) expect_record(j[i], i == failing ? `VMD_ST_READ_ERROR : `VMD_ST_OK, "end of run");
+    check_counts(0, 4, 4, "end of run");
+  endtask
+
   // Row 58: reset with nonzero counts, then normal jobs on the programmed context
   task automatic run_reset(input int point);
     int j[$];
@@ -1242,6 +1320,10 @@ module tb_job_sched_three;
       "three_abort_window": begin
         for (int offset = -1; offset <= CLOSE_DELAY + 1; offset++) run_abort_window(offset, 0);
         for (int offset = -1; offset <= CLOSE_DELAY + 1; offset++) run_abort_window(offset, 1);
+      end
+      "three_read_error": begin
+        run_read_error(1);
+        run_read_error(0);
       end
       "three_reset": for (int point = 0; point < 4; point++) run_reset(point);
       default: $fatal(1, "FAIL: unknown scenario %s", scenario);
