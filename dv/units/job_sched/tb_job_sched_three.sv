@@ -1068,8 +1068,9 @@ module tb_job_sched_three;
 
   // Row 53: abort with a drain while the third job's descriptor is in flight. Its read
   // returns at the end of the drain, rd_quiet_delay cycles ahead of the flush, or the
-  // flush cuts it off
-  task automatic run_abort_fetch(input bit issued, input int late, input bit other);
+  // flush cuts it off. In the interface chapter's example the third job already waits in
+  // its store
+  task automatic run_abort_fetch(input bit issued, input int late, input bit other, input bit stored);
     int j[$];
     int other_job;
     bit ok;
@@ -1077,7 +1078,8 @@ module tb_job_sched_three;
     rd_quiet_delay = late;
     start_run(other ? 2'b11 : 2'b01, 4);
     desc_issued = issued;
-    if (issued) $display("-- abort with job 2's descriptor returning in the drain, rd_quiet %0d cycles after it", late);
+    if (stored) $display("-- abort with job 2 waiting in its store");
+    else if (issued) $display("-- abort with job 2's descriptor returning in the drain, rd_quiet %0d cycles after it", late);
     else $display("-- abort with job 2's fetch cut off by the flush");
     if (other) $display("   context 1 has a job in write-back");
     if (other) begin
@@ -1090,15 +1092,24 @@ module tb_job_sched_three;
     jobs[j[0]].hold_done = 1;
     jobs[j[1]].hold_compute = 1;
     jobs[j[1]].bursts = 4;
-    jobs[j[2]].hold_beats = 1;
+    jobs[j[2]].hold_beats = !stored;
     for (int i = 0; i < 3; i++) post_one(0, j[i]);
-    wait_for(j[2], EV_FETCH, 2000, "job 2 fetched while job 0 waits in write-back and job 1 computes", ok);
-    if (!ok) return;
-    repeat (4) @(posedge clk);
+    if (stored) begin
+      wait_for(j[1], EV_DISPATCH, 2000, "job 1 dispatched", ok);
+      hold_lookahead = 1;
+      wait_for(j[2], EV_COUNT, 2000, "job 2 counted while job 0 waits in write-back and job 1 computes", ok);
+      if (!ok) return;
+      repeat (12) @(posedge clk);
+    end else begin
+      wait_for(j[2], EV_FETCH, 2000, "job 2 fetched while job 0 waits in write-back and job 1 computes", ok);
+      if (!ok) return;
+      repeat (4) @(posedge clk);
+    end
     write_abort(0);
     jobs[j[0]].hold_done = 0;
     if (other) jobs[other_job].hold_done = 0;
     wait_abort_done(0, 0);
+    hold_lookahead = 0;
     if (flushes != 1) fail($sformatf("%0d flushes, expected one drain", flushes));
     repeat (10) @(posedge clk);
     expect_record(j[0], `VMD_ST_OK, "after abort");
@@ -1313,9 +1324,11 @@ module tb_job_sched_three;
       end
       "three_ring": run_ring();
       "three_abort_fetch": begin
-        for (int late = 0; late < 8; late++) run_abort_fetch(1, late, late % 2);
-        run_abort_fetch(0, 0, 0);
-        run_abort_fetch(0, 0, 1);
+        for (int late = 0; late < 8; late++) run_abort_fetch(1, late, late % 2, 0);
+        run_abort_fetch(0, 0, 0, 0);
+        run_abort_fetch(0, 0, 1, 0);
+        run_abort_fetch(1, 0, 0, 1);
+        run_abort_fetch(1, 0, 1, 1);
       end
       "three_abort_window": begin
         for (int offset = -1; offset <= CLOSE_DELAY + 1; offset++) run_abort_window(offset, 0);
