@@ -343,16 +343,19 @@ module tb_job_sched_three;
   bit desc_issued;            // a fetch in flight at the drain was issued on the bus
   int rd_quiet_delay;         // cycles from the drain's last descriptor beat to rd_quiet
   longint rd_quiet_at;
-  bit others_quiet;
+  wire others_quiet = seq_quiet && wr_quiet;
+  longint drain_beat_cycle;   // last descriptor beat in the drain
 
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_req_ready  <= 1'b0;
       desc_beat_valid <= 1'b0;
       desc_beat_last  <= 1'b0;
+      rd_quiet        <= 1'b0;
       fetch_queue.delete();
       beat_index = 0;
       req_open = 0;
+      rd_quiet_at = 0;
     end else begin
       desc_beat_valid <= 1'b0;
       desc_beat_last  <= 1'b0;
@@ -425,12 +428,19 @@ module tb_job_sched_three;
             fetch_expect[c] = (fetch_expect[c] + 1) % (1 << desc_log2[c]);
             void'(fetch_queue.pop_front());
             if (fetch_queue.size() > 0) beat_at = cycle + DESC_LATENCY;
-            if (abort) rd_quiet_at = cycle + 1 + rd_quiet_delay;
+            if (abort) begin
+              rd_quiet_at = cycle + 1 + rd_quiet_delay;
+              drain_beat_cycle = cycle + 1;
+            end
             if (abort) $display("cycle %0d: job %0d descriptor returned during the drain", cycle, n);
             else $display("cycle %0d: job %0d descriptor returned", cycle, n);
           end else beat_index++;
         end
       end
+
+      // Quiet once the other units are, and a fetch issued before the drain has returned
+      if (!abort) rd_quiet_at = 0;
+      rd_quiet <= abort && others_quiet && (fetch_queue.size() == 0 || !desc_issued) && cycle >= rd_quiet_at;
     end
   end
 
@@ -501,7 +511,10 @@ module tb_job_sched_three;
       // Flush: slices of aborting contexts end, the others run again
       if (flush) begin
         flushes++;
-        $display("cycle %0d: flush", cycle);
+        if (drain_beat_cycle != 0)
+          $display("cycle %0d: flush, %0d cycles after the last descriptor beat", cycle, cycle - drain_beat_cycle);
+        else $display("cycle %0d: flush", cycle);
+        drain_beat_cycle = 0;
         foreach (slices[i]) begin
           int n;
           n = slices[i].job;
@@ -675,19 +688,14 @@ module tb_job_sched_three;
   // Quiet flags under a drain; the descriptor port is last
   always @(posedge clk) begin
     if (!rst_n || !abort) begin
-      rd_quiet  <= 1'b0;
       seq_quiet <= 1'b0;
       wr_quiet  <= 1'b0;
-      others_quiet = 0;
-      rd_quiet_at = 0;
     end else begin
       bit wr_done;
       wr_done = 1;
       foreach (slices[i]) if (slices[i].answered < slices[i].issued || slices[i].closed) wr_done = 0;
       seq_quiet <= 1'b1;
       wr_quiet  <= wr_done;
-      others_quiet = wr_done && seq_quiet;
-      rd_quiet  <= others_quiet && (fetch_queue.size() == 0 || !desc_issued) && cycle >= rd_quiet_at;
     end
   end
 
@@ -809,6 +817,7 @@ module tb_job_sched_three;
     end
     desc_stall = 0;
     hold_lookahead = 0;
+    drain_beat_cycle = 0;
     desc_issued = 1;
     rd_quiet_delay = 0;
     hold_cpl_resp = 0;
@@ -1075,8 +1084,8 @@ module tb_job_sched_three;
     int other_job;
     bit ok;
     other_job = -1;
-    rd_quiet_delay = late;
     start_run(other ? 2'b11 : 2'b01, 4);
+    rd_quiet_delay = late;
     desc_issued = issued;
     if (stored) $display("-- abort with job 2 waiting in its store");
     else if (issued) $display("-- abort with job 2's descriptor returning in the drain, rd_quiet %0d cycles after it", late);
@@ -1324,7 +1333,7 @@ module tb_job_sched_three;
       end
       "three_ring": run_ring();
       "three_abort_fetch": begin
-        for (int late = 0; late < 8; late++) run_abort_fetch(1, late, late % 2, 0);
+        for (int late = 0; late < 16; late += 2) run_abort_fetch(1, late, late % 4 == 2, 0);
         run_abort_fetch(0, 0, 0, 0);
         run_abort_fetch(0, 0, 1, 0);
         run_abort_fetch(1, 0, 0, 1);
