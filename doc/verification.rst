@@ -1720,6 +1720,8 @@ Fourth       M57 to M61   Lines changed since b3e2798 in the demapper (1), sched
 Fifth        M62 to M77   Lines of the scheduler (10) and the register file (6) changed
                           since 27f9e7f, the scheduler and register pages of contexts,
                           seed velletri
+Sixth        M78 to M83   Lines of the scheduler changed since 2b7747f, three job records
+                          per context, seed velletri
 ============ ============ ================================================================
 
 Only M32 has left the table. Its fault, ``<`` for ``<=`` in the pivot
@@ -1749,8 +1751,11 @@ No row was redrawn and no fault was rewritten. The old and new text of
 M01 follow its register's rename from ``gram_ptr_reg`` to ``gram_ptr``
 (the fault, ``==`` for ``!=``, is the same), those of M05 the
 sequencer's start ready, whose abort term became the registered
-``abort_flush_reg`` (the fault, ``||`` for ``&&``, is the same), and those
-of M18 a change of spacing. Rows were repointed to new line numbers and files as their
+``abort_flush_reg`` (the fault, ``||`` for ``&&``, is the same), those of M66 the free
+record of a context's fetch count, which became one term
+``!busy_here[fetch_count]`` over three records in place of a choice
+between two by the sequence bit (the fault, the dropped ``!``, is the
+same), and those of M18 a change of spacing. Rows were repointed to new line numbers and files as their
 lines moved, and some were given a test that reaches them: M02, M04, M06,
 M08, M09, M14, M15, M16, M18, M19, M21 and M23 after the first run; M02,
 M08, M09 and M14 then directed tests; M03 wr_limit; M04
