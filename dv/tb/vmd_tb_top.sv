@@ -548,6 +548,7 @@ module vmd_tb_top;
     beats = mem.load({case_dir, "/memory.hex"});
     check(beats > 0, "memory image loaded");
     relocate_descriptors();
+    ring_watch_start();
     job_chan_base.delete();
     chan_logged.delete();
     for (int job = 0; job < jobs; job++) job_chan_base.push_back(descriptor_field(job, 40, 8));
@@ -1219,6 +1220,7 @@ module vmd_tb_top;
     check_error_record();
     if (check_partial) check_partial_jobs();
     check_counters();
+    ring_watch_report();
   endtask
 
   // Register map at the header's offsets
@@ -1482,6 +1484,8 @@ module vmd_tb_top;
   int              replayed_bursts = 0;
   int              repeated_bursts = 0;
   string           repeated_first[$];
+  bit              ring_watch = 0;
+  int              ring_region_job[$];
   bit              axil_busy = 0;
 
   task automatic read_ctx_setup(string path);
@@ -1758,8 +1762,9 @@ module vmd_tb_top;
   endfunction
 
   // Pair W beats with their bursts and check every data byte against its last write.
-  // A byte may be written again only by a slice that runs again after a flush, which
-  // it had not finished and whose context was not aborting
+  // With contexts a byte may be written again only by a slice that runs again after a
+  // flush, which it had not finished and whose context was not aborting. One ring has no
+  // other context, so a byte is never written again there
   function automatic void check_rewrites();
     while (rewrite_aw_job.size() != 0 && rewrite_w_strobe.size() != 0) begin
       logic [63:0] strobe;
@@ -1777,7 +1782,7 @@ module vmd_tb_top;
           string key;
           slice = slice_of_byte(g, a);
           key = $sformatf("%0d %0d", g, slice);
-          if (byte_flush[a] == ctx_flushes ||
+          if (!ctx_mode || byte_flush[a] == ctx_flushes ||
               (slice_done_flush.exists(key) && slice_done_flush[key] > byte_flush[a] &&
                slice_done_flush[key] <= ctx_flushes)) begin
             if (!rewrite_repeated && repeated_first.size() < 20)
@@ -1860,8 +1865,64 @@ module vmd_tb_top;
         if (irq_lines[c] && !ctx_used[c]) ctx_irq_stray[c] = 1;
         if (irq_lines[c]) ctx_irq_seen[c] = 1;
       end
+    end else if (ring_watch && rst_n) begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        rewrite_aw_job.push_back(ring_job_of(m_axi_awaddr));
+        rewrite_aw_addr.push_back(m_axi_awaddr);
+        rewrite_aw_len.push_back(m_axi_awlen);
+        rewrite_aw_cycle.push_back(cycle);
+      end
+      if (m_axi_wvalid && m_axi_wready) rewrite_w_strobe.push_back(m_axi_wstrb);
+      check_rewrites();
+      if (dut.flush) ctx_flushes++;
     end
   end
+
+  // Job of a write burst to one ring's LLR or SINR regions, -1 for a record
+  function automatic int ring_job_of(longint unsigned address);
+    foreach (region_kind[r])
+      if (region_kind[r] != "cpl" && address + 64 > region_base[r] &&
+          address < region_base[r] + region_length[r])
+        return ring_region_job[r];
+    return -1;
+  endfunction
+
+  // Start the rewrite check of one ring from an empty record
+  function automatic void ring_watch_start();
+    rewrite_aw_job.delete();
+    rewrite_aw_addr.delete();
+    rewrite_aw_len.delete();
+    rewrite_aw_cycle.delete();
+    rewrite_w_strobe.delete();
+    rewrite_beat = 0;
+    rewrite_repeated = 0;
+    rewrite_replayed = 0;
+    byte_flush.delete();
+    byte_cycle.delete();
+    ctx_flushes = 0;
+    replayed_bursts = 0;
+    repeated_bursts = 0;
+    repeated_first.delete();
+    ring_region_job.delete();
+    foreach (region_kind[r]) begin
+      ring_region_job.push_back(region_kind[r] == "cpl" ? -1 : region_job(r));
+      if (region_kind[r] != "cpl" && ring_region_job[r] < 0)
+        fail($sformatf("no descriptor names the %s region at %h", region_kind[r], region_base[r]));
+    end
+    ring_watch = 1;
+  endfunction
+
+  // Report the bytes written again on one ring, which the interface never allows
+  function automatic void ring_watch_report();
+    $display("case: %0d data bytes written, %0d flushes, %0d write bursts wrote bytes again",
+             byte_flush.size(), ctx_flushes, repeated_bursts);
+    foreach (repeated_first[i]) $display("case: %s", repeated_first[i]);
+    check(repeated_bursts == 0, $sformatf("%0d write bursts wrote data bytes again",
+                                          repeated_bursts));
+    check(rewrite_aw_job.size() == 0 && rewrite_w_strobe.size() == 0,
+          $sformatf("%0d write bursts and %0d W beats left unpaired", rewrite_aw_job.size(),
+                    rewrite_w_strobe.size()));
+  endfunction
 
   // Program one context's page
   task automatic ctx_program(int c);
