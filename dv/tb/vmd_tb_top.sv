@@ -1486,6 +1486,11 @@ module vmd_tb_top;
   string           repeated_first[$];
   bit              ring_watch = 0;
   int              ring_region_job[$];
+  // Read bursts paired with their R beats, and the jobs failed by an error response
+  longint unsigned read_burst_addr[$];
+  int              read_burst_len[$];
+  int              read_beat = 0;
+  int              job_failed_flush[int];
   bit              axil_busy = 0;
 
   task automatic read_ctx_setup(string path);
@@ -1738,15 +1743,17 @@ module vmd_tb_top;
     return -1;
   endfunction
 
-  // Note the slices that end at a flush: every slice of an aborting context, and the
-  // slices of other contexts whose data bytes are all written
+  // Note the slices that end at a flush: every slice of an aborting context or of a job
+  // that an error response failed before the flush, and the slices of other contexts
+  // whose data bytes are all written
   function automatic void mark_flush();
     bit done[string];
     ctx_flushes++;
     foreach (range_job[i]) begin
       string key;
       key = $sformatf("%0d %0d", range_job[i], range_slice[i]);
-      if (dut.ctrl_abort[job_ctx[range_job[i]]] === 1'b1) begin
+      if (dut.ctrl_abort[job_ctx[range_job[i]]] === 1'b1 ||
+          job_failed_flush.exists(range_job[i])) begin
         done[key] = 1;
         continue;
       end
@@ -1763,8 +1770,8 @@ module vmd_tb_top;
 
   // Pair W beats with their bursts and check every data byte against its last write.
   // With contexts a byte may be written again only by a slice that runs again after a
-  // flush, which it had not finished and whose context was not aborting. One ring has no
-  // other context, so a byte is never written again there
+  // flush, which it had not finished, whose context was not aborting and whose job had
+  // not failed. One ring has no other context, so a byte is never written again there
   function automatic void check_rewrites();
     while (rewrite_aw_job.size() != 0 && rewrite_w_strobe.size() != 0) begin
       logic [63:0] strobe;
@@ -1812,11 +1819,45 @@ module vmd_tb_top;
     end
   endfunction
 
+  // Job of a sample or channel read, -1 for a descriptor
+  function automatic int read_job_of(longint unsigned address);
+    int g;
+    g = sample_job_of(address);
+    if (g >= 0) return g;
+    foreach (job_ctx[j])
+      if (job_channel_bytes[j] != 0 && address + 64 > job_channel_base[j] &&
+          address < job_channel_base[j] + job_channel_bytes[j])
+        return j;
+    return -1;
+  endfunction
+
+  // Note the job of a read beat answered with an error
+  function automatic void note_read_beat(logic [1:0] resp);
+    longint unsigned beat_addr;
+    int g;
+    if (read_burst_addr.size() == 0) begin
+      fail("R beat with no read burst");
+      return;
+    end
+    beat_addr = {read_burst_addr[0][63:6], 6'd0} + 64 * read_beat;
+    if (resp != OKAY) begin
+      g = read_job_of(beat_addr);
+      if (g >= 0 && !job_failed_flush.exists(g)) job_failed_flush[g] = ctx_flushes;
+    end
+    if (read_beat == read_burst_len[0]) begin
+      read_beat = 0;
+      void'(read_burst_addr.pop_front());
+      void'(read_burst_len.pop_front());
+    end else read_beat++;
+  endfunction
+
   // Watch the master: descriptor reads, first sample reads, write-backs and responses
   always @(posedge clk) begin
     if (ctx_mode && rst_n) begin
       if (m_axi_arvalid && m_axi_arready) begin
         int g;
+        read_burst_addr.push_back(m_axi_araddr);
+        read_burst_len.push_back(m_axi_arlen);
         g = desc_job_of(m_axi_araddr);
         if (g >= 0) begin
           job_desc_read[g] = cycle;
@@ -1855,10 +1896,18 @@ module vmd_tb_top;
       if (m_axi_wvalid && m_axi_wready) rewrite_w_strobe.push_back(m_axi_wstrb);
       check_rewrites();
       if (dut.flush) mark_flush();
+
+      // Fail a job at an error response after the flush test, because a response in the
+      // cycle of the flush cannot have been reported before it
+      if (m_axi_rvalid && m_axi_rready) note_read_beat(m_axi_rresp);
       if (m_axi_bvalid && m_axi_bready && ctx_write_owner.size() != 0) begin
         int g;
+        bit data;
         g = ctx_write_owner.pop_front();
-        if (ctx_write_data.pop_front() && g >= 0) job_last_data[g] = cycle;
+        data = ctx_write_data.pop_front();
+        if (data && g >= 0) job_last_data[g] = cycle;
+        if (data && g >= 0 && m_axi_bresp != OKAY && !job_failed_flush.exists(g))
+          job_failed_flush[g] = ctx_flushes;
         if (g >= 0 && job_slot[g] >= 0) slot_last[job_slot[g]] = cycle;
       end
       for (int c = 0; c < MAX_CONTEXTS; c++) begin
@@ -2414,6 +2463,10 @@ module vmd_tb_top;
     byte_flush.delete();
     byte_cycle.delete();
     slice_done_flush.delete();
+    read_burst_addr.delete();
+    read_burst_len.delete();
+    read_beat = 0;
+    job_failed_flush.delete();
     abort_armed.delete();
     foreach (abort_fired[a]) abort_fired[a] = 0;
     chan_logged.delete();
