@@ -1491,6 +1491,7 @@ module vmd_tb_top;
   int              read_burst_len[$];
   int              read_beat = 0;
   int              job_failed_flush[int];
+  int              failed_slices_ended = 0;
   bit              axil_busy = 0;
 
   task automatic read_ctx_setup(string path);
@@ -1748,24 +1749,31 @@ module vmd_tb_top;
   // whose data bytes are all written
   function automatic void mark_flush();
     bit done[string];
+    bit failed[string];
+    bit unfinished[string];
     ctx_flushes++;
     foreach (range_job[i]) begin
       string key;
       key = $sformatf("%0d %0d", range_job[i], range_slice[i]);
-      if (dut.ctrl_abort[job_ctx[range_job[i]]] === 1'b1 ||
-          job_failed_flush.exists(range_job[i])) begin
+      if (dut.ctrl_abort[job_ctx[range_job[i]]] === 1'b1) begin
         done[key] = 1;
         continue;
       end
-      if (!done.exists(key)) done[key] = 1;
+      if (job_failed_flush.exists(range_job[i])) failed[key] = 1;
       for (longint unsigned a = range_base[i]; a < range_base[i] + range_length[i]; a++)
         if (!byte_flush.exists(a)) begin
-          done[key] = 0;
+          unfinished[key] = 1;
           break;
         end
+      done[key] = failed.exists(key) || !unfinished.exists(key);
     end
+
+    // Count the unfinished slices that only their job's failure ends
     foreach (done[key])
-      if (done[key] && !slice_done_flush.exists(key)) slice_done_flush[key] = ctx_flushes;
+      if (done[key] && !slice_done_flush.exists(key)) begin
+        slice_done_flush[key] = ctx_flushes;
+        if (failed.exists(key) && unfinished.exists(key)) failed_slices_ended++;
+      end
   endfunction
 
   // Pair W beats with their bursts and check every data byte against its last write.
@@ -2467,6 +2475,7 @@ module vmd_tb_top;
     read_burst_len.delete();
     read_beat = 0;
     job_failed_flush.delete();
+    failed_slices_ended = 0;
     abort_armed.delete();
     foreach (abort_fired[a]) abort_fired[a] = 0;
     chan_logged.delete();
@@ -2605,6 +2614,7 @@ module vmd_tb_top;
     ctx_report_rates();
     $display("ctx: %0d flushes, %0d write bursts rewrote bytes of a slice running again after one",
              ctx_flushes, replayed_bursts);
+    $display("ctx: %0d unfinished slices of failed jobs ended by a flush", failed_slices_ended);
     foreach (repeated_first[i]) $display("ctx: %s", repeated_first[i]);
     check(repeated_bursts == 0, $sformatf(
           "%0d write bursts wrote data bytes again outside a slice's run after a flush",
