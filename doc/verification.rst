@@ -752,16 +752,26 @@ DESC_CONS and STATUS match them, and that the line of an unused context
 never rose.
 
 The testbench also checks that no data byte is written twice without
-cause. It pairs every W beat with its burst in AW order (the block uses
-one AWID) and keeps, for every byte of a job's LLR and SINR regions, the
-flush count at the byte's last write. A byte written again fails the run
-unless a flush (``dut.flush``) came between the two writes, the byte's
-slice had not written all of its bytes at that flush, and the slice's
-context was not aborting (its CTRL.ABORT was low in the cycle of the
-flush). That is the one case the interface allows, a slice of another
-context that runs again after an abort drain, and the run prints its
-number of flushes and of bursts that wrote bytes again in such a
-replay. The check works on bytes
+cause, in the contexts testbench and in runs of one ring
+(``run_tb.py case``) alike. It pairs every W beat with its burst in AW
+order (the block uses one AWID) and keeps, for every byte of a job's LLR
+and SINR regions, the flush count at the byte's last write. On one ring a
+byte written again always fails the run, because only a slice of another
+context may run again. With contexts a byte written again fails the run
+unless a flush (``dut.flush``) came between the two writes and, at that
+flush, the byte's slice had not written all of its bytes, its context was
+not aborting (its CTRL.ABORT was low in the cycle of the flush) and its
+job had not failed. That is the one case the interface allows, a slice of
+another context that runs again after an abort drain. A job counts as
+failed from the cycle after an error response (RRESP or BRESP not OKAY)
+to one of its sample or channel reads or its data writes. The testbench
+pairs R beats with their read bursts in AR order to find the address of
+a failing read, and takes the job of a failing write from its burst.
+Every run prints its number of flushes and of bursts that wrote bytes
+again, a run of one ring also the number of data bytes written, and a
+contexts run the number of unfinished slices that a flush ended only
+because their job had failed. The
+check works on bytes
 and strobes, so two bursts to the same AWADDR and AWLEN that write
 different byte lanes are not counted. The block issues such pairs
 routinely: the 32-byte SINR records of neighbouring blocks share a beat,

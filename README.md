@@ -390,11 +390,12 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   slice, so that job's CYCLES include the previous job's slices; and
   when the work in hand ends, the contexts that then fetch together wait
   for each other's slices, which their CYCLES include.
-- A data byte written a second time fails a run only in the contexts
-  testbench (`top_ctx_*` and `top_pe16_contexts`), where only a slice of
-  another context that runs again after an abort drain may rewrite its
-  bytes. Runs of one ring compare only the final bytes with the model
-  (listed in `dv/known_failures.txt`).
+- A data byte written a second time fails every top-level run of a case,
+  on one ring and with contexts. With contexts only a slice of another context
+  that runs again after an abort drain may rewrite its bytes, and a slice
+  whose job had failed before the flush may not. No listed test has a
+  flush that ends an unfinished slice of a failed job, so that last rule
+  is not exercised (listed in `dv/known_failures.txt`).
 - The requirements' other later work (interference-rejection combining,
   a K-best detector and beamspace
   reduction) is not in this release.
