@@ -395,7 +395,8 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   that runs again after an abort drain may rewrite its bytes, and a slice
   whose job had failed before the flush may not. No listed test has a
   flush that ends an unfinished slice of a failed job, so that last rule
-  is not exercised (listed in `dv/known_failures.txt`).
+  is not exercised, and no planted fault has yet made the check fail a
+  run (listed in `dv/known_failures.txt`).
 - The requirements' other later work (interference-rejection combining,
   a K-best detector and beamspace
   reduction) is not in this release.
