@@ -548,6 +548,7 @@ module vmd_tb_top;
     beats = mem.load({case_dir, "/memory.hex"});
     check(beats > 0, "memory image loaded");
     relocate_descriptors();
+    ring_watch_start();
     job_chan_base.delete();
     chan_logged.delete();
     for (int job = 0; job < jobs; job++) job_chan_base.push_back(descriptor_field(job, 40, 8));
@@ -1219,6 +1220,7 @@ module vmd_tb_top;
     check_error_record();
     if (check_partial) check_partial_jobs();
     check_counters();
+    ring_watch_report();
   endtask
 
   // Register map at the header's offsets
@@ -1482,6 +1484,14 @@ module vmd_tb_top;
   int              replayed_bursts = 0;
   int              repeated_bursts = 0;
   string           repeated_first[$];
+  bit              ring_watch = 0;
+  int              ring_region_job[$];
+  // Read bursts paired with their R beats, and the jobs failed by an error response
+  longint unsigned read_burst_addr[$];
+  int              read_burst_len[$];
+  int              read_beat = 0;
+  int              job_failed_flush[int];
+  int              failed_slices_ended = 0;
   bit              axil_busy = 0;
 
   task automatic read_ctx_setup(string path);
@@ -1734,10 +1744,13 @@ module vmd_tb_top;
     return -1;
   endfunction
 
-  // Note the slices that end at a flush: every slice of an aborting context, and the
-  // slices of other contexts whose data bytes are all written
+  // Note the slices that end at a flush: every slice of an aborting context or of a job
+  // that an error response failed before the flush, and the slices of other contexts
+  // whose data bytes are all written
   function automatic void mark_flush();
     bit done[string];
+    bit failed[string];
+    bit unfinished[string];
     ctx_flushes++;
     foreach (range_job[i]) begin
       string key;
@@ -1746,20 +1759,27 @@ module vmd_tb_top;
         done[key] = 1;
         continue;
       end
-      if (!done.exists(key)) done[key] = 1;
+      if (job_failed_flush.exists(range_job[i])) failed[key] = 1;
       for (longint unsigned a = range_base[i]; a < range_base[i] + range_length[i]; a++)
         if (!byte_flush.exists(a)) begin
-          done[key] = 0;
+          unfinished[key] = 1;
           break;
         end
+      done[key] = failed.exists(key) || !unfinished.exists(key);
     end
+
+    // Count the unfinished slices that only their job's failure ends
     foreach (done[key])
-      if (done[key] && !slice_done_flush.exists(key)) slice_done_flush[key] = ctx_flushes;
+      if (done[key] && !slice_done_flush.exists(key)) begin
+        slice_done_flush[key] = ctx_flushes;
+        if (failed.exists(key) && unfinished.exists(key)) failed_slices_ended++;
+      end
   endfunction
 
   // Pair W beats with their bursts and check every data byte against its last write.
-  // A byte may be written again only by a slice that runs again after a flush, which
-  // it had not finished and whose context was not aborting
+  // With contexts a byte may be written again only by a slice that runs again after a
+  // flush, which it had not finished, whose context was not aborting and whose job had
+  // not failed. One ring has no other context, so a byte is never written again there
   function automatic void check_rewrites();
     while (rewrite_aw_job.size() != 0 && rewrite_w_strobe.size() != 0) begin
       logic [63:0] strobe;
@@ -1777,7 +1797,7 @@ module vmd_tb_top;
           string key;
           slice = slice_of_byte(g, a);
           key = $sformatf("%0d %0d", g, slice);
-          if (byte_flush[a] == ctx_flushes ||
+          if (!ctx_mode || byte_flush[a] == ctx_flushes ||
               (slice_done_flush.exists(key) && slice_done_flush[key] > byte_flush[a] &&
                slice_done_flush[key] <= ctx_flushes)) begin
             if (!rewrite_repeated && repeated_first.size() < 20)
@@ -1807,11 +1827,45 @@ module vmd_tb_top;
     end
   endfunction
 
+  // Job of a sample or channel read, -1 for a descriptor
+  function automatic int read_job_of(longint unsigned address);
+    int g;
+    g = sample_job_of(address);
+    if (g >= 0) return g;
+    foreach (job_ctx[j])
+      if (job_channel_bytes[j] != 0 && address + 64 > job_channel_base[j] &&
+          address < job_channel_base[j] + job_channel_bytes[j])
+        return j;
+    return -1;
+  endfunction
+
+  // Note the job of a read beat answered with an error
+  function automatic void note_read_beat(logic [1:0] resp);
+    longint unsigned beat_addr;
+    int g;
+    if (read_burst_addr.size() == 0) begin
+      fail("R beat with no read burst");
+      return;
+    end
+    beat_addr = {read_burst_addr[0][63:6], 6'd0} + 64 * read_beat;
+    if (resp != OKAY) begin
+      g = read_job_of(beat_addr);
+      if (g >= 0 && !job_failed_flush.exists(g)) job_failed_flush[g] = ctx_flushes;
+    end
+    if (read_beat == read_burst_len[0]) begin
+      read_beat = 0;
+      void'(read_burst_addr.pop_front());
+      void'(read_burst_len.pop_front());
+    end else read_beat++;
+  endfunction
+
   // Watch the master: descriptor reads, first sample reads, write-backs and responses
   always @(posedge clk) begin
     if (ctx_mode && rst_n) begin
       if (m_axi_arvalid && m_axi_arready) begin
         int g;
+        read_burst_addr.push_back(m_axi_araddr);
+        read_burst_len.push_back(m_axi_arlen);
         g = desc_job_of(m_axi_araddr);
         if (g >= 0) begin
           job_desc_read[g] = cycle;
@@ -1850,18 +1904,82 @@ module vmd_tb_top;
       if (m_axi_wvalid && m_axi_wready) rewrite_w_strobe.push_back(m_axi_wstrb);
       check_rewrites();
       if (dut.flush) mark_flush();
+
+      // Fail a job at an error response after the flush test, because a response in the
+      // cycle of the flush cannot have been reported before it
+      if (m_axi_rvalid && m_axi_rready) note_read_beat(m_axi_rresp);
       if (m_axi_bvalid && m_axi_bready && ctx_write_owner.size() != 0) begin
         int g;
+        bit data;
         g = ctx_write_owner.pop_front();
-        if (ctx_write_data.pop_front() && g >= 0) job_last_data[g] = cycle;
+        data = ctx_write_data.pop_front();
+        if (data && g >= 0) job_last_data[g] = cycle;
+        if (data && g >= 0 && m_axi_bresp != OKAY && !job_failed_flush.exists(g))
+          job_failed_flush[g] = ctx_flushes;
         if (g >= 0 && job_slot[g] >= 0) slot_last[job_slot[g]] = cycle;
       end
       for (int c = 0; c < MAX_CONTEXTS; c++) begin
         if (irq_lines[c] && !ctx_used[c]) ctx_irq_stray[c] = 1;
         if (irq_lines[c]) ctx_irq_seen[c] = 1;
       end
+    end else if (ring_watch && rst_n) begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        rewrite_aw_job.push_back(ring_job_of(m_axi_awaddr));
+        rewrite_aw_addr.push_back(m_axi_awaddr);
+        rewrite_aw_len.push_back(m_axi_awlen);
+        rewrite_aw_cycle.push_back(cycle);
+      end
+      if (m_axi_wvalid && m_axi_wready) rewrite_w_strobe.push_back(m_axi_wstrb);
+      check_rewrites();
+      if (dut.flush) ctx_flushes++;
     end
   end
+
+  // Job of a write burst to one ring's LLR or SINR regions, -1 for a record
+  function automatic int ring_job_of(longint unsigned address);
+    foreach (region_kind[r])
+      if (region_kind[r] != "cpl" && address + 64 > region_base[r] &&
+          address < region_base[r] + region_length[r])
+        return ring_region_job[r];
+    return -1;
+  endfunction
+
+  // Start the rewrite check of one ring from an empty record
+  function automatic void ring_watch_start();
+    rewrite_aw_job.delete();
+    rewrite_aw_addr.delete();
+    rewrite_aw_len.delete();
+    rewrite_aw_cycle.delete();
+    rewrite_w_strobe.delete();
+    rewrite_beat = 0;
+    rewrite_repeated = 0;
+    rewrite_replayed = 0;
+    byte_flush.delete();
+    byte_cycle.delete();
+    ctx_flushes = 0;
+    replayed_bursts = 0;
+    repeated_bursts = 0;
+    repeated_first.delete();
+    ring_region_job.delete();
+    foreach (region_kind[r]) begin
+      ring_region_job.push_back(region_kind[r] == "cpl" ? -1 : region_job(r));
+      if (region_kind[r] != "cpl" && ring_region_job[r] < 0)
+        fail($sformatf("no descriptor names the %s region at %h", region_kind[r], region_base[r]));
+    end
+    ring_watch = 1;
+  endfunction
+
+  // Report the bytes written again on one ring, which the interface never allows
+  function automatic void ring_watch_report();
+    $display("case: %0d data bytes written, %0d flushes, %0d write bursts wrote bytes again",
+             byte_flush.size(), ctx_flushes, repeated_bursts);
+    foreach (repeated_first[i]) $display("case: %s", repeated_first[i]);
+    check(repeated_bursts == 0, $sformatf("%0d write bursts wrote data bytes again",
+                                          repeated_bursts));
+    check(rewrite_aw_job.size() == 0 && rewrite_w_strobe.size() == 0,
+          $sformatf("%0d write bursts and %0d W beats left unpaired", rewrite_aw_job.size(),
+                    rewrite_w_strobe.size()));
+  endfunction
 
   // Program one context's page
   task automatic ctx_program(int c);
@@ -2353,6 +2471,11 @@ module vmd_tb_top;
     byte_flush.delete();
     byte_cycle.delete();
     slice_done_flush.delete();
+    read_burst_addr.delete();
+    read_burst_len.delete();
+    read_beat = 0;
+    job_failed_flush.delete();
+    failed_slices_ended = 0;
     abort_armed.delete();
     foreach (abort_fired[a]) abort_fired[a] = 0;
     chan_logged.delete();
@@ -2491,6 +2614,7 @@ module vmd_tb_top;
     ctx_report_rates();
     $display("ctx: %0d flushes, %0d write bursts rewrote bytes of a slice running again after one",
              ctx_flushes, replayed_bursts);
+    $display("ctx: %0d unfinished slices of failed jobs ended by a flush", failed_slices_ended);
     foreach (repeated_first[i]) $display("ctx: %s", repeated_first[i]);
     check(repeated_bursts == 0, $sformatf(
           "%0d write bursts wrote data bytes again outside a slice's run after a flush",
