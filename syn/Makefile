@@ -25,9 +25,10 @@ export TERM   ?= xterm
 
 # Units at their shipped size. The 64-PE array does not fit the machine
 # flat, so its PE, one of its eight adder trees and its control are run
-# alone, and the top is run with the 16-PE array. The solver and the top
-# keep their large modules apart so that ABC maps them one by one, because
-# ABC runs out of memory on the flat solver. The solver's pieces below can
+# alone, and the top is run with the 16-PE array. The solver, the
+# iterative control and the top keep their large modules apart so that ABC
+# maps them one by one, because ABC runs out of memory on the flat solver
+# and on the flat iterative control (8.4 GB at 2b7747f). The solver's pieces below can
 # still be run alone with synth-unit; the whole solver covers them here.
 UNITS := vmd_regs \
          vmd_job_sched \
@@ -56,6 +57,7 @@ vmd_ldl_diag_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_prep_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_report_LISTS   := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_solver_ARGS  := SYNTH_HIERARCHICAL=1
+vmd_iter_ctrl_ARGS   := SYNTH_HIERARCHICAL=1
 vmd_mac_pe_LISTS     := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_adder_tree_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_array_ctrl_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
