@@ -5,6 +5,7 @@ import argparse
 import os
 import random
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -123,7 +124,8 @@ def synthesize(name, spec, args):
     if args.reuse and os.path.exists(netlist):
         say(f"{name}: reusing {os.path.relpath(netlist, ROOT)}")
         return netlist, cell_count(folder)
-    wait_for_layout(args.wait_limit)
+    if not args.no_wait:
+        wait_for_layout(args.wait_limit)
     liberty = " ".join(f"-liberty {lib}" for lib in gate.liberty_files())
     dont_use = " ".join(f"-dont_use {cell}" for cell in gate.DONT_USE)
     params = " ".join(f"-G {key}={value}" for key, value in spec["params"].items())
@@ -143,12 +145,18 @@ def synthesize(name, spec, args):
         handle.write(f"tee -o {os.path.join(folder, 'stat.txt')} stat\n")
         handle.write(f"write_verilog -noattr -noexpr {netlist}\n")
     setting = ", ".join(f"{key} {value}" for key, value in spec["params"].items()) or "defaults"
-    say(f"{name}: synthesizing {module} ({setting})")
-    seconds = gate.run(["prlimit", f"--as={MEMORY_LIMIT}", "yosys", "-q", "-s", script],
+    say(f"{name}: synthesizing {module} ({setting}) under a {memory_limit() / 1e9:.1f} GB limit")
+    seconds = gate.run(["prlimit", f"--as={memory_limit()}", "yosys", "-q", "-s", script],
                        os.path.join(folder, "yosys.log"), args.synth_limit)
     cells = cell_count(folder)
     say(f"{name}: netlist of {cells} cells in {seconds:.0f} s")
     return netlist, cells
+
+
+def memory_limit():
+    """The address-space limit of Yosys, lowered to any limit this script runs under."""
+    _, hard = resource.getrlimit(resource.RLIMIT_AS)
+    return MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(MEMORY_LIMIT, hard)
 
 
 def given_netlist(name, spec, folder):
@@ -675,6 +683,8 @@ def main():
     parser.add_argument("--sim-limit", type=int, default=7200)
     parser.add_argument("--wait-limit", type=int, default=14400,
                         help="seconds to wait for a running layout flow before a synthesis")
+    parser.add_argument("--no-wait", action="store_true",
+                        help="synthesize while a layout flow runs, under a lower memory limit")
     parser.add_argument("--reuse", action="store_true", help="keep existing netlists")
     parser.add_argument("--netlists", metavar="FOLDER",
                         help="take every netlist from FOLDER/<name>/ instead of synthesizing")
