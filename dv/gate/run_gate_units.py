@@ -53,9 +53,10 @@ NETLISTS = {
         "module": "vmd_llr_calc",
         "params": {},
         "lists": [COMMON, "rtl/vmd_demapper.f"],
-        "gate": "vmd_llr_calc",
+        "gate": "vmd_llr_calc_gate",
         "source": "rtl/vmd_llr_calc.v",
-        "wrapper": None,
+        "wrapper": "dv/gate/gate_llr_calc.v",
+        "rtl_copy": "vmd_llr_calc_rtl",
     },
     "chan_norm": {
         "module": "vmd_chan_norm",
@@ -69,9 +70,10 @@ NETLISTS = {
         "module": "vmd_ldl_mul",
         "params": {},
         "lists": [COMMON, "rtl/vmd_ldl_solver.f"],
-        "gate": "vmd_ldl_mul",
+        "gate": "vmd_ldl_mul_gate",
         "source": "rtl/vmd_ldl_mul.v",
-        "wrapper": None,
+        "wrapper": "dv/gate/gate_ldl_mul.v",
+        "rtl_copy": "vmd_ldl_mul_rtl",
     },
 }
 
@@ -692,6 +694,8 @@ def main():
                         help="synthesize the netlists and run nothing")
     parser.add_argument("--vectors", type=int, default=20000,
                         help="vectors of each vector testbench")
+    parser.add_argument("--tree-items", type=int, default=8,
+                        help="items of the 64-PE array run of the adder tree")
     parser.add_argument("--rtl", action="store_true",
                         help="run the same testbenches on the RTL, to check them")
     args = parser.parse_args()
@@ -737,7 +741,7 @@ def main():
         if name == "mac_pe":
             results.append(run_mac_array(name, spec, netlist, args, 4, [1, 2, 3], 8, 2, []))
         elif name == "adder_tree":
-            results.append(run_mac_array(name, spec, netlist, args, 64, [1], 8, 2,
+            results.append(run_mac_array(name, spec, netlist, args, 64, [1], args.tree_items, 2,
                                          [16, 24, 40, 56, 8, 48, 32, 64]))
         elif name == "chan_norm":
             results.append(run_chan_cond(name, spec, netlist, args,
