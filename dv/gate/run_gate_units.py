@@ -9,6 +9,7 @@ import resource
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -16,10 +17,12 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "units", "mac_array"))
 sys.path.insert(0, os.path.join(HERE, "..", "units", "chan_cond"))
+sys.path.insert(0, os.path.join(HERE, "..", "units", "ldl_solver"))
 import numpy as np  # noqa: E402
 import run_gate as gate  # noqa: E402
 import run_mac_array as mac_array_test  # noqa: E402
 import run_chan_cond as chan_cond_test  # noqa: E402
+import run_ldl_solver as ldl_solver_test  # noqa: E402
 from vmd_model import numerics  # noqa: E402
 from vmd_model.fixed import saturate  # noqa: E402
 
@@ -28,6 +31,11 @@ BUILD = gate.BUILD
 MEMORY_LIMIT = 6000000000
 COMMON = "rtl/vmd_common.f"
 MAC_ARRAY = "rtl/vmd_mac_array.f"
+DEMAPPER_VECTORS = "dv/units/demapper/gen_demapper.py"
+
+# Simulation lines echoed as they come
+PROGRESS = ("gate:", "FAIL", "PASS", "demapper:", "tb_mac_array:", "tb_chan_cond:",
+            "tb_ldl_solver:", "cycle ")
 
 # Netlists at the layout sizes of syn/Makefile. A netlist that stands in for its
 # module inside a unit is renamed, and a wrapper of the module's own name in
@@ -125,7 +133,7 @@ def synthesize(name, spec, args):
     netlist = os.path.join(folder, f"{spec['gate']}.v")
     if args.reuse and os.path.exists(netlist):
         say(f"{name}: reusing {os.path.relpath(netlist, ROOT)}")
-        return netlist, cell_count(folder)
+        return netlist, cell_count(folder), origin(folder)
     if not args.no_wait:
         wait_for_layout(args.wait_limit)
     liberty = " ".join(f"-liberty {lib}" for lib in gate.liberty_files())
@@ -152,7 +160,27 @@ def synthesize(name, spec, args):
                        os.path.join(folder, "yosys.log"), args.synth_limit)
     cells = cell_count(folder)
     say(f"{name}: netlist of {cells} cells in {seconds:.0f} s")
-    return netlist, cells
+    with open(os.path.join(folder, "origin.txt"), "w") as handle:
+        handle.write(f"{source_commit()} {seconds:.0f}\n")
+    return netlist, cells, origin(folder)
+
+
+def source_commit():
+    """The commit of the RTL, marked when the RTL differs from it."""
+    head = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, capture_output=True,
+                          text=True).stdout.strip() or "unknown"
+    changed = subprocess.run(["git", "status", "--porcelain", "rtl"], cwd=ROOT,
+                             capture_output=True, text=True).stdout.strip()
+    return head + ("+changes" if changed else "")
+
+
+def origin(folder):
+    """Commit and Yosys seconds of a netlist, as its synthesis recorded them."""
+    path = os.path.join(folder, "origin.txt")
+    if not os.path.exists(path):
+        return "synthesized at an unrecorded commit"
+    commit, seconds = open(path).read().split()
+    return f"synthesized at {commit} in {seconds} s"
 
 
 def memory_limit():
@@ -168,13 +196,13 @@ def given_netlist(name, spec, folder):
         gate.fail(f"{name}: no netlist {spec['gate']}.v in {os.path.join(folder, name)}")
     say(f"{name}: taking {netlist}")
     if os.path.exists(os.path.join(os.path.dirname(netlist), "stat.txt")):
-        return netlist, cell_count(os.path.dirname(netlist))
+        return netlist, cell_count(os.path.dirname(netlist)), origin(os.path.dirname(netlist))
 
     # Count the cell instances when no Yosys statistics come with the netlist
     cells = len(re.findall(r"^\s+\w+_ASAP7_75t_\w+\s+[^\s(]+\s*\(", open(netlist).read(), re.M))
     if cells == 0:
         gate.fail(f"{name}: {netlist} holds no ASAP7 cell")
-    return netlist, cells
+    return netlist, cells, origin(os.path.dirname(netlist))
 
 
 def cell_count(folder):
@@ -208,21 +236,27 @@ def compile_bench(name, tops, files, defines, netlist, label=None):
 
 
 def simulate(name, binary, plusargs, limit, tag):
-    """Run one simulation and return its log; a FAIL line or a time-out fails."""
+    """Run one simulation, echoing its progress, and return its log; a FAIL line or a time-out
+    fails."""
     log = os.path.join(BUILD, name, f"vvp_{tag}.log")
     start = time.time()
+    # Ask for line-buffered output, so that progress lines arrive while the simulation runs
+    process = subprocess.Popen(["stdbuf", "-oL", "vvp", "-n", binary] + plusargs, cwd=ROOT,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    timer = threading.Timer(limit, process.kill)
+    timer.start()
     with open(log, "w") as handle:
-        try:
-            result = subprocess.run(["vvp", "-n", binary] + plusargs, cwd=ROOT, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=limit)
-        except subprocess.TimeoutExpired:
-            gate.fail(f"{name}: simulation {tag} stopped at the {limit} s limit, see {log}")
+        for line in process.stdout:
+            handle.write(line)
+            if line.startswith(PROGRESS):
+                print(f"{name} {tag} {time.time() - start:.0f} s: {line.rstrip()}", flush=True)
+    code = process.wait()
+    timer.cancel()
+    if time.time() - start >= limit:
+        gate.fail(f"{name}: simulation {tag} stopped at the {limit} s limit, see {log}")
     text = open(log).read()
-    for line in text.splitlines():
-        if line.startswith(("gate:", "FAIL")):
-            print(f"{name} {tag}: {line}", flush=True)
     say(f"{name}: simulation {tag} took {time.time() - start:.0f} s")
-    if result.returncode != 0 or "FAIL" in text:
+    if code != 0 or "FAIL" in text:
         gate.fail(f"{name}: simulation {tag} failed, see {log}")
     return text
 
@@ -238,22 +272,41 @@ def control_known(name, text, tag):
     return int(found.group(1))
 
 
-def unit_sources(spec, netlist, extra, testbench, watch):
-    """Watch first for its time scale, then the wrapper, the RTL and the testbench."""
+def rtl_copy(name, spec):
+    """The RTL module renamed, for the uses that a wrapper keeps behavioral."""
+    text = open(os.path.join(ROOT, spec["source"])).read()
+    pattern = rf"^module {spec['module']}\b"
+    if len(re.findall(pattern, text, re.M)) != 1:
+        gate.fail(f"{name}: no single module {spec['module']} in {spec['source']}")
+    path = os.path.join(BUILD, name, f"{spec['rtl_copy']}.v")
+    with open(path, "w") as handle:
+        handle.write(re.sub(pattern, f"module {spec['rtl_copy']}", text, flags=re.M))
+    return path
+
+
+def wrapper_files(name, spec):
+    """The wrapper that builds the unit's instance from the netlist, and the RTL it may keep."""
+    files = [spec["wrapper"]] if spec["wrapper"] else []
+    if spec.get("rtl_copy"):
+        files.append(rtl_copy(name, spec))
+    return files
+
+
+def unit_sources(name, spec, netlist, extra, testbench, watches):
+    """Watches first for their time scale, then the wrapper, the RTL and the testbench."""
     rtl = unit_files(spec["lists"]) + extra
-    files = [watch, "dv/gate/tb_gate_watch.v"]
+    files = watches + ["dv/gate/tb_gate_watch.v"]
     if netlist is not None:
         rtl = [path for path in rtl if path != spec["source"]]
-        if spec["wrapper"]:
-            files.append(spec["wrapper"])
+        files += wrapper_files(name, spec)
     return files + rtl + [testbench]
 
 
 def run_mac_array(name, spec, netlist, args, pe, seeds, items, groups, antennas):
     """The MAC array's unit testbench against the model, with the netlist inside."""
-    files = unit_sources(spec, netlist, ["rtl/vmd_data_lane.v"],
+    files = unit_sources(name, spec, netlist, ["rtl/vmd_data_lane.v"],
                          "dv/units/mac_array/tb_mac_array.sv",
-                         "dv/gate/tb_gate_watch_mac_array.v")
+                         ["dv/gate/tb_gate_watch_mac_array.v"])
     binary = compile_bench(name, ["tb_mac_array", "tb_gate_watch_mac_array"], files,
                            {"PE_COUNT": pe}, netlist, "tb_mac_array")
     results = 0
@@ -282,8 +335,8 @@ def run_mac_array(name, spec, netlist, args, pe, seeds, items, groups, antennas)
 
 def run_chan_cond(name, spec, netlist, args, runs):
     """The conditioner's unit testbench against the model, with the netlists inside."""
-    files = unit_sources(spec, netlist, [], "dv/units/chan_cond/tb_chan_cond.sv",
-                         "dv/gate/tb_gate_watch_chan_cond.v")
+    files = unit_sources(name, spec, netlist, [], "dv/units/chan_cond/tb_chan_cond.sv",
+                         ["dv/gate/tb_gate_watch_chan_cond.v"])
     binary = compile_bench(name, ["tb_chan_cond", "tb_gate_watch_chan_cond"], files, {}, netlist,
                            "tb_chan_cond")
     rows = 0
@@ -311,6 +364,108 @@ def run_chan_cond(name, spec, netlist, args, runs):
         rows += sum(len(load["rows"]) for load in expected)
     names = ", ".join(f"{case} {seed}" for case, seed in runs)
     return (f"tb_chan_cond, cases {names}: {loads} loads with {rows} rows equal to the model, "
+            f"control outputs known on all {cycles} cycles out of reset")
+
+
+def run_demapper(name, spec, netlist, args, runs):
+    """The demapper against the model's LLR words, with the lane netlist in lane 0."""
+    watches = ["dv/gate/tb_gate_watch_demapper.v"]
+    tops = ["tb_gate_demapper", "tb_gate_watch_demapper"]
+    if netlist is not None:
+        watches.append("dv/gate/gate_llr_calc_lane.v")
+        tops.append("gate_llr_calc_lane")
+    files = unit_sources(name, spec, netlist, unit_files(["rtl/vmd_sinr_report.f"]),
+                         "dv/gate/tb_gate_demapper.v", watches)
+    binary = compile_bench(name, tops, files, {}, netlist, "tb_gate_demapper")
+    words = 0
+    cycles = 0
+    for seed, groups, stall in runs:
+        folder = os.path.join(BUILD, name, f"demapper_seed{seed}")
+        say(f"{name}: seed {seed}, {groups} groups from the model, {stall} percent stalls")
+        gate.run([sys.executable, os.path.join(ROOT, DEMAPPER_VECTORS), "--seed", str(seed),
+                  "--groups", str(groups), "--out", folder],
+                 os.path.join(BUILD, name, f"gen_demapper_{seed}.log"), 600)
+        text = simulate(name, binary, [f"+vectors={folder}", f"+stall={stall}", "+ports=16",
+                                       f"+seed={seed}"], args.sim_limit, f"demapper{seed}")
+        cycles += control_known(name, text, f"seed {seed}")
+        found = re.search(r"^PASS: demapper against the model, (\d+) words$", text, re.M)
+        expected = sum(1 for _ in open(os.path.join(folder, "expect.txt")))
+        if not found or int(found.group(1)) != expected:
+            gate.fail(f"{name}: the demapper run of seed {seed} did not check all {expected} "
+                      "words")
+        words += expected
+    seeds = ",".join(str(seed) for seed, _, _ in runs)
+    lanes = "lane 0 the netlist, lanes 1 to 7 RTL" if netlist is not None else "RTL"
+    return (f"tb_gate_demapper ({lanes}), seeds {seeds}: {words} LLR words and job ends equal "
+            f"to the model and known, control outputs known on all {cycles} cycles out of reset")
+
+
+def icarus_ldl_solver(name):
+    """tb_ldl_solver.sv with two changes for Icarus, written into the build folder.
+
+    Icarus 13 cannot read with $fscanf into an element of a two-dimensional array, so the
+    Gram entries are read through temporaries. The A^-1 read index starts unknown instead
+    of zero: the read address logic of vmd_ldl_ainv_buf is an always @(*) block, which a
+    Verilog event simulator runs only when an input changes, and a first read of index 0
+    from buffer 0 changes none of them.
+    """
+    source = os.path.join(ROOT, "dv", "units", "ldl_solver", "tb_ldl_solver.sv")
+    text = open(source).read()
+    changes = [
+        ('        count = $fscanf(file, "%h %h\\n", case_re[c][e], case_im[c][e]);\n',
+         '        count = $fscanf(file, "%h %h\\n", entry_re, entry_im);\n'
+         "        case_re[c][e] = entry_re;\n"
+         "        case_im[c][e] = entry_im;\n"),
+        ("    integer count;\n    file = $fopen(path, \"r\");\n",
+         "    integer count;\n    reg [39:0] entry_re;\n    reg [39:0] entry_im;\n"
+         "    file = $fopen(path, \"r\");\n"),
+        ("  reg [5:0] ainv_rd_index = 0;\n", "  reg [5:0] ainv_rd_index;\n"),
+    ]
+    for old, new in changes:
+        if text.count(old) != 1:
+            gate.fail(f"{name}: tb_ldl_solver.sv no longer holds one copy of {old.strip()!r}")
+        text = text.replace(old, new)
+    path = os.path.join(BUILD, name, "tb_ldl_solver_icarus.sv")
+    with open(path, "w") as handle:
+        handle.write(text)
+    return path
+
+
+def run_ldl_solver(name, spec, netlist, args, seeds, cases):
+    """The solver against the model, with the product netlist in its 33 x 33 uses."""
+    watches = ["dv/gate/tb_gate_watch_ldl_solver.v"]
+    tops = ["tb_ldl_solver", "tb_gate_watch_ldl_solver"]
+    if netlist is not None:
+        watches.append("dv/gate/gate_ldl_mul_uses.v")
+        tops.append("gate_ldl_mul_uses")
+    files = unit_sources(name, spec, netlist, [], icarus_ldl_solver(name), watches)
+    binary = compile_bench(name, tops, files, {}, netlist, "tb_ldl_solver")
+    cycles = 0
+    for seed in seeds:
+        rng = np.random.default_rng(seed)
+        batch = ldl_solver_test.make_cases(rng, cases, [])
+        stim = os.path.join(BUILD, name, f"stim_{seed}.txt")
+        out = os.path.join(BUILD, name, f"out_{seed}.txt")
+        ldl_solver_test.write_stimulus(stim, batch)
+        if os.path.exists(out):
+            os.remove(out)
+        say(f"{name}: seed {seed}, {cases} cases of the solver test, isolated")
+        text = simulate(name, binary, [f"+stim={stim}", f"+out={out}", "+isolated=1",
+                                       "+item_stall=30", "+disrupt=0", f"+seed={seed}"],
+                        args.sim_limit, f"solver{seed}")
+        cycles += control_known(name, text, f"seed {seed}")
+        if "tb_ldl_solver: finished" not in text or not os.path.exists(out):
+            gate.fail(f"{name}: the solver run of seed {seed} did not finish")
+        for line in open(out):
+            if re.search(r"[xXzZ]", " ".join(line.split()[1:])):
+                gate.fail(f"{name}: seed {seed} wrote an unknown value: {line.strip()[:100]}")
+        failures, _ = ldl_solver_test.compare(out, batch, 1)
+        if failures:
+            gate.fail(f"{name}: seed {seed} differs from the model in {failures} cases")
+    uses = "u_mul_sinr, u_mul_unbias and u_mul_llr the netlist, u_mul_mse RTL" \
+        if netlist is not None else "RTL"
+    return (f"tb_ldl_solver ({uses}), seeds {','.join(map(str, seeds))}: {len(seeds) * cases} "
+            f"cases, every A^-1 entry, completion and item equal to the model and known, "
             f"control outputs known on all {cycles} cycles out of reset")
 
 
@@ -659,8 +814,8 @@ def run_vectors(name, spec, netlist, count, seed, args):
     if netlist is None:
         files += unit_files(spec["lists"])
     elif spec["wrapper"]:
-        files += [spec["wrapper"]] + [path for path in unit_files(spec["lists"])
-                                      if path != spec["source"]]
+        files += wrapper_files(name, spec) + [path for path in unit_files(spec["lists"])
+                                              if path != spec["source"]]
     binary = compile_bench(name, [top], files + [testbench], {}, netlist, top)
     vectors = os.path.join(BUILD, name, "vectors.hex")
     say(f"{name}: writing {count} vectors, seed {seed}")
@@ -696,11 +851,15 @@ def main():
                         help="vectors of each vector testbench")
     parser.add_argument("--tree-items", type=int, default=8,
                         help="items of the 64-PE array run of the adder tree")
+    parser.add_argument("--demapper-groups", type=int, default=40,
+                        help="groups of the demapper run of the LLR lane")
+    parser.add_argument("--solver-cases", type=int, default=9,
+                        help="cases of the solver run of the split product")
     parser.add_argument("--rtl", action="store_true",
                         help="run the same testbenches on the RTL, to check them")
     args = parser.parse_args()
 
-    for tool in ("yosys", "iverilog", "vvp", "prlimit", "pgrep"):
+    for tool in ("yosys", "iverilog", "vvp", "prlimit", "pgrep", "stdbuf"):
         if shutil.which(tool) is None:
             gate.fail(f"{tool} not found")
     if not args.rtl and not os.environ.get("FLOW_HOME"):
@@ -717,7 +876,7 @@ def main():
     for name in names:
         os.makedirs(os.path.join(BUILD, name), exist_ok=True)
         if args.rtl:
-            netlists[name] = (None, 0)
+            netlists[name] = (None, 0, "")
         elif args.netlists:
             netlists[name] = given_netlist(name, NETLISTS[name], args.netlists)
         else:
@@ -729,7 +888,7 @@ def main():
     summary = []
     for name in names:
         spec = NETLISTS[name]
-        netlist, cells = netlists[name]
+        netlist, cells, made = netlists[name]
         results = []
         if name in VECTOR_BENCHES:
             count, whole, control = run_vectors(name, spec, netlist, args.vectors, 1, args)
@@ -743,10 +902,14 @@ def main():
         elif name == "adder_tree":
             results.append(run_mac_array(name, spec, netlist, args, 64, [1], args.tree_items, 2,
                                          [16, 24, 40, 56, 8, 48, 32, 64]))
+        elif name == "llr_calc":
+            results.append(run_demapper(name, spec, netlist, args, [(1, args.demapper_groups, 30)]))
+        elif name == "ldl_mul":
+            results.append(run_ldl_solver(name, spec, netlist, args, [1], args.solver_cases))
         elif name == "chan_norm":
             results.append(run_chan_cond(name, spec, netlist, args,
                                          [("seeds", 1), ("whiten", 11), ("interp", 19)]))
-        level = "RTL" if args.rtl else f"netlist of {cells} cells"
+        level = "RTL" if args.rtl else f"netlist of {cells} cells, {made}"
         summary.append(f"{name} ({level}): {'; '.join(results)}")
         print(f"PASS: {summary[-1]}", flush=True)
 

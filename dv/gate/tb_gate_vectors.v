@@ -18,6 +18,7 @@ module tb_gate_vectors #(
 
   localparam VECTOR_W = IN_W + 2 * OUT_W;
   localparam REPORTED = 10;
+  localparam PROGRESS = 500;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -44,7 +45,8 @@ module tb_gate_vectors #(
   generate
     if (CONTROL_W > 0) begin : g_watch
       tb_gate_watch #(
-          .WIDTH(CONTROL_W)
+          .WIDTH   (CONTROL_W),
+          .PROGRESS(0)
       ) u_watch (
           .clk    (clk),
           .rst_n  (rst_n),
@@ -104,6 +106,10 @@ module tb_gate_vectors #(
                      response, compare_mask);
           end
         end
+      end
+
+      if (step > 0 && step % PROGRESS == 0) begin
+        $display("gate: %0d of %0d vectors applied, %0d mismatches", step, count, mismatches);
       end
 
       // Apply the next vector

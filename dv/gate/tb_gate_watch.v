@@ -3,7 +3,8 @@
 `timescale 1ns / 1ps
 
 module tb_gate_watch #(
-    parameter WIDTH = 1
+    parameter WIDTH    = 1,
+    parameter PROGRESS = 1000
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -23,6 +24,9 @@ module tb_gate_watch #(
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       checked = checked + 1;
+      if (PROGRESS > 0 && checked % PROGRESS == 0) begin
+        $display("gate: %0d cycles out of reset", checked);
+      end
       if (^watched === 1'bx) begin
         unknown = unknown + 1;
         if (unknown <= REPORTED) begin
