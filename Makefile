@@ -93,9 +93,13 @@ gate:
 	$(PYTHON) dv/gate/run_gate.py --case gate_small
 
 # Gate-level runs of the datapath units at their layout sizes, outside CI (syn/README.rst).
-# GATE_NETLISTS names a folder of netlists made elsewhere, to run instead of synthesizing.
+# GATE_NETLISTS names a folder of netlists made elsewhere, to run instead of synthesizing,
+# and GATE_OPTIONS adds options of run_gate_units.py. Any failed or unfinished run fails.
+GATE_UNITS := mac_pe,adder_tree,llr_calc,chan_norm,ldl_mul
+
 gate-datapath:
-	$(PYTHON) dv/gate/run_gate_units.py $(if $(GATE_NETLISTS),--netlists $(GATE_NETLISTS))
+	$(PYTHON) dv/gate/run_gate_units.py --only $(GATE_UNITS) \
+		$(if $(GATE_NETLISTS),--netlists $(GATE_NETLISTS)) $(GATE_OPTIONS)
 
 clean:
 	rm -rf $(BUILD)

@@ -853,7 +853,7 @@ def main():
                         help="items of the 64-PE array run of the adder tree")
     parser.add_argument("--demapper-groups", type=int, default=40,
                         help="groups of the demapper run of the LLR lane")
-    parser.add_argument("--solver-cases", type=int, default=9,
+    parser.add_argument("--solver-cases", type=int, default=48,
                         help="cases of the solver run of the split product")
     parser.add_argument("--rtl", action="store_true",
                         help="run the same testbenches on the RTL, to check them")
@@ -886,38 +886,57 @@ def main():
         return
 
     summary = []
+    failed = []
     for name in names:
-        spec = NETLISTS[name]
         netlist, cells, made = netlists[name]
-        results = []
-        if name in VECTOR_BENCHES:
-            count, whole, control = run_vectors(name, spec, netlist, args.vectors, 1, args)
-            top = VECTOR_BENCHES[name][1]
-            known = f", control outputs known on all {control} cycles out of reset" \
-                if control else ""
-            results.append(f"{top}: {count} vectors equal to the expected values, {whole} of "
-                           f"them in every output bit, output unknown at the start{known}")
-        if name == "mac_pe":
-            results.append(run_mac_array(name, spec, netlist, args, 4, [1, 2, 3], 8, 2, []))
-        elif name == "adder_tree":
-            results.append(run_mac_array(name, spec, netlist, args, 64, [1], args.tree_items, 2,
-                                         [16, 24, 40, 56, 8, 48, 32, 64]))
-        elif name == "llr_calc":
-            results.append(run_demapper(name, spec, netlist, args, [(1, args.demapper_groups, 30)]))
-        elif name == "ldl_mul":
-            results.append(run_ldl_solver(name, spec, netlist, args, [1], args.solver_cases))
-        elif name == "chan_norm":
-            results.append(run_chan_cond(name, spec, netlist, args,
-                                         [("seeds", 1), ("whiten", 11), ("interp", 19)]))
         level = "RTL" if args.rtl else f"netlist of {cells} cells, {made}"
-        summary.append(f"{name} ({level}): {'; '.join(results)}")
-        print(f"PASS: {summary[-1]}", flush=True)
+        say(f"{name}: running the {level}")
+
+        # Record a failed or unfinished netlist and go on with the next one
+        try:
+            results = run_netlist(name, netlist, args)
+        except SystemExit:
+            failed.append(name)
+            summary.append(f"FAIL: {name} ({level}): see the FAIL line above and "
+                           f"{os.path.relpath(os.path.join(BUILD, name), ROOT)}")
+            print(summary[-1], flush=True)
+            continue
+        summary.append(f"PASS: {name} ({level}): {'; '.join(results)}")
+        print(summary[-1], flush=True)
 
     with open(os.path.join(BUILD, "datapath_rtl.txt" if args.rtl else "datapath.txt"), "w") as out:
         out.write("\n".join(summary) + "\n")
-    print(f"PASS: {len(summary)} datapath {'RTL runs' if args.rtl else 'netlists'} match their "
-          "expected values", flush=True)
+    kind = "RTL runs" if args.rtl else "netlists"
+    if failed:
+        gate.fail(f"{len(failed)} of {len(names)} datapath {kind} failed or did not finish: "
+                  f"{', '.join(failed)}")
+    print(f"PASS: {len(names)} datapath {kind} match their expected values", flush=True)
 
+
+def run_netlist(name, netlist, args):
+    """Every testbench of one netlist, each giving a result line."""
+    spec = NETLISTS[name]
+    results = []
+    if name in VECTOR_BENCHES:
+        count, whole, control = run_vectors(name, spec, netlist, args.vectors, 1, args)
+        top = VECTOR_BENCHES[name][1]
+        known = f", control outputs known on all {control} cycles out of reset" \
+            if control else ""
+        results.append(f"{top}: {count} vectors equal to the expected values, {whole} of "
+                       f"them in every output bit, output unknown at the start{known}")
+    if name == "mac_pe":
+        results.append(run_mac_array(name, spec, netlist, args, 4, [1, 2, 3], 8, 2, []))
+    elif name == "adder_tree":
+        results.append(run_mac_array(name, spec, netlist, args, 64, [1], args.tree_items, 2,
+                                     [16, 24, 40, 56, 8, 48, 32, 64]))
+    elif name == "llr_calc":
+        results.append(run_demapper(name, spec, netlist, args, [(1, args.demapper_groups, 30)]))
+    elif name == "ldl_mul":
+        results.append(run_ldl_solver(name, spec, netlist, args, [1], args.solver_cases))
+    elif name == "chan_norm":
+        results.append(run_chan_cond(name, spec, netlist, args,
+                                     [("seeds", 1), ("whiten", 11), ("interp", 19)]))
+    return results
 
 if __name__ == "__main__":
     main()
