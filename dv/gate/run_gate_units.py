@@ -895,7 +895,9 @@ def main():
         # Record a failed or unfinished netlist and go on with the next one
         try:
             results = run_netlist(name, netlist, args)
-        except SystemExit:
+        except (SystemExit, Exception) as error:
+            if not isinstance(error, SystemExit):
+                print(f"FAIL: {name}: {type(error).__name__}: {error}", flush=True)
             failed.append(name)
             summary.append(f"FAIL: {name} ({level}): see the FAIL line above and "
                            f"{os.path.relpath(os.path.join(BUILD, name), ROOT)}")
