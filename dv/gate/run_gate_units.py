@@ -851,8 +851,10 @@ def main():
                         help="vectors of each vector testbench")
     parser.add_argument("--tree-items", type=int, default=8,
                         help="items of the 64-PE array run of the adder tree")
-    parser.add_argument("--demapper-groups", type=int, default=40,
-                        help="groups of the demapper run of the LLR lane")
+    parser.add_argument("--demapper-seeds", default="1,2,3,4",
+                        help="seeds of the demapper runs of the LLR lane")
+    parser.add_argument("--demapper-groups", type=int, default=150,
+                        help="groups of each demapper run of the LLR lane")
     parser.add_argument("--solver-cases", type=int, default=48,
                         help="cases of the solver run of the split product")
     parser.add_argument("--rtl", action="store_true",
@@ -932,7 +934,8 @@ def run_netlist(name, netlist, args):
         results.append(run_mac_array(name, spec, netlist, args, 64, [1], args.tree_items, 2,
                                      [16, 24, 40, 56, 8, 48, 32, 64]))
     elif name == "llr_calc":
-        results.append(run_demapper(name, spec, netlist, args, [(1, args.demapper_groups, 30)]))
+        runs = [(int(seed), args.demapper_groups, 30) for seed in args.demapper_seeds.split(",")]
+        results.append(run_demapper(name, spec, netlist, args, runs))
     elif name == "ldl_mul":
         results.append(run_ldl_solver(name, spec, netlist, args, [1], args.solver_cases))
     elif name == "chan_norm":
