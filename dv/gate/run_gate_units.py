@@ -868,6 +868,10 @@ def main():
         gate.fail("FLOW_HOME does not point to the OpenROAD flow scripts")
     if args.rtl and (args.netlists or args.synth_only):
         gate.fail("--rtl runs no netlist, so it takes neither --netlists nor --synth-only")
+    # Keep RTL runs in a folder of their own, because both kinds write the same file names
+    if args.rtl:
+        global BUILD
+        BUILD = os.path.join(BUILD, "rtl")
     names = [name for name in args.only.split(",") if name]
     for name in names:
         if name not in NETLISTS:

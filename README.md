@@ -290,18 +290,20 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
 - `make gate` runs the register file, scheduler, engines and sample
   buffer as ASAP7 gates with the datapath units behavioral, and on the
   16-PE build, because a flat netlist of the whole block does not fit
-  the machine. `make gate-datapath`, which runs the PE, adder tree, LLR
-  lane, conditioner row unit and solver product as gates at their layout
-  sizes, each in a vector testbench of its own and the PE, adder tree
-  and row unit also in their unit testbenches, passes on the RTL
-  (`--rtl`). Only the solver product's netlist (6,365 cells, 20,000
-  products) and the LLR lane's (20,245 cells, 3,000 of its 20,000
-  vectors) have been run as gates, with the testbenches that came before
-  the shared vector harness, and both match. The PE lane, the adder
-  tree and the conditioner row unit netlists pass 3,000 vectors each in
-  the harness, and the PE lane and the row unit also pass every case of
-  their unit testbenches (`syn/README.rst`); the adder tree's run in the
-  array testbench has no result yet.
+  the machine. `make gate-datapath` runs the PE, adder tree, LLR lane,
+  conditioner row unit and solver product as gates at their layout sizes
+  instead, each from an unknown state in a vector testbench of its own
+  and then inside its unit testbench. Every one of the five netlists
+  passes 3,000 harness vectors, not the target's default of 20,000. Inside
+  their unit testbenches, the PE lane passes `tb_mac_array` seeds 1 to 3,
+  the row unit `tb_chan_cond` cases `seeds` 1, `whiten` 11 and `interp`
+  19, ADDER_TREE_RESULT, the LLR lane the four seeds of the demapper unit
+  test (10,343 LLR words) in one of the demapper's eight lanes, and the
+  product 48 cases of the solver unit test in the three 33 x 33 products
+  of the solver's report stage (`syn/README.rst`). The demapper runs in an
+  Icarus version of its testbench without the iterative item port, the
+  solver testbench runs from a copy with two Icarus changes, and the
+  solver's 30 x 33 MSE product stays RTL.
 - The 16-PE layout build is run at the top level on nine short cases
   (`top_pe16_*`): its antenna limit and above it, interpolation over
   multi-PRB blocks, whitening, iterative descriptors refused, a sample
