@@ -236,14 +236,19 @@ def compile_bench(name, tops, files, defines, netlist, label=None):
 
 
 def simulate(name, binary, plusargs, limit, tag):
-    """Run one simulation, echoing its progress, and return its log; a FAIL line or a time-out
-    fails."""
+    """Run one simulation, echo its progress and return its log; a FAIL or time-out fails."""
     log = os.path.join(BUILD, name, f"vvp_{tag}.log")
     start = time.time()
     # Ask for line-buffered output, so that progress lines arrive while the simulation runs
     process = subprocess.Popen(["stdbuf", "-oL", "vvp", "-n", binary] + plusargs, cwd=ROOT,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    timer = threading.Timer(limit, process.kill)
+    stopped = threading.Event()
+
+    def stop():
+        stopped.set()
+        process.kill()
+
+    timer = threading.Timer(limit, stop)
     timer.start()
     with open(log, "w") as handle:
         for line in process.stdout:
@@ -252,7 +257,7 @@ def simulate(name, binary, plusargs, limit, tag):
                 print(f"{name} {tag} {time.time() - start:.0f} s: {line.rstrip()}", flush=True)
     code = process.wait()
     timer.cancel()
-    if time.time() - start >= limit:
+    if stopped.is_set():
         gate.fail(f"{name}: simulation {tag} stopped at the {limit} s limit, see {log}")
     text = open(log).read()
     say(f"{name}: simulation {tag} took {time.time() - start:.0f} s")
@@ -946,6 +951,7 @@ def run_netlist(name, netlist, args):
         results.append(run_chan_cond(name, spec, netlist, args,
                                      [("seeds", 1), ("whiten", 11), ("interp", 19)]))
     return results
+
 
 if __name__ == "__main__":
     main()
