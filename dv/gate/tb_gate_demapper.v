@@ -117,45 +117,45 @@ module tb_gate_demapper;
   );
 
   // Jobs, items, group commands and expected words from the model's files
-  reg     [     `VMD_DESC_W-1:0] desc_mem           [0:MAX_JOBS-1];
-  integer                        job_layers         [           0:2];
-  reg                            item_pivot_mem     [0:MAX_ITEMS-1];
-  reg     [    ITEM_PARAM_W-1:0] item_unbias_mem    [0:MAX_ITEMS-1];
-  reg     [    ITEM_SCALE_W-1:0] item_scale_mem     [0:MAX_ITEMS-1];
-  reg     [     ITEM_SINR_W-1:0] item_sinr_mem      [0:MAX_ITEMS-1];
-  reg     [               1:0] group_slot_mem     [0:MAX_GROUPS-1];
-  reg     [               8:0] group_prb_mem      [0:MAX_GROUPS-1];
-  reg     [               3:0] group_symbol_mem   [0:MAX_GROUPS-1];
-  reg                          group_first_mem    [0:MAX_GROUPS-1];
-  reg                          group_drop_mem     [0:MAX_GROUPS-1];
-  reg                          group_pivot_mem    [0:MAX_GROUPS-1];
-  reg                          group_end_mem      [0:MAX_GROUPS-1];
-  integer                      group_layers_mem   [0:MAX_GROUPS-1];
-  integer                      group_desc_mem     [0:MAX_GROUPS-1];
-  reg     [              31:0] group_est_mem      [0:MAX_GROUPS*RES*LAYERS-1];
-  reg                          word_end_mem       [0:MAX_WORDS-1];
-  reg     [               1:0] word_slot_mem      [0:MAX_WORDS-1];
-  reg     [               8:0] word_prb_mem       [0:MAX_WORDS-1];
-  reg     [               3:0] word_symbol_mem    [0:MAX_WORDS-1];
-  reg     [               3:0] word_re_mem        [0:MAX_WORDS-1];
-  reg     [               3:0] word_layer0_mem    [0:MAX_WORDS-1];
-  reg     [               3:0] word_layers_mem    [0:MAX_WORDS-1];
-  reg                          word_last_mem      [0:MAX_WORDS-1];
-  reg     [             511:0] word_data_mem      [0:MAX_WORDS-1];
+  reg     [ `VMD_DESC_W-1:0] desc_mem               [             0:MAX_JOBS-1];
+  integer                    job_layers             [                      0:2];
+  reg                        item_pivot_mem         [            0:MAX_ITEMS-1];
+  reg     [ITEM_PARAM_W-1:0] item_unbias_mem        [            0:MAX_ITEMS-1];
+  reg     [ITEM_SCALE_W-1:0] item_scale_mem         [            0:MAX_ITEMS-1];
+  reg     [ ITEM_SINR_W-1:0] item_sinr_mem          [            0:MAX_ITEMS-1];
+  reg     [             1:0] group_slot_mem         [           0:MAX_GROUPS-1];
+  reg     [             8:0] group_prb_mem          [           0:MAX_GROUPS-1];
+  reg     [             3:0] group_symbol_mem       [           0:MAX_GROUPS-1];
+  reg                        group_first_mem        [           0:MAX_GROUPS-1];
+  reg                        group_drop_mem         [           0:MAX_GROUPS-1];
+  reg                        group_pivot_mem        [           0:MAX_GROUPS-1];
+  reg                        group_end_mem          [           0:MAX_GROUPS-1];
+  integer                    group_layers_mem       [           0:MAX_GROUPS-1];
+  integer                    group_desc_mem         [           0:MAX_GROUPS-1];
+  reg     [            31:0] group_est_mem          [0:MAX_GROUPS*RES*LAYERS-1];
+  reg                        word_end_mem           [            0:MAX_WORDS-1];
+  reg     [             1:0] word_slot_mem          [            0:MAX_WORDS-1];
+  reg     [             8:0] word_prb_mem           [            0:MAX_WORDS-1];
+  reg     [             3:0] word_symbol_mem        [            0:MAX_WORDS-1];
+  reg     [             3:0] word_re_mem            [            0:MAX_WORDS-1];
+  reg     [             3:0] word_layer0_mem        [            0:MAX_WORDS-1];
+  reg     [             3:0] word_layers_mem        [            0:MAX_WORDS-1];
+  reg                        word_last_mem          [            0:MAX_WORDS-1];
+  reg     [           511:0] word_data_mem          [            0:MAX_WORDS-1];
 
-  integer                      job_count = 0;
-  integer                      item_count = 0;
-  integer                      group_count = 0;
-  integer                      word_count = 0;
-  integer                      pivots_expected = 0;
-  reg                          last_item_pivot = 1'b0;
+  integer                    job_count = 0;
+  integer                    item_count = 0;
+  integer                    group_count = 0;
+  integer                    word_count = 0;
+  integer                    pivots_expected = 0;
+  reg                        last_item_pivot = 1'b0;
 
-  integer                      errors = 0;
-  integer                      cycle = 0;
-  integer                      stall_pct;
-  integer                      port_max;
-  reg                          full_beats;
-  integer                      seed;
+  integer                    errors = 0;
+  integer                    cycle = 0;
+  integer                    stall_pct;
+  integer                    port_max;
+  reg                        full_beats;
+  integer                    seed;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -241,7 +241,7 @@ module tb_gate_demapper;
           end
           group_count = group_count + 1;
         end else if (kind == "end") begin
-          code = $fscanf(fd, "%d", slot);
+          code                        = $fscanf(fd, "%d", slot);
           group_slot_mem[group_count] = slot;
           group_end_mem[group_count]  = 1'b1;
           group_desc_mem[group_count] = job_count - 1;
@@ -263,25 +263,31 @@ module tb_gate_demapper;
       while (code == 1) begin
         if (kind == "end") begin
           code = $fscanf(fd, "%d", slot);
-          word_end_mem[word_count]  = 1'b1;
+          word_end_mem[word_count] = 1'b1;
           word_slot_mem[word_count] = slot;
         end else begin
           for (k = 0; k < 6; k = k + 1) code = $fscanf(fd, "%d", fields[k]);
-          code = $fscanf(fd, "%d", value);
-          word_end_mem[word_count]     = 1'b0;
-          word_slot_mem[word_count]    = fields[0];
-          word_prb_mem[word_count]     = fields[1];
-          word_symbol_mem[word_count]  = fields[2];
-          word_re_mem[word_count]      = fields[3];
-          word_layer0_mem[word_count]  = fields[4];
-          word_layers_mem[word_count]  = fields[5];
-          word_last_mem[word_count]    = value[0];
-          code = $fscanf(fd, "%h", word_data_mem[word_count]);
+          code                        = $fscanf(fd, "%d", value);
+          word_end_mem[word_count]    = 1'b0;
+          word_slot_mem[word_count]   = fields[0];
+          word_prb_mem[word_count]    = fields[1];
+          word_symbol_mem[word_count] = fields[2];
+          word_re_mem[word_count]     = fields[3];
+          word_layer0_mem[word_count] = fields[4];
+          word_layers_mem[word_count] = fields[5];
+          word_last_mem[word_count]   = value[0];
+          code                        = $fscanf(fd, "%h", word_data_mem[word_count]);
         end
         word_count = word_count + 1;
         code = $fscanf(fd, "%s", kind);
       end
       $fclose(fd);
+      // Stop on a stimulus that the arrays cannot hold
+      if (job_count > MAX_JOBS || item_count > MAX_ITEMS || group_count > MAX_GROUPS ||
+          word_count > MAX_WORDS) begin
+        $display("FAIL: the stimulus is larger than the testbench arrays");
+        $finish;
+      end
       $display("demapper: %0d group commands, %0d solver items, %0d expected words", group_count,
                item_count, word_count);
     end
@@ -312,20 +318,20 @@ module tb_gate_demapper;
     end else if (!grp_valid && next_group < group_count && !stall(0)) begin
       job_desc[group_slot_mem[next_group]*`VMD_DESC_W+:`VMD_DESC_W] <=
           desc_mem[group_desc_mem[next_group]];
-      grp_valid        <= 1'b1;
-      grp_slot         <= group_slot_mem[next_group];
-      grp_prb_index    <= group_prb_mem[next_group];
+      grp_valid <= 1'b1;
+      grp_slot <= group_slot_mem[next_group];
+      grp_prb_index <= group_prb_mem[next_group];
       grp_symbol_index <= group_symbol_mem[next_group];
-      grp_item_first   <= group_first_mem[next_group];
-      grp_drop         <= group_drop_mem[next_group];
-      grp_job_end      <= group_end_mem[next_group];
-      grp_pivot        <= group_pivot_mem[next_group];
+      grp_item_first <= group_first_mem[next_group];
+      grp_drop <= group_drop_mem[next_group];
+      grp_job_end <= group_end_mem[next_group];
+      grp_pivot <= group_pivot_mem[next_group];
     end
   end
 
   // Send the estimates of reserved groups, a random number of ports per beat. Port 4c + l
   // carries layers equal to l mod 4, as the array's ports do.
-  integer lane_sent[0:3];
+  integer lane_sent   [0:3];
   integer beat_ports;
   integer port;
   integer port_lane;
@@ -407,9 +413,14 @@ module tb_gate_demapper;
         fail_check("extra LLR word");
       end else if (llr_job_end !== word_end_mem[next_word] ||
                    llr_slot !== word_slot_mem[next_word]) begin
-        fail_check($sformatf("word %0d: job end %b slot %0d, expected %b %0d", next_word,
-                             llr_job_end, llr_slot, word_end_mem[next_word],
-                             word_slot_mem[next_word]));
+        fail_check($sformatf(
+                   "word %0d: job end %b slot %0d, expected %b %0d",
+                   next_word,
+                   llr_job_end,
+                   llr_slot,
+                   word_end_mem[next_word],
+                   word_slot_mem[next_word]
+                   ));
       end else if (!word_end_mem[next_word] &&
                    (llr_prb_index !== word_prb_mem[next_word] ||
                     llr_symbol_index !== word_symbol_mem[next_word] ||
@@ -417,12 +428,20 @@ module tb_gate_demapper;
                     llr_layer0 !== word_layer0_mem[next_word] ||
                     llr_layers !== word_layers_mem[next_word] ||
                     llr_group_last !== word_last_mem[next_word])) begin
-        fail_check($sformatf("word %0d: prb %0d sym %0d re %0d layer0 %0d layers %0d last %b",
-                             next_word, llr_prb_index, llr_symbol_index, llr_re, llr_layer0,
-                             llr_layers, llr_group_last));
+        fail_check($sformatf(
+                   "word %0d: prb %0d sym %0d re %0d layer0 %0d layers %0d last %b",
+                   next_word,
+                   llr_prb_index,
+                   llr_symbol_index,
+                   llr_re,
+                   llr_layer0,
+                   llr_layers,
+                   llr_group_last
+                   ));
       end else if (!word_end_mem[next_word] && llr_data !== word_data_mem[next_word]) begin
-        fail_check($sformatf("word %0d: LLRs %h, expected %h", next_word, llr_data,
-                             word_data_mem[next_word]));
+        fail_check($sformatf(
+                   "word %0d: LLRs %h, expected %h", next_word, llr_data, word_data_mem[next_word]
+                   ));
       end else begin
         words_checked = words_checked + 1;
       end
@@ -468,8 +487,9 @@ module tb_gate_demapper;
     end
     repeat (50) @(posedge clk);
     if (dem_quiet !== 1'b1) fail_check("demapper not quiet at the end");
-    $display("demapper: %0d words checked, %0d pivots and %0d SINR records in %0d cycles, %0d%% stalls",
-             words_checked, pivots_seen, sinr_records, cycle, stall_pct);
+    $display(
+        "demapper: %0d words checked, %0d pivots and %0d SINR records in %0d cycles, %0d%% stalls",
+        words_checked, pivots_seen, sinr_records, cycle, stall_pct);
     if (errors == 0) $display("PASS: demapper against the model, %0d words", words_checked);
     else $display("FAIL: %0d errors", errors);
     $finish;

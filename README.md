@@ -297,13 +297,18 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   passes 3,000 harness vectors, not the target's default of 20,000. Inside
   their unit testbenches, the PE lane passes `tb_mac_array` seeds 1 to 3,
   the row unit `tb_chan_cond` cases `seeds` 1, `whiten` 11 and `interp`
-  19, ADDER_TREE_RESULT, the LLR lane the four seeds of the demapper unit
-  test (10,343 LLR words) in one of the demapper's eight lanes, and the
-  product 48 cases of the solver unit test in the three 33 x 33 products
-  of the solver's report stage (`syn/README.rst`). The demapper runs in an
-  Icarus version of its testbench without the iterative item port, the
-  solver testbench runs from a copy with two Icarus changes, and the
-  solver's 30 x 33 MSE product stays RTL.
+  19, the adder tree `tb_mac_array` at 64 PEs (seed 1, 8 items, 2,855
+  entries) in all eight trees in 30 minutes, the LLR lane the four seeds
+  of the demapper unit test (10,343 LLR words) in one of the demapper's
+  eight lanes, and the product 48 cases of the solver unit test in the
+  three 33 x 33 products of the solver's report stage
+  (`syn/README.rst`). The demapper runs in an Icarus version of its
+  testbench without the iterative item port, the solver testbench runs
+  from a copy with two Icarus changes, and the solver's 30 x 33 MSE
+  product stays RTL. In Icarus the solver RTL reads zeros on a first
+  A^-1 read of index 0 from buffer 0, because that read changes no input
+  of the `always @(*)` block that forms the read address, so the copy
+  starts the read index unknown.
 - The 16-PE layout build is run at the top level on nine short cases
   (`top_pe16_*`): its antenna limit and above it, interpolation over
   multi-PRB blocks, whitening, iterative descriptors refused, a sample
