@@ -110,6 +110,13 @@ def main():
                         help="span of a reference run in cycles, compared with this run's")
     parser.add_argument("--span-tenths", type=int, default=5,
                         help="allowed distance from --span-reference in tenths of a percent")
+    parser.add_argument("--span-limit", type=int, default=0,
+                        help="fail when the span from the doorbell to the last write response "
+                        "exceeds this many cycles")
+    parser.add_argument("--reset-at", default="",
+                        help="contexts: reset at each of these events in turn, then run the case "
+                        "again, as comma-separated record:<job> (its record write issued) or "
+                        "fetch:<job> (its descriptor read issued), jobs numbered in case order")
     parser.add_argument("--dump", action="store_true", help="write the final memory image")
     parser.add_argument("--est-dump", default="",
                         help="write every estimate that the demapper reads to this file")
@@ -156,6 +163,12 @@ def main():
                          f"+ctx_abort_ctx={args.ctx_abort_ctx}"]
         if args.ctx_resume:
             plusargs.append("+ctx_resume")
+        for point, event in enumerate(e for e in args.reset_at.split(",") if e):
+            kind, _, job = event.partition(":")
+            if kind not in ("record", "fetch") or not job.isdigit():
+                print(f"FAIL: cannot parse reset event '{event}'")
+                return 1
+            plusargs += [f"+ctx_reset_kind{point}={kind}", f"+ctx_reset_job{point}={job}"]
         for channel in ("ar", "r", "aw", "w", "b"):
             percent = getattr(args, f"{channel}_stall")
             if percent >= 0:
@@ -193,6 +206,8 @@ def main():
             plusargs.append("+require_flush_waiting")
         if args.span_reference:
             plusargs += [f"+span_reference={args.span_reference}", f"+span_tenths={args.span_tenths}"]
+        if args.span_limit:
+            plusargs.append(f"+span_limit={args.span_limit}")
         for channel in ("ar", "r", "aw", "w", "b"):
             percent = getattr(args, f"{channel}_stall")
             if percent >= 0:

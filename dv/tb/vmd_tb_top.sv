@@ -422,6 +422,7 @@ module vmd_tb_top;
   int              contexts_built = 4;
   longint unsigned span_reference = 0;
   int              span_tenths = 0;
+  longint unsigned span_limit = 0;
   beat_t           collected[$];
   int              backpressure = 0;
   string           stall_channels[5] = '{"ar", "r", "aw", "w", "b"};
@@ -1193,6 +1194,15 @@ module vmd_tb_top;
                       span_tenths % 10, span_reference));
     end
 
+    // Hold the span to a figure of the specification
+    if (span_limit != 0) begin
+      longint unsigned span;
+      span = last_response_cycle - doorbell_cycle;
+      $display("case: span %0d cycles against the limit %0d", span, span_limit);
+      check(last_response_cycle > doorbell_cycle && span <= span_limit,
+            $sformatf("span %0d cycles above the limit %0d", span, span_limit));
+    end
+
     // Jobs that all fail validation read their descriptors and nothing else
     if (inject_kind == "" && !aborting && !resumed_abort) begin
       int invalid;
@@ -1441,6 +1451,7 @@ module vmd_tb_top;
   int              abort_value       [$];
   int              abort_job         [$];
   int              abort_slice       [$];
+  int              abort_delay       [$];
   bit              abort_fired       [$];
   bit              abort_armed       [int];
 
@@ -1455,9 +1466,44 @@ module vmd_tb_top;
   longint unsigned ctx_start_cycle = 0;
   int              ctx_write_owner[$];
   bit              ctx_write_data[$];
+  longint unsigned ctx_write_issue[$];
   int              ctx_repeats = 0;
   bit              ctx_aw_seen[string];
   bit              axil_busy = 0;
+
+  // Jobs in flight, record order and fetch timing of a case's setup lines
+  localparam int FETCH_REACTION = 16;
+  localparam int CYCLES_SLACK = 16;
+  localparam int CLOSE_SLACK = 16;
+  int              in_flight_first   [$];
+  int              in_flight_third   [$];
+  bit              record_order      [MAX_CONTEXTS];
+  int              cons_at           [MAX_CONTEXTS];
+  longint unsigned cons_write_cycle  [MAX_CONTEXTS];
+  int              fetch_at_job      [$];
+  int              fetch_at_record   [$];
+  int              cycles_to_record  [$];
+  int              drain_answers     [$];
+  int              closed_before     [$];
+  longint unsigned job_record_resp   [int];
+  longint unsigned job_last_aw       [int];
+  int              job_drain_bursts  [int];
+
+  // Outcomes of an abort from the model: a status, or NO_BYTES for an ABORTED job that
+  // writes nothing, or IF_READ for a job that is ABORTED if its descriptor was read
+  localparam int OUTCOME_NO_BYTES = 5;
+  localparam int OUTCOME_IF_READ = 6;
+  int              job_outcome       [int];
+  int              abort_cons        [MAX_CONTEXTS] = '{default: -1};
+  longint unsigned ctx_abort_written [MAX_CONTEXTS];
+  longint unsigned ctx_abort_done_at [MAX_CONTEXTS];
+
+  // Reset at an event of the case, then run it again
+  string           reset_points      [$];
+  int              reset_jobs        [$];
+  string           ctx_reset_at = "";
+  int              ctx_reset_job = -1;
+  bit              ctx_reset_fired = 0;
 
   task automatic read_ctx_setup(string path);
     int              file;
@@ -1585,15 +1631,21 @@ module vmd_tb_top;
           job_fault[value[0]] = fault_job.size() - 1;
         end
         "abort": begin
-          if ($sscanf(line, "%s %d %s %d %d %d", key, value[0], kind, value[1], value[2],
-                      value[3]) != 6)
+          if ($sscanf(line, "%s %d %s %d %d %d %d", key, value[0], kind, value[1], value[2],
+                      value[3], value[4]) != 7)
             fail($sformatf("%s: cannot parse '%s'", path, line));
           abort_ctx.push_back(value[0]);
           abort_event.push_back(kind);
           abort_value.push_back(value[1]);
           abort_job.push_back(int'(value[2]));
           abort_slice.push_back(int'(value[3]));
+          abort_delay.push_back(int'(value[4]));
           abort_fired.push_back(0);
+        end
+        "outcome": begin
+          if ($sscanf(line, "%s %d %d", key, value[0], value[1]) != 3)
+            fail($sformatf("%s: cannot parse '%s'", path, line));
+          job_outcome[value[0]] = value[1];
         end
         default: begin
           // Take one or two numbers: Verilator's $sscanf returns -1 when a line has fewer fields
@@ -1613,6 +1665,20 @@ module vmd_tb_top;
               latency_ctx   = value[0];
               latency_limit = value[1];
             end
+            "in_flight": begin
+              in_flight_first.push_back(value[0]);
+              in_flight_third.push_back(value[1]);
+            end
+            "record_order": record_order[value[0]] = 1;
+            "cons_at": cons_at[value[0]] = value[1];
+            "fetch_at_record": begin
+              fetch_at_job.push_back(value[0]);
+              fetch_at_record.push_back(value[1]);
+            end
+            "cycles_to_record": cycles_to_record.push_back(value[0]);
+            "drain_answers": drain_answers.push_back(value[0]);
+            "closed_before_abort": closed_before.push_back(value[0]);
+            "abort_cons": abort_cons[value[0]] = value[1];
             default: fail($sformatf("%s: unknown key in '%s'", path, line));
           endcase
         end
@@ -1708,6 +1774,7 @@ module vmd_tb_top;
         g = desc_job_of(m_axi_araddr);
         if (g >= 0) begin
           job_desc_read[g] = cycle;
+          if (ctx_reset_at == "fetch" && g == ctx_reset_job) ctx_reset_fired = 1;
           foreach (abort_ctx[a])
             if (!abort_fired[a] && abort_event[a] == "fetch" && abort_job[a] == g)
               abort_armed[a] = 1;
@@ -1724,6 +1791,7 @@ module vmd_tb_top;
         g = -1;
         if (r >= 0 && ctx_region_owner[r] >= 0) begin
           g = ctx_region_owner[r];
+          job_last_aw[g] = cycle;
           begin
             string burst;
             burst = $sformatf("%0d %0d %h %0d", g, slice_of_write(g, m_axi_awaddr), m_axi_awaddr,
@@ -1739,22 +1807,54 @@ module vmd_tb_top;
         end else if (r >= 0) begin
           g = cpl_job_of(r, m_axi_awaddr);
           if (g >= 0) job_record_issue[g] = cycle;
+          if (g >= 0 && ctx_reset_at == "record" && g == ctx_reset_job) ctx_reset_fired = 1;
         end
         ctx_write_owner.push_back(g);
         ctx_write_data.push_back(r >= 0 && ctx_region_owner[r] >= 0);
+        ctx_write_issue.push_back(cycle);
       end
       if (m_axi_bvalid && m_axi_bready && ctx_write_owner.size() != 0) begin
-        int g;
+        int              g;
+        bit              data;
+        longint unsigned issued;
         g = ctx_write_owner.pop_front();
-        if (ctx_write_data.pop_front() && g >= 0) job_last_data[g] = cycle;
+        data = ctx_write_data.pop_front();
+        issued = ctx_write_issue.pop_front();
+        if (data && g >= 0) begin
+          job_last_data[g] = cycle;
+
+          // Count the bursts issued before the abort and answered after it
+          if (ctx_abort_written[job_ctx[g]] != 0 && issued < ctx_abort_written[job_ctx[g]])
+            job_drain_bursts[g] = (job_drain_bursts.exists(g) ? job_drain_bursts[g] : 0) + 1;
+        end
+        if (!data && g >= 0) job_record_resp[g] = cycle;
         if (g >= 0 && job_slot[g] >= 0) slot_last[job_slot[g]] = cycle;
       end
+      // Arm on reads outstanding once the job two ahead has issued all its writes
+      foreach (abort_ctx[a])
+        if (!abort_fired[a] && abort_event[a] == "outstanding" && !abort_armed.exists(a) &&
+            mem.reads_outstanding >= abort_value[a] && job_doorbell.exists(abort_job[a]) &&
+            !job_desc_read.exists(abort_job[a]) && job_index[abort_job[a]] > 0 &&
+            job_first_sample.exists(ctx_job_of[abort_ctx[a]][job_index[abort_job[a]]-1]) &&
+            (job_index[abort_job[a]] < 2 ||
+             ctx_job_written(ctx_job_of[abort_ctx[a]][job_index[abort_job[a]]-2])))
+          abort_armed[a] = 1;
       for (int c = 0; c < MAX_CONTEXTS; c++) begin
         if (irq_lines[c] && !ctx_used[c]) ctx_irq_stray[c] = 1;
         if (irq_lines[c]) ctx_irq_seen[c] = 1;
       end
     end
   end
+
+  // Every byte of a job's output regions written
+  function automatic bit ctx_job_written(int g);
+    foreach (ctx_region_owner[r])
+      if (ctx_region_owner[r] == g)
+        for (longint unsigned a = ctx_region_base[r]; a < ctx_region_base[r] + ctx_region_length[r];
+             a++)
+          if (!mem.byte_written(a)) return 0;
+    return 1;
+  endfunction
 
   // Program one context's page
   task automatic ctx_program(int c);
@@ -1854,8 +1954,17 @@ module vmd_tb_top;
                  cycle - ctx_start_cycle);
 
         // Keep the ring full for a while so that the context must wait
-        if (ctx_hold[c] != 0) clocks(ctx_hold[c]);
-        ctx_write(c, "CPL_CONS", produced);
+        if (cons_at[c] == 0 || cons_write_cycle[c] != 0) begin
+          if (ctx_hold[c] != 0) clocks(ctx_hold[c]);
+          ctx_write(c, "CPL_CONS", produced);
+        end else if (ctx_records[c] >= cons_at[c]) begin
+          if (ctx_hold[c] != 0) clocks(ctx_hold[c]);
+          ctx_check_full_ring(c);
+          cons_write_cycle[c] = cycle;
+          ctx_write(c, "CPL_CONS", produced);
+          $display("ctx: context %0d's CPL_CONS first written at cycle %0d", c,
+                   cycle - ctx_start_cycle);
+        end
       end
       ctx_irq_seen[c] = 0;
       if (status & IRQ_FATAL) begin
@@ -1866,6 +1975,7 @@ module vmd_tb_top;
       end
       if (status & IRQ_ABORT_DONE) begin
         ctx_abort_done[c] = 1;
+        ctx_abort_done_at[c] = cycle;
         control = CTRL_ABORT;
         for (int waited = 0; waited < 100 && (control & CTRL_ABORT); waited++)
           ctx_read(c, "CTRL", control);
@@ -1901,6 +2011,26 @@ module vmd_tb_top;
              cycle - ctx_start_cycle);
   endtask
 
+  // A ring left full by late consumption: the counts stand and the next job waits
+  task automatic ctx_check_full_ring(int c);
+    logic [31:0] data;
+    int          next;
+    next = cons_at[c];
+    ctx_read(c, "CPL_PROD", data);
+    check(data == ((ctx_ring_start[c] + next) & ((1 << ctx_cpl_log2[c]) - 1)),
+          $sformatf("context %0d's CPL_PROD %0d with its ring full, expected %0d", c, data,
+                    next));
+    ctx_read(c, "DESC_CONS", data);
+    check(data == ((ctx_ring_start[c] + next) & ((1 << ctx_desc_log2[c]) - 1)),
+          $sformatf("context %0d's DESC_CONS %0d with its ring full, expected %0d", c, data,
+                    next));
+    if (ctx_job_of[c].exists(next))
+      check(!job_desc_read.exists(ctx_job_of[c][next]),
+            $sformatf("context %0d fetched job %0d with its ring full", c, next));
+    $display("ctx: context %0d's ring full with CPL_PROD and DESC_CONS at %0d at cycle %0d", c,
+             next, cycle - ctx_start_cycle);
+  endtask
+
   // Write CTRL.ABORT of a context when its event comes
   task automatic ctx_aborter(int a);
     int c;
@@ -1908,11 +2038,13 @@ module vmd_tb_top;
     case (abort_event[a])
       "cycle": while (cycle < ctx_start_cycle + abort_value[a]) @(posedge clk);
       "records": while (ctx_records[c] < abort_value[a] && !ctx_done[c]) @(posedge clk);
-      "write_back", "fetch": while (!abort_armed.exists(a) && !phase_done(1)) @(posedge clk);
+      "write_back", "fetch", "outstanding":
+      while (!abort_armed.exists(a) && !phase_done(1)) @(posedge clk);
       default: fail($sformatf("unknown abort event %s", abort_event[a]));
     endcase
-    if (ctx_done[c] || ctx_halted[c] ||
-        ((abort_event[a] == "write_back" || abort_event[a] == "fetch") && !abort_armed.exists(a)))
+    if (abort_delay[a] > 0 && abort_armed.exists(a)) clocks(abort_delay[a]);
+    if (ctx_done[c] || ctx_halted[c] || (abort_event[a] != "cycle" && abort_event[a] != "records"
+        && !abort_armed.exists(a)))
     begin
       $display("ctx: abort %0d of context %0d not written, its event did not come in time", a, c);
       return;
@@ -1923,6 +2055,7 @@ module vmd_tb_top;
              abort_event[a], abort_value[a], cycle - ctx_start_cycle, mem.reads_outstanding);
     if (abort_exact) axil.max_delay = 0;
     abort_write_cycle = cycle;
+    ctx_abort_written[c] = cycle;
     ctx_write(c, "CTRL", CTRL_ABORT);
     axil.max_delay = 3;
   endtask
@@ -2036,6 +2169,179 @@ module vmd_tb_top;
                g, c, k, status, cycles, lowest, highest);
       check(cycles >= lowest && cycles <= highest,
             $sformatf("CYCLES %0d of job %0d outside %0d to %0d", cycles, g, lowest, highest));
+    end
+  endtask
+
+  // Jobs in flight, record order, fetch timing and abort outcomes that the case names
+  task automatic ctx_check_in_flight();
+    foreach (in_flight_first[i]) begin
+      int first;
+      int third;
+      first = in_flight_first[i];
+      third = in_flight_third[i];
+      if (!job_desc_read.exists(third) || !job_record_resp.exists(first)) begin
+        fail($sformatf("job %0d has no descriptor read or job %0d no record response", third,
+                       first));
+        continue;
+      end
+      $display("ctx: job %0d fetched at cycle %0d, job %0d's record answered at cycle %0d",
+               third, job_desc_read[third] - ctx_start_cycle, first,
+               job_record_resp[first] - ctx_start_cycle);
+      check(job_desc_read[third] < job_record_resp[first],
+            $sformatf("job %0d fetched %0d cycles after job %0d's record response, not in flight with it",
+                      third, job_desc_read[third] - job_record_resp[first], first));
+    end
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      if (!ctx_used[c]) continue;
+      if (record_order[c])
+        for (int k = 1; k < ctx_collected[c].size(); k++) begin
+          int earlier;
+          int later;
+          earlier = ctx_job_of[c][k-1];
+          later = ctx_job_of[c][k];
+          if (!job_record_issue.exists(earlier) || !job_record_issue.exists(later)) begin
+            fail($sformatf("context %0d record %0d or %0d was not seen issued", c, k - 1, k));
+            continue;
+          end
+          check(job_record_issue[later] > job_record_issue[earlier],
+                $sformatf("context %0d record %0d issued at cycle %0d, before record %0d at %0d",
+                          c, k, job_record_issue[later] - ctx_start_cycle, k - 1,
+                          job_record_issue[earlier] - ctx_start_cycle));
+        end
+      if (cons_at[c] != 0 && ctx_job_of[c].exists(cons_at[c])) begin
+        int g;
+        g = ctx_job_of[c][cons_at[c]];
+        if (cons_write_cycle[c] == 0 || !job_desc_read.exists(g))
+          fail($sformatf("context %0d: no CPL_CONS write or no fetch of job %0d", c, g));
+        else begin
+          $display("ctx: job %0d fetched %0d cycles after the CPL_CONS write began", g,
+                   job_desc_read[g] - cons_write_cycle[c]);
+          check(job_desc_read[g] > cons_write_cycle[c],
+                $sformatf("job %0d fetched before context %0d's CPL_CONS write", g, c));
+        end
+      end
+    end
+    foreach (fetch_at_job[i]) begin
+      int fetched;
+      int answered;
+      fetched  = fetch_at_job[i];
+      answered = fetch_at_record[i];
+      if (!job_desc_read.exists(fetched) || !job_record_resp.exists(answered)) begin
+        fail($sformatf("job %0d has no descriptor read or job %0d no record response", fetched,
+                       answered));
+        continue;
+      end
+      $display("ctx: job %0d fetched %0d cycles after job %0d's record response", fetched,
+               longint'(job_desc_read[fetched]) - longint'(job_record_resp[answered]), answered);
+      check(job_desc_read[fetched] > job_record_resp[answered] &&
+                job_desc_read[fetched] <= job_record_resp[answered] + FETCH_REACTION,
+            $sformatf("job %0d fetched at cycle %0d, not within %0d cycles after job %0d's record response at %0d",
+                      fetched, job_desc_read[fetched] - ctx_start_cycle, FETCH_REACTION,
+                      answered, job_record_resp[answered] - ctx_start_cycle));
+    end
+    foreach (cycles_to_record[i]) begin
+      int              g;
+      int              c;
+      longint          span;
+      longint unsigned cycles;
+      g = cycles_to_record[i];
+      c = job_ctx[g];
+      if (job_index[g] >= ctx_collected[c].size() || !job_desc_read.exists(g) ||
+          !job_record_issue.exists(g)) begin
+        fail($sformatf("job %0d has no record, descriptor read or record issue", g));
+        continue;
+      end
+      cycles = record_field(ctx_collected[c][job_index[g]], CYCLES_BYTE, 4);
+      span = longint'(job_record_issue[g]) - longint'(job_desc_read[g]);
+      $display("ctx: job %0d CYCLES %0d, %0d cycles from its fetch to its record", g, cycles,
+               span);
+      check(longint'(cycles) >= span - CYCLES_SLACK && longint'(cycles) <= span + CYCLES_SLACK,
+            $sformatf("job %0d CYCLES %0d, more than %0d from %0d (fetch to record issue)", g,
+                      cycles, CYCLES_SLACK, span));
+    end
+  endtask
+
+  // The abort's window and the outcome of every job that the model names
+  task automatic ctx_check_outcomes();
+    foreach (drain_answers[i]) begin
+      int g;
+      g = drain_answers[i];
+      $display("ctx: job %0d had %0d write bursts issued before the abort and answered after it",
+               g, job_drain_bursts.exists(g) ? job_drain_bursts[g] : 0);
+      check(job_drain_bursts.exists(g),
+            $sformatf("no write burst of job %0d was answered during the drain", g));
+    end
+    foreach (closed_before[i]) begin
+      int g;
+      g = closed_before[i];
+      if (!job_last_aw.exists(g) || ctx_abort_written[job_ctx[g]] == 0) begin
+        fail($sformatf("job %0d wrote nothing, or its context was not aborted", g));
+        continue;
+      end
+      $display("ctx: job %0d issued its last write burst %0d cycles before the abort", g,
+               longint'(ctx_abort_written[job_ctx[g]]) - longint'(job_last_aw[g]));
+      check(job_last_aw[g] + CLOSE_SLACK < ctx_abort_written[job_ctx[g]],
+            $sformatf("job %0d had not issued every write burst %0d cycles before the abort", g,
+                      CLOSE_SLACK));
+    end
+    foreach (job_outcome[g]) begin
+      int    c;
+      int    k;
+      int    status;
+      int    stray;
+      bit    read;
+      string summary;
+      c = job_ctx[g];
+      k = job_index[g];
+      read = job_desc_read.exists(g);
+      stray = 0;
+      foreach (ctx_region_owner[r])
+        if (ctx_region_owner[r] == g)
+          for (longint unsigned a = ctx_region_base[r]; a < ctx_region_base[r] +
+               ctx_region_length[r]; a++)
+            if (mem.byte_written(a)) stray++;
+      if (k >= ctx_collected[c].size()) begin
+        check(job_outcome[g] == OUTCOME_IF_READ && !read,
+              $sformatf("job %0d has no record, expected outcome %0d%s", g, job_outcome[g],
+                        read ? " (its descriptor was read)" : ""));
+        check(stray == 0, $sformatf("job %0d has no record but %0d bytes written", g, stray));
+        $display("ctx: job %0d has no record, its descriptor %s", g, read ? "read" : "not read");
+        continue;
+      end
+      status = ctx_collected[c][k][39:32];
+      summary = $sformatf("ctx: job %0d status %0d, LLR_BYTES %0d, %0d bytes written", g, status,
+                          record_field(ctx_collected[c][k], 24, 4), stray);
+      $display("%s, expected outcome %0d, descriptor read at cycle %0d", summary, job_outcome[g],
+               read ? job_desc_read[g] - ctx_start_cycle : 0);
+      if (job_outcome[g] == OUTCOME_NO_BYTES || job_outcome[g] == OUTCOME_IF_READ) begin
+        check(status == ST_ABORTED && record_field(ctx_collected[c][k], 24, 4) == 0 &&
+                  stray == 0,
+              $sformatf("job %0d status %0d, LLR_BYTES %0d, %0d bytes, expected ABORTED and none",
+                        g, status, record_field(ctx_collected[c][k], 24, 4), stray));
+        if (job_outcome[g] == OUTCOME_IF_READ)
+          check(read, $sformatf("job %0d has a record but its descriptor was not read", g));
+      end else begin
+        check(status == job_outcome[g], $sformatf("job %0d status %0d, expected %0d", g, status,
+                                                  job_outcome[g]));
+      end
+    end
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      logic [31:0] consumed;
+      int          wanted;
+      if (!ctx_used[c] || abort_cons[c] < 0) continue;
+      wanted = abort_cons[c];
+      foreach (job_outcome[g])
+        if (job_ctx[g] == c && job_outcome[g] == OUTCOME_IF_READ && !job_desc_read.exists(g))
+          wanted--;
+      ctx_read(c, "DESC_CONS", consumed);
+      $display("ctx: context %0d's DESC_CONS %0d after its abort, expected %0d", c,
+               (consumed - ctx_ring_start[c]) & ((1 << ctx_desc_log2[c]) - 1), wanted);
+      check(((consumed - ctx_ring_start[c]) & ((1 << ctx_desc_log2[c]) - 1)) == wanted,
+            $sformatf("context %0d's DESC_CONS counts %0d jobs after its abort, expected %0d", c,
+                      (consumed - ctx_ring_start[c]) & ((1 << ctx_desc_log2[c]) - 1), wanted));
+      check(ctx_collected[c].size() == wanted,
+            $sformatf("context %0d has %0d records after its abort, expected %0d", c,
+                      ctx_collected[c].size(), wanted));
     end
   endtask
 
@@ -2235,6 +2541,15 @@ module vmd_tb_top;
     slot_last.delete();
     ctx_write_owner.delete();
     ctx_write_data.delete();
+    ctx_write_issue.delete();
+    job_record_resp.delete();
+    job_last_aw.delete();
+    job_drain_bursts.delete();
+    foreach (ctx_abort_written[c]) begin
+      ctx_abort_written[c] = 0;
+      ctx_abort_done_at[c] = 0;
+      cons_write_cycle[c]  = 0;
+    end
     ctx_aw_seen.delete();
     abort_armed.delete();
     foreach (abort_fired[a]) abort_fired[a] = 0;
@@ -2261,6 +2576,7 @@ module vmd_tb_top;
       abort_value.push_back(ctx_abort_cycle);
       abort_job.push_back(-1);
       abort_slice.push_back(-1);
+      abort_delay.push_back(0);
       abort_fired.push_back(0);
     end
     check(expected.load({case_dir, "/expect.hex"}) >= 0, "expected image loaded");
@@ -2325,6 +2641,35 @@ module vmd_tb_top;
       ctx_start();
     end
 
+    // Reset at each named event of the case, check the pages, then start again
+    for (int point = 0; point < reset_points.size(); point++) begin
+      ctx_reset_at = reset_points[point];
+      ctx_reset_job = reset_jobs[point];
+      ctx_reset_fired = 0;
+      fork
+        begin
+          for (int c = 0; c < MAX_CONTEXTS; c++)
+            if (ctx_used[c]) begin
+              automatic int context_number = c;
+              fork
+                ctx_poster(context_number);
+                ctx_collector(context_number);
+              join_none
+            end
+          for (int waited = 0; waited < 200_000 && !ctx_reset_fired; waited++) @(posedge clk);
+          while (axil_busy) @(posedge clk);
+          disable fork;
+        end
+      join
+      check(ctx_reset_fired, $sformatf("the %s of job %0d for reset %0d did not come", ctx_reset_at,
+                                       ctx_reset_job, point));
+      ctx_reset_at = "";
+      ctx_report_reset_point(point);
+      ctx_reset_page_read(ctx_used[2] ? 2 : 0);
+      ctx_check_reset_values();
+      ctx_start();
+    end
+
     fork
       begin
         for (int c = 0; c < MAX_CONTEXTS; c++)
@@ -2356,6 +2701,8 @@ module vmd_tb_top;
       if (check_abort_order && ctx_aborted[c]) ctx_check_aborted_run(c);
       ctx_check_page(c);
     end
+    ctx_check_in_flight();
+    ctx_check_outcomes();
     foreach (job_ctx[g]) begin
       int c;
       c = job_ctx[g];
@@ -2374,6 +2721,28 @@ module vmd_tb_top;
     foreach (job_ctx[g])
       $display("ctx: job %0d of context %0d read %0d sample bursts", g, job_ctx[g],
                sample_reads.exists(g) ? sample_reads[g] : 0);
+  endtask
+
+  // State of every context when the reset comes
+  task automatic ctx_report_reset_point(int point);
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      int fetched;
+      int issued;
+      int answered;
+      if (!ctx_used[c]) continue;
+      fetched  = 0;
+      issued   = 0;
+      answered = 0;
+      foreach (job_ctx[g])
+        if (job_ctx[g] == c) begin
+          if (job_desc_read.exists(g)) fetched++;
+          if (job_record_issue.exists(g)) issued++;
+          if (job_record_resp.exists(g)) answered++;
+        end
+      $display("ctx: reset %0d at cycle %0d: context %0d has %0d jobs fetched, %0d records issued, %0d answered, %0d collected",
+               point, cycle - ctx_start_cycle, c, fetched, issued, answered,
+               ctx_collected[c].size());
+    end
   endtask
 
   // Reset, then read a page in the first cycle after the release
@@ -2442,6 +2811,17 @@ module vmd_tb_top;
   };
   int ctx_reset_values[] = '{0, STATUS_IDLE, 0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                              0, 0, 0};
+
+  // Every register of every page of the case at its reset value
+  task automatic ctx_check_reset_values();
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      if (!ctx_used[c]) continue;
+      foreach (ctx_reset_names[i]) ctx_expect(c, ctx_reset_names[i], ctx_reset_values[i]);
+      ctx_expect(c, "SLICE_PRBS", 0);
+      ctx_expect(c, "WEIGHT", 1);
+    end
+    $display("ctx: every page of the case reads its reset values");
+  endtask
 
   // Register pages of several contexts
   task automatic run_ctx_registers(int contexts);
@@ -2732,12 +3112,22 @@ module vmd_tb_top;
     void'($value$plusargs("contexts=%d", contexts_built));
     void'($value$plusargs("span_reference=%d", span_reference));
     void'($value$plusargs("span_tenths=%d", span_tenths));
+    void'($value$plusargs("span_limit=%d", span_limit));
     check_partial = $test$plusargs("check_partial");
     check_abort_order = $test$plusargs("check_abort_order");
     abort_exact = $test$plusargs("abort_exact");
     ctx_resume = $test$plusargs("ctx_resume");
     void'($value$plusargs("ctx_abort_cycle=%d", ctx_abort_cycle));
     void'($value$plusargs("ctx_abort_ctx=%d", ctx_abort_ctx));
+    for (int point = 0; point < 8; point++) begin
+      string kind;
+      int    job;
+      if (!$value$plusargs($sformatf("ctx_reset_kind%0d=%%s", point), kind)) break;
+      if (!$value$plusargs($sformatf("ctx_reset_job%0d=%%d", point), job))
+        fail($sformatf("reset point %0d names no job", point));
+      reset_points.push_back(kind);
+      reset_jobs.push_back(job);
+    end
     begin
       string path;
       if ($value$plusargs("pass_log=%s", path)) begin

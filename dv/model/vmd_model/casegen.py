@@ -41,8 +41,8 @@ JOB_DEFAULTS = {
 }
 
 FAULT_DEFAULTS = {"ctx": 0, "job": 0, "prb": 0, "ue": 0, "symbol": 0, "offset": 0, "resp": 2}
-ABORT_DEFAULTS = {"ctx": 0, "cycle": -1, "records": -1, "write_back": -1, "fetch": -1, "job": 0,
-                  "slice": -1}
+ABORT_DEFAULTS = {"ctx": 0, "cycle": -1, "records": -1, "write_back": -1, "fetch": -1,
+                  "outstanding": -1, "job": 0, "slice": -1, "delay": 0}
 
 BLOCK_CODE = {1: 0, 2: 1, 4: 2}
 MOD_CODE = {"qpsk": 1, "16qam": 2, "64qam": 3, "256qam": 4, "1": 1, "2": 2, "3": 3, "4": 4}
@@ -109,11 +109,13 @@ def parse_case(path):
 
 def abort_event(fields):
     """One abort from its keys: at a cycle, after records of its context, at the first write
-    burst of a slice of another context's job, or at the descriptor read of a job."""
-    for event in ("cycle", "records", "write_back", "fetch"):
+    burst of a slice of another context's job, at the descriptor read of a job, or once this
+    many reads are outstanding while the job before job computes and job is not yet read.
+    delay adds cycles between the event and the CTRL write."""
+    for event in ("cycle", "records", "write_back", "fetch", "outstanding"):
         if fields[event] >= 0:
             return {"ctx": fields["ctx"], "event": event, "value": fields[event],
-                    "job": fields["job"], "slice": fields["slice"]}
+                    "job": fields["job"], "slice": fields["slice"], "delay": fields["delay"]}
     raise SystemExit(f"abort of context {fields['ctx']} names no event")
 
 

@@ -86,6 +86,48 @@ def fault_address(desc, kind, spans, prb, ue, symbol):
     return beat + 8
 
 
+# Outcome codes beyond the statuses: ABORTED with no byte written, and ABORTED
+# with no byte written if the descriptor was read, else no record
+OUTCOME_NO_BYTES = 5
+OUTCOME_IF_READ = 6
+
+
+def abort_outcomes(abort, entries, results, contexts):
+    """Outcome lines of the jobs of an aborted context whose fetch the abort meets.
+
+    The abort is written while job j of context A at SLICE_PRBS 0 is being fetched,
+    with three jobs in flight: job j - 2 has been closed and waits for its write
+    responses, job j - 1 computes and job j is fetched. Job j - 2 and the jobs
+    before it complete with their own status, job j - 1 with ABORTED, and job j
+    with ABORTED and no bytes once its descriptor has been read. Jobs after j
+    are not fetched. With the "fetch" event the descriptor read has been issued
+    before the abort, so DESC_CONS counts j + 1 jobs. With the "outstanding"
+    event the read may not have been issued when the drain starts, and the flush
+    then cuts the fetch off: job j is counted and completed only if its read was
+    issued. A descriptor that fails validation completes with DESC_INVALID.
+    """
+    c = abort["ctx"]
+    if abort["event"] == "fetch" and abort["value"] != c:
+        return []
+    if abort["event"] not in ("fetch", "outstanding") or contexts[c]["slice"] != 0:
+        return []
+    invalid = status_code("DESC_INVALID")
+    aborted = status_code("ABORTED")
+    j = abort["job"]
+    lines = []
+    for g, (context, index, _, _, _) in enumerate(entries):
+        if context != c or index > j:
+            continue
+        status = results[g].status
+        if index == j and status != invalid:
+            status = OUTCOME_NO_BYTES if abort["event"] == "fetch" else OUTCOME_IF_READ
+        elif index == j - 1 and status != invalid:
+            status = aborted
+        lines.append(f"outcome {g} {status}")
+    lines.append(f"abort_cons {c} {j + 1}")
+    return lines
+
+
 def parse_fields(text, defaults):
     fields = dict(defaults)
     for token in text.split():
@@ -213,8 +255,12 @@ def generate(case, folder, build_job, allocator, log=print):
         if abort["event"] in ("write_back", "fetch"):
             owner = [g for g, entry in enumerate(entries)
                      if entry[:2] == (abort["value"], abort["job"])][0]
+        if abort["event"] == "outstanding":
+            owner = [g for g, entry in enumerate(entries)
+                     if entry[:2] == (abort["ctx"], abort["job"])][0]
         lines.append(f"abort {abort['ctx']} {abort['event']} {abort['value']} {owner} "
-                     f"{abort['slice']}")
+                     f"{abort['slice']} {abort.get('delay', 0)}")
+        lines += abort_outcomes(abort, entries, results, contexts)
     lines += case["setup"]
 
     touched = set()
