@@ -786,3 +786,295 @@ and top_ctx_throughput fail for the lack of slices
        ``dv/known_failures.txt``.
      - Text only; top_ctx_single_span and top_ctx_throughput measure the
        one-cycle hint path, top_ctx_start_latency the fetch term
+
+Three job records per context
+-----------------------------
+
+The change to three job records per context, with the sequence bit
+widened to a record count that wraps at three, was read before its RTL
+against the requirements and the changed sections of the interface
+chapter (Scheduling, Completion space, Errors in a sliced job, Abort of
+one context) and of the microarchitecture chapter (Job records, Fetch,
+Completion reservation, Records and the writer, Error cancellation, Abort
+and replay). No RTL was read. Five cases were worked through the text,
+cycle by cycle where it allows, and each row gives the records that the
+case should produce. Cases 2 and 4 come out as the text states. The
+fixes in the fourth column are now in the text. For rows 54 and 56, which
+asked for a choice, the text takes the rule that the read engine, the
+write engine and ``vmd_job_fetch`` already followed under abort. The
+tests named in the last column are not yet in this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - Four short jobs of one context at SLICE_PRBS 0, a completion ring
+       of SIZE 2 (three usable entries), CPL_PROD and CPL_CONS 0, and
+       software that writes CPL_CONS only after CPL_PROD reaches 3.
+       Jobs 0, 1 and 2 are fetched against 3, 2 and 1 unreserved
+       entries, DESC_CONS goes to 1, 2 and 3, records 0, 1 and 2 are
+       written OK into entries 0, 1 and 2 in that order, and CPL_PROD
+       goes to 1, 2 and 3. Job 3 is fetched into count 0 and entry 3
+       only after the CPL_CONS write. The text determines this, but two
+       sentences contradict it. The Fetch section says that with three
+       busy records the fetch follows the write response of the oldest
+       record, while here that response leaves ``busy`` 2 against 2 free
+       entries and the fetch follows the CPL_CONS write. The interface
+       row "Completion ring full" says that the record waits, while
+       Rings says that no record waits for ring space.
+     - Low
+     - The Fetch section now says that the fetch follows the first cycle
+       in which the record at the fetch count is free and the ring has
+       more free entries than busy records, which can be a CPL_CONS
+       write. The interface row "Completion ring full" says that the
+       context's fetches wait and its records do not.
+     - top_ctx_three_records_ring (to be written): the four jobs with
+       CPL_CONS written late, CPL_PROD, DESC_CONS and record order
+       compared with the model, and job 3's fetch request checked to
+       follow the CPL_CONS write
+   * - 52
+     - Context 0 at SLICE_PRBS 0 with jobs 0, 1 and 2 (counts 0, 1, 2),
+       job 0 in write-back, job 1 computing and job 2 in its store, and
+       context 1 running slices of SLICE_PRBS 16 in the third entry. A
+       sample read of job 1 returns SLVERR. Context 0's records are 0
+       OK, 1 READ_ERROR (stream 2, the response and the first failing
+       beat's address) and 2 OK, in that order, and its DESC_CONS and
+       CPL_PROD each advance by 3. Context 1's records are unchanged
+       apart from CYCLES. The cancel match on ``ctx`` 0 and ``seq`` 1
+       finds no other entry, the store holds count 2 and is left alone,
+       and context 1's entries differ in ``ctx``. The text determines
+       this.
+     - None
+     - None needed
+     - top_ctx_three_records_read_error (to be written): the records and
+       bytes of both contexts compared with the model's error image
+   * - 53
+     - Context 0 at SLICE_PRBS 0 with job 0 in write-back (end marker
+       queued), job 1 computing and job 2's descriptor arriving, and
+       context 1's last slice in write-back with its end marker queued.
+       You write CTRL.ABORT of context 0, and job 1 starts a drain. The
+       interface expects records 0 (own status), 1 (ABORTED) and 2
+       (ABORTED), context 1's record with its own status, and then
+       ABORT_DONE. The microarchitecture empties the store and closes
+       busy records with ``aborted`` only on the path without a drain,
+       and its flush table names table entries only. On the drain path
+       job 2 is validated into HOLD and record 2, closed by the abort
+       with no slice open, is ready without ``aborted``, so it is
+       written as OK. Once the abort is done the pick sees a slice ready
+       (store in HOLD, no abort) and runs job 2 again after its record.
+     - High
+     - The microarchitecture (Abort and replay) now states the rule for
+       both paths. While A stops, a store of A in HOLD empties and closes
+       its record with ``aborted``, and a fetch of A that ends validation
+       with a valid descriptor leaves the store empty and closes its
+       record with ``aborted``. The scheduler RTL already did both
+       through ``store_clear`` and the record's ``abort_close``, so job
+       2 completes ABORTED and is not run.
+     - top_ctx_three_records_abort (to be written), with the abort
+       written while job 2's descriptor is in flight, and a scheduler
+       unit test that holds the descriptor's return past the flush
+   * - 54
+     - Case 53 with job 2's descriptor requested but its read burst not
+       yet issued when the drain starts, for example behind 32 sample
+       reads outstanding. The interface says that a descriptor whose
+       fetch was requested is read in full, counted in DESC_CONS and
+       completed with ABORTED, so DESC_CONS and CPL_PROD advance by 3.
+       Completion space in the same chapter ends the reservation of "a
+       fetch cut off by an abort drain" without counting it, and the
+       read engine drops the unissued remainder of its requests under
+       ``abort``, which gives DESC_CONS and CPL_PROD an advance of 2 and
+       record 2 released. Nothing says how ``vmd_job_fetch`` learns that
+       a dropped request has ended, so read the second way record 2
+       stays busy and the abort never completes.
+     - Medium
+     - The cut-off rule is kept, as the RTL behaves. The interface (Abort
+       of one context) says that a fetch in progress when the drain
+       starts completes only if its read was issued before the drain,
+       and that otherwise the flush cuts it off, uncounted, with no record
+       and its entry released. The sentence on "read in full" now defers
+       to it. The microarchitecture says that a fetch in FETCH_REQ or
+       FETCH_BEATS at the flush is dropped and frees its record through
+       ``fetch_release``. In the case above, DESC_CONS and CPL_PROD
+       advance by 2 and the abort completes after record 1.
+     - top_ctx_three_records_abort with 32 reads outstanding when the
+       abort is written, DESC_CONS and the records compared with the
+       model
+   * - 55
+     - Job 1's LLR_BYTES in case 53. The new interface example counts
+       the bytes answered OKAY before the drain. The flush takes the
+       entry's ``wr_llr_bytes``, which include the responses that the
+       drain collects for bursts issued before the abort, and the
+       interface's general rule counts every byte answered OKAY. With
+       bursts of job 1 issued before the abort, the example expects a
+       smaller LLR_BYTES than the microarchitecture gives.
+     - Medium
+     - The interface example and the rule above it count the bytes
+       answered OKAY up to the flush, including the responses that the
+       drain collects, and the microarchitecture example says that
+       ``wr_llr_bytes`` includes them.
+     - top_ctx_three_records_abort, with job 1's record compared with the
+       model when some of its bursts are answered during the drain
+   * - 56
+     - Job 0 in case 53 between the load of its last burst and the
+       queueing of its end marker. The example gives job 0 its own
+       status because it has issued all of its write bursts, but the
+       write engine queues an end marker only outside ``abort``. Job 0's
+       entry is then RUN at the flush and its record closes ABORTED with
+       all of its bytes written. Context 1's last slice in the same
+       window is replayed, so its record is unchanged but its CYCLES
+       include the drain and the second run, although the interface
+       calls a slice whose data writes finished before the flush
+       complete.
+     - Low
+     - The outcome is stated in terms of the queued end marker, as the
+       write engine behaves. The interface defines a slice as finishing
+       its data writes when the block closes it (its end is queued), says
+       that no slice is closed once the drain starts, and that a slice
+       with every burst issued but not closed is ended (A) or started
+       again (another context). The flush table row and the "Abort
+       written in the cycle a job finishes its data writes" row follow
+       it, and the example says that job 0 has been closed. A slice
+       counts as computing until its last write response, which is when
+       the scheduler's entry leaves RUN.
+     - A scheduler and write-engine unit test (to be written) that writes
+       the abort in each cycle from the last burst's load to the end
+       marker's queueing
+   * - 57
+     - Context 0 with job 0 in write-back and job 1 computing, and job
+       2's descriptor failing validation (MODE 2, code 1). DESC_CONS
+       advances by 3 as each fetch returns, records 0 OK, 1 OK and 2
+       DESC_INVALID with DETAIL 1 are written in that order, CPL_PROD
+       advances by 3, and job 2's CYCLES runs to the issue of its record
+       after record 1. The store empties at the end of validation and
+       the gate opens at once, because the entry picked last (job 1) has
+       given its hint. With records 0, 1 and 2 busy, job 3 is fetched at
+       record 0's write response. The text determines this.
+     - None
+     - None needed
+     - top_ctx_three_records_invalid (to be written): records, CYCLES and
+       the cycle of job 3's fetch request compared with the model
+   * - 58
+     - Reset in the middle of case 51, with DESC_CONS 3, CPL_PROD 1 and
+       record 1's write in flight. Every register returns to its reset
+       value, the records and counts are emptied, entry 0 holds record 0
+       and entry 1 may hold record 1 although CPL_PROD never moved, and
+       jobs 1 and 2 get no record until the context is programmed again.
+       Reset in the interface determines this, but Order and Normal
+       operation promise a record for every counted descriptor except
+       after a fatal completion write error, and reset is not among the
+       exceptions. The microarchitecture gives no reset value for the
+       fetch and write counts. Any value from 0 to 2 works, because the
+       write count takes the fetch count while no record is busy, but no
+       assertion keeps a count below 3, and a count of 3 names record
+       ``3 c + 3`` of the next context.
+     - Low
+     - Reset joins the exceptions in Normal operation and Order, and
+       Reset says that a counted job gets no record after a reset. Both
+       counts reset to 0, and ``a_count_range`` in the Checkers table
+       holds them below 3.
+     - top_ctx_three_records_reset (to be written): reset at several
+       points of case 51 from random initial state, with an AXI4-Lite
+       access in the first cycle after reset ends
+
+A second reading of the fixed text, again without the RTL, worked twelve
+cases of short one-PRB jobs through the same sections and the contexts
+chapter's neighbours (the write engine contract, flush and results in
+flight). Seven came out as written, among them the fixes of rows 51 to
+58. The rows below are the others. For row 59 and row 63 the RTL of the
+write engine and the scheduler was read, and the text now says what it
+does. No test named below is in this tree yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 59
+     - Context 0 with job 0 in write-back and its end marker queued, job
+       1 computing, and CTRL.ABORT of context 0 written. The contexts
+       chapter calls job 0 complete, but the write engine contract said
+       that end markers are dropped under abort and that those jobs
+       report no done, which would leave job 0 in RUN at the flush and
+       complete it ABORTED.
+     - Medium
+     - The contract now says that an end marker taken from the command
+       queue under abort is dropped and that one taken into the end queue
+       before ``abort`` rose still reports its done, which is what
+       ``vmd_wr_axi`` does (``end_push`` is ``take_end`` outside
+       ``abort``). Abort and replay names the command queue.
+     - top_ctx_abort_closed_slice (to be written): abort while the end
+       marker is queued and the responses are held 300 cycles, job 0
+       expected OK with all of its bytes and context 1's slice not
+       replayed
+   * - 60
+     - An abort written near job 0's last write burst, or near a
+       descriptor read. "Issued" was not defined, and the windows of a
+       few cycles let a testbench written from the interface expect
+       either outcome.
+     - Low
+     - The interface defines a burst and a descriptor read as issued when
+       AWVALID or ARVALID has risen with it, and says that an abort close
+       to either may give either outcome, which the records and DESC_CONS
+       show.
+     - top_ctx_abort_window (to be written): the abort swept from 4
+       cycles before to 4 after the last AWVALID and the descriptor
+       ARVALID, either outcome accepted when the records agree with
+       DESC_CONS
+   * - 61
+     - Context 0 with three jobs, record 0's completion write answered
+       SLVERR while job 1 is in RUN, and CTRL.ENABLE written 1 during the
+       drain that the kill starts. The chapter said that the flush
+       samples only ``ctrl_abort``, so job 1 would be replayed after the
+       halt was cleared, possibly without a busy record.
+     - Medium
+     - The RTL already takes the stop term (``ctrl_abort`` or
+       ``kill_reg``) as the flush's abort of each entry, keeps the kill
+       until the context has no busy record, refuses fetches while it
+       lasts, and releases each record of the context as it becomes
+       ready. Abort and replay and Fatal halts now say so, and the
+       interface says that the stopped jobs never run again and that
+       fetching resumes only once they have ended.
+     - top_ctx_cpl_write_err_reenable (to be written): SLVERR on a
+       record write with a job in RUN and ENABLE written 1 within 10
+       cycles of HALTED; no write of job 1 after the flush, and the next
+       job complete with all of its bytes
+   * - 62
+     - Context 0 aborted while its job 2 descriptor read returns SLVERR,
+       with no slice of context 0 computing. The text did not say whether
+       the abort, the halt or both complete.
+     - Low
+     - Requests that meet gives the outcome that the scheduler's RTL
+       forms, read and not run: both events fire in the first cycle in
+       which the context has no busy record, so ABORT_DONE and HALTED
+       are both set with FATAL_CAUSE 1.
+     - top_ctx_abort_desc_err (to be written)
+   * - 63
+     - CTRL.ABORT written in the cycle of the context's fetch request.
+       The interface did not say whether that fetch counts as requested.
+     - Low
+     - Requests that meet says that an abort written in the cycle of the
+       fetch request or the cycle after cancels the fetch, uncounted and
+       without a record. The fetch machine cancels a fetch stopped in
+       FETCH_ADDR_LO or FETCH_ADDR_HI, the two cycles before the read
+       request.
+     - top_ctx_abort_at_fetch (to be written): the abort write aligned to
+       the fetch request and to the two cycles after it
+   * - 64
+     - Registers and scheduler said that one ``vmd_job_slot`` per entry
+       keeps the record fields and that ``vmd_top`` builds one context,
+       and the Job table said that a validated job enters compute in
+       descriptor order.
+     - Low
+     - Both paragraphs now name the slices, ``vmd_job_record``, four
+       contexts and pick order.
+     - Text only
