@@ -902,9 +902,10 @@ tests named in the last column are not yet in this tree.
        FETCH_BEATS at the flush is dropped and frees its record through
        ``fetch_release``. In the case above, DESC_CONS and CPL_PROD
        advance by 2 and the abort completes after record 1.
-     - top_ctx_three_records_abort with 32 reads outstanding when the
-       abort is written, DESC_CONS and the records compared with the
-       model
+     - top_ctx_three_records_abort_reads: the abort written with 32
+       reads outstanding while job 1 reads its samples and job 2's
+       descriptor read waits behind them, DESC_CONS and the records
+       compared with the model
    * - 55
      - Job 1's LLR_BYTES in case 53. The new interface example counts
        the bytes answered OKAY before the drain. The flush takes the
@@ -918,8 +919,8 @@ tests named in the last column are not yet in this tree.
        answered OKAY up to the flush, including the responses that the
        drain collects, and the microarchitecture example says that
        ``wr_llr_bytes`` includes them.
-     - top_ctx_three_records_abort, with job 1's record compared with the
-       model when some of its bursts are answered during the drain
+     - top_ctx_three_records_abort_drain: job 1's record compared with
+       the model when some of its bursts are answered during the drain
    * - 56
      - Job 0 in case 53 between the load of its last burst and the
        queueing of its end marker. The example gives job 0 its own

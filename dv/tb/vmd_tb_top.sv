@@ -1452,6 +1452,7 @@ module vmd_tb_top;
   int              abort_job         [$];
   int              abort_slice       [$];
   int              abort_delay       [$];
+  longint unsigned abort_not_before  [$];
   bit              abort_fired       [$];
   bit              abort_armed       [int];
 
@@ -1485,14 +1486,19 @@ module vmd_tb_top;
   int              cycles_to_record  [$];
   int              drain_answers     [$];
   int              closed_before     [$];
+  bit              job_written_at_abort[int];
+  int              desc_in_flight    [$];
   longint unsigned job_record_resp   [int];
   longint unsigned job_last_aw       [int];
   int              job_drain_bursts  [int];
 
   // Outcomes of an abort from the model: a status, or NO_BYTES for an ABORTED job that
-  // writes nothing, or IF_READ for a job that is ABORTED if its descriptor was read
+  // writes nothing, IF_READ for a job that is ABORTED if its descriptor was read, or
+  // IF_CLOSED for a job with its own status if it had issued every write burst before
+  // the abort and ABORTED otherwise
   localparam int OUTCOME_NO_BYTES = 5;
   localparam int OUTCOME_IF_READ = 6;
+  localparam int OUTCOME_IF_CLOSED = 7;
   int              job_outcome       [int];
   int              abort_cons        [MAX_CONTEXTS] = '{default: -1};
   longint unsigned ctx_abort_written [MAX_CONTEXTS];
@@ -1631,9 +1637,10 @@ module vmd_tb_top;
           job_fault[value[0]] = fault_job.size() - 1;
         end
         "abort": begin
-          if ($sscanf(line, "%s %d %s %d %d %d %d", key, value[0], kind, value[1], value[2],
-                      value[3], value[4]) != 7)
+          if ($sscanf(line, "%s %d %s %d %d %d %d %d", key, value[0], kind, value[1], value[2],
+                      value[3], value[4], value[5]) != 8)
             fail($sformatf("%s: cannot parse '%s'", path, line));
+          abort_not_before.push_back(value[5]);
           abort_ctx.push_back(value[0]);
           abort_event.push_back(kind);
           abort_value.push_back(value[1]);
@@ -1678,6 +1685,7 @@ module vmd_tb_top;
             "cycles_to_record": cycles_to_record.push_back(value[0]);
             "drain_answers": drain_answers.push_back(value[0]);
             "closed_before_abort": closed_before.push_back(value[0]);
+            "desc_in_flight": desc_in_flight.push_back(value[0]);
             "abort_cons": abort_cons[value[0]] = value[1];
             default: fail($sformatf("%s: unknown key in '%s'", path, line));
           endcase
@@ -1774,6 +1782,8 @@ module vmd_tb_top;
         g = desc_job_of(m_axi_araddr);
         if (g >= 0) begin
           job_desc_read[g] = cycle;
+          $display("ctx: job %0d's descriptor read at cycle %0d, %0d reads outstanding", g,
+                   cycle - ctx_start_cycle, mem.reads_outstanding);
           if (ctx_reset_at == "fetch" && g == ctx_reset_job) ctx_reset_fired = 1;
           foreach (abort_ctx[a])
             if (!abort_fired[a] && abort_event[a] == "fetch" && abort_job[a] == g)
@@ -1830,14 +1840,13 @@ module vmd_tb_top;
         if (!data && g >= 0) job_record_resp[g] = cycle;
         if (g >= 0 && job_slot[g] >= 0) slot_last[job_slot[g]] = cycle;
       end
-      // Arm on reads outstanding once the job two ahead has issued all its writes
+      // Arm on reads outstanding while the job before reads and the job is not yet fetched
       foreach (abort_ctx[a])
         if (!abort_fired[a] && abort_event[a] == "outstanding" && !abort_armed.exists(a) &&
+            cycle >= ctx_start_cycle + abort_not_before[a] &&
             mem.reads_outstanding >= abort_value[a] && job_doorbell.exists(abort_job[a]) &&
             !job_desc_read.exists(abort_job[a]) && job_index[abort_job[a]] > 0 &&
-            job_first_sample.exists(ctx_job_of[abort_ctx[a]][job_index[abort_job[a]]-1]) &&
-            (job_index[abort_job[a]] < 2 ||
-             ctx_job_written(ctx_job_of[abort_ctx[a]][job_index[abort_job[a]]-2])))
+            job_first_sample.exists(ctx_job_of[abort_ctx[a]][job_index[abort_job[a]]-1]))
           abort_armed[a] = 1;
       for (int c = 0; c < MAX_CONTEXTS; c++) begin
         if (irq_lines[c] && !ctx_used[c]) ctx_irq_stray[c] = 1;
@@ -2056,6 +2065,10 @@ module vmd_tb_top;
     if (abort_exact) axil.max_delay = 0;
     abort_write_cycle = cycle;
     ctx_abort_written[c] = cycle;
+    foreach (closed_before[i])
+      job_written_at_abort[closed_before[i]] = ctx_job_written(closed_before[i]);
+    foreach (job_outcome[g])
+      if (job_outcome[g] == OUTCOME_IF_CLOSED) job_written_at_abort[g] = ctx_job_written(g);
     ctx_write(c, "CTRL", CTRL_ABORT);
     axil.max_delay = 3;
   endtask
@@ -2280,9 +2293,26 @@ module vmd_tb_top;
       end
       $display("ctx: job %0d issued its last write burst %0d cycles before the abort", g,
                longint'(ctx_abort_written[job_ctx[g]]) - longint'(job_last_aw[g]));
-      check(job_last_aw[g] + CLOSE_SLACK < ctx_abort_written[job_ctx[g]],
+      check(job_written_at_abort.exists(g) && job_written_at_abort[g] &&
+                job_last_aw[g] + CLOSE_SLACK < ctx_abort_written[job_ctx[g]],
             $sformatf("job %0d had not issued every write burst %0d cycles before the abort", g,
                       CLOSE_SLACK));
+    end
+
+    // A descriptor read issued before the abort and not answered in full by then
+    foreach (desc_in_flight[i]) begin
+      int g;
+      g = desc_in_flight[i];
+      if (!job_desc_read.exists(g) || ctx_abort_written[job_ctx[g]] == 0) begin
+        fail($sformatf("job %0d's descriptor was not read, or its context was not aborted", g));
+        continue;
+      end
+      $display("ctx: abort written %0d cycles after job %0d's descriptor read, latency %0d",
+               longint'(ctx_abort_written[job_ctx[g]]) - longint'(job_desc_read[g]), g,
+               mem.read_latency);
+      check(job_desc_read[g] < ctx_abort_written[job_ctx[g]] &&
+                ctx_abort_written[job_ctx[g]] < job_desc_read[g] + mem.read_latency,
+            $sformatf("job %0d's descriptor was not in flight when the abort was written", g));
     end
     foreach (job_outcome[g]) begin
       int    c;
@@ -2320,6 +2350,25 @@ module vmd_tb_top;
                         g, status, record_field(ctx_collected[c][k], 24, 4), stray));
         if (job_outcome[g] == OUTCOME_IF_READ)
           check(read, $sformatf("job %0d has a record but its descriptor was not read", g));
+      end else if (job_outcome[g] == OUTCOME_IF_CLOSED) begin
+        bit written;
+        bit closed;
+        written = job_written_at_abort.exists(g) && job_written_at_abort[g];
+        closed = written && job_last_aw.exists(g) &&
+            job_last_aw[g] + CLOSE_SLACK < ctx_abort_written[c];
+        if (closed) $display("ctx: job %0d had issued all its write bursts at the abort", g);
+        else if (written) $display("ctx: job %0d had just issued all its write bursts at the abort", g);
+        else $display("ctx: job %0d had not issued all its write bursts at the abort", g);
+        if (closed)
+          check(status == job_status[g], $sformatf("job %0d status %0d, expected its own %0d", g,
+                                                    status, job_status[g]));
+        else if (!written)
+          check(status == ST_ABORTED, $sformatf("job %0d status %0d, expected ABORTED", g,
+                                                status));
+        else
+          check(status == job_status[g] || status == ST_ABORTED,
+                $sformatf("job %0d status %0d, expected its own %0d or ABORTED", g, status,
+                          job_status[g]));
       end else begin
         check(status == job_outcome[g], $sformatf("job %0d status %0d, expected %0d", g, status,
                                                   job_outcome[g]));
@@ -2545,6 +2594,7 @@ module vmd_tb_top;
     job_record_resp.delete();
     job_last_aw.delete();
     job_drain_bursts.delete();
+    job_written_at_abort.delete();
     foreach (ctx_abort_written[c]) begin
       ctx_abort_written[c] = 0;
       ctx_abort_done_at[c] = 0;
@@ -2577,6 +2627,7 @@ module vmd_tb_top;
       abort_job.push_back(-1);
       abort_slice.push_back(-1);
       abort_delay.push_back(0);
+      abort_not_before.push_back(0);
       abort_fired.push_back(0);
     end
     check(expected.load({case_dir, "/expect.hex"}) >= 0, "expected image loaded");

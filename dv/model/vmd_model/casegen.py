@@ -42,7 +42,7 @@ JOB_DEFAULTS = {
 
 FAULT_DEFAULTS = {"ctx": 0, "job": 0, "prb": 0, "ue": 0, "symbol": 0, "offset": 0, "resp": 2}
 ABORT_DEFAULTS = {"ctx": 0, "cycle": -1, "records": -1, "write_back": -1, "fetch": -1,
-                  "outstanding": -1, "job": 0, "slice": -1, "delay": 0}
+                  "outstanding": -1, "job": 0, "slice": -1, "delay": 0, "after": 0}
 
 BLOCK_CODE = {1: 0, 2: 1, 4: 2}
 MOD_CODE = {"qpsk": 1, "16qam": 2, "64qam": 3, "256qam": 4, "1": 1, "2": 2, "3": 3, "4": 4}
@@ -111,11 +111,13 @@ def abort_event(fields):
     """One abort from its keys: at a cycle, after records of its context, at the first write
     burst of a slice of another context's job, at the descriptor read of a job, or once this
     many reads are outstanding while the job before job computes and job is not yet read.
-    delay adds cycles between the event and the CTRL write."""
+    delay adds cycles between the event and the CTRL write, and after holds the event off
+    until that many cycles after the start."""
     for event in ("cycle", "records", "write_back", "fetch", "outstanding"):
         if fields[event] >= 0:
             return {"ctx": fields["ctx"], "event": event, "value": fields[event],
-                    "job": fields["job"], "slice": fields["slice"], "delay": fields["delay"]}
+                    "job": fields["job"], "slice": fields["slice"], "delay": fields["delay"],
+                    "after": fields["after"]}
     raise SystemExit(f"abort of context {fields['ctx']} names no event")
 
 

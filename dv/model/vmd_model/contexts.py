@@ -86,10 +86,12 @@ def fault_address(desc, kind, spans, prb, ue, symbol):
     return beat + 8
 
 
-# Outcome codes beyond the statuses: ABORTED with no byte written, and ABORTED
-# with no byte written if the descriptor was read, else no record
+# Outcome codes beyond the statuses: ABORTED with no byte written, ABORTED with no
+# byte written if the descriptor was read and no record otherwise, and the job's own
+# status if it had issued every write burst before the abort and ABORTED otherwise
 OUTCOME_NO_BYTES = 5
 OUTCOME_IF_READ = 6
+OUTCOME_IF_CLOSED = 7
 
 
 def abort_outcomes(abort, entries, results, contexts):
@@ -101,10 +103,12 @@ def abort_outcomes(abort, entries, results, contexts):
     before it complete with their own status, job j - 1 with ABORTED, and job j
     with ABORTED and no bytes once its descriptor has been read. Jobs after j
     are not fetched. With the "fetch" event the descriptor read has been issued
-    before the abort, so DESC_CONS counts j + 1 jobs. With the "outstanding"
-    event the read may not have been issued when the drain starts, and the flush
-    then cuts the fetch off: job j is counted and completed only if its read was
-    issued. A descriptor that fails validation completes with DESC_INVALID.
+    before the abort, so DESC_CONS counts j + 1 jobs. The "outstanding" event
+    comes while job j - 1 reads its samples, so job j - 2 may still be writing
+    and completes with its own status only if it had issued every write burst,
+    and job j's read may not have been issued when the drain starts. The flush
+    then cuts the fetch off: job j is counted and completed only if its read
+    was issued. A descriptor that fails validation completes with DESC_INVALID.
     """
     c = abort["ctx"]
     if abort["event"] == "fetch" and abort["value"] != c:
@@ -123,6 +127,8 @@ def abort_outcomes(abort, entries, results, contexts):
             status = OUTCOME_NO_BYTES if abort["event"] == "fetch" else OUTCOME_IF_READ
         elif index == j - 1 and status != invalid:
             status = aborted
+        elif index == j - 2 and status != invalid and abort["event"] == "outstanding":
+            status = OUTCOME_IF_CLOSED
         lines.append(f"outcome {g} {status}")
     lines.append(f"abort_cons {c} {j + 1}")
     return lines
@@ -259,7 +265,7 @@ def generate(case, folder, build_job, allocator, log=print):
             owner = [g for g, entry in enumerate(entries)
                      if entry[:2] == (abort["ctx"], abort["job"])][0]
         lines.append(f"abort {abort['ctx']} {abort['event']} {abort['value']} {owner} "
-                     f"{abort['slice']} {abort.get('delay', 0)}")
+                     f"{abort['slice']} {abort.get('delay', 0)} {abort.get('after', 0)}")
         lines += abort_outcomes(abort, entries, results, contexts)
     lines += case["setup"]
 
