@@ -1472,7 +1472,10 @@ module vmd_tb_top;
   bit              ctx_aw_seen[string];
   bit              axil_busy = 0;
 
-  // Jobs in flight, record order and fetch timing of a case's setup lines
+  // Jobs in flight, record order and fetch timing of a case's setup lines. The text places
+  // a fetch at the write response that frees its record, CYCLES at the record's issue and a
+  // slice's close a few cycles after its last write burst, and each is allowed 16 cycles for
+  // the registered terms and the bus request between the event and what the bus shows.
   localparam int FETCH_REACTION = 16;
   localparam int CYCLES_SLACK = 16;
   localparam int CLOSE_SLACK = 16;
