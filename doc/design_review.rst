@@ -802,7 +802,10 @@ case should produce. Cases 2 and 4 come out as the text states. The
 fixes in the fourth column are now in the text. For rows 54 and 56, which
 asked for a choice, the text takes the rule that the read engine, the
 write engine and ``vmd_job_fetch`` already followed under abort. The
-tests named in the last column are not yet in this tree.
+top_ctx_three_records tests are written on the top-level verification
+branch and the job_sched_three tests on the scheduler unit testbench's
+branch, and each passes on this RTL merged there. Neither set is in this
+tree yet.
 
 .. list-table::
    :header-rows: 1
@@ -834,10 +837,11 @@ tests named in the last column are not yet in this tree.
        more free entries than busy records, which can be a CPL_CONS
        write. The interface row "Completion ring full" says that the
        context's fetches wait and its records do not.
-     - top_ctx_three_records_ring (to be written): the four jobs with
+     - top_ctx_three_records_ring: the four jobs with
        CPL_CONS written late, CPL_PROD, DESC_CONS and record order
        compared with the model, and job 3's fetch request checked to
-       follow the CPL_CONS write
+       follow the CPL_CONS write; job_sched_three_ring at the scheduler's
+       ports
    * - 52
      - Context 0 at SLICE_PRBS 0 with jobs 0, 1 and 2 (counts 0, 1, 2),
        job 0 in write-back, job 1 computing and job 2 in its store, and
@@ -852,8 +856,9 @@ tests named in the last column are not yet in this tree.
        this.
      - None
      - None needed
-     - top_ctx_three_records_read_error (to be written): the records and
-       bytes of both contexts compared with the model's error image
+     - top_ctx_three_records_read_error: the records and
+       bytes of both contexts compared with the model's error image;
+       job_sched_three_read_error
    * - 53
      - Context 0 at SLICE_PRBS 0 with job 0 in write-back (end marker
        queued), job 1 computing and job 2's descriptor arriving, and
@@ -876,9 +881,10 @@ tests named in the last column are not yet in this tree.
        record with ``aborted``. The scheduler RTL already did both
        through ``store_clear`` and the record's ``abort_close``, so job
        2 completes ABORTED and is not run.
-     - top_ctx_three_records_abort (to be written), with the abort
-       written while job 2's descriptor is in flight, and a scheduler
-       unit test that holds the descriptor's return past the flush
+     - top_ctx_three_records_abort, with the abort
+       written while job 2's descriptor is in flight;
+       job_sched_three_abort_fetch, with the descriptor returning in the
+       drain, cut off or already stored
    * - 54
      - Case 53 with job 2's descriptor requested but its read burst not
        yet issued when the drain starts, for example behind 32 sample
@@ -905,7 +911,7 @@ tests named in the last column are not yet in this tree.
      - top_ctx_three_records_abort_reads: the abort written with 32
        reads outstanding while job 1 reads its samples and job 2's
        descriptor read waits behind them, DESC_CONS and the records
-       compared with the model
+       compared with the model; job_sched_three_abort_fetch
    * - 55
      - Job 1's LLR_BYTES in case 53. The new interface example counts
        the bytes answered OKAY before the drain. The flush takes the
@@ -920,7 +926,8 @@ tests named in the last column are not yet in this tree.
        drain collects, and the microarchitecture example says that
        ``wr_llr_bytes`` includes them.
      - top_ctx_three_records_abort_drain: job 1's record compared with
-       the model when some of its bursts are answered during the drain
+       the model when some of its bursts are answered during the drain;
+       job_sched_three_abort_fetch
    * - 56
      - Job 0 in case 53 between the load of its last burst and the
        queueing of its end marker. The example gives job 0 its own
@@ -943,9 +950,12 @@ tests named in the last column are not yet in this tree.
        it, and the example says that job 0 has been closed. A slice
        counts as computing until its last write response, which is when
        the scheduler's entry leaves RUN.
-     - A scheduler and write-engine unit test (to be written) that writes
-       the abort in each cycle from the last burst's load to the end
-       marker's queueing
+     - job_sched_three_abort_window: the testbench's write engine queues
+       the end marker three cycles after the last load and only outside
+       ``abort``, and the abort is written in each cycle of that window.
+       The scheduler's half is checked (own status when the end was
+       queued, ABORTED with every byte or a replay otherwise); the write
+       engine's own rule has no unit test
    * - 57
      - Context 0 with job 0 in write-back and job 1 computing, and job
        2's descriptor failing validation (MODE 2, code 1). DESC_CONS
@@ -958,7 +968,7 @@ tests named in the last column are not yet in this tree.
        record 0's write response. The text determines this.
      - None
      - None needed
-     - top_ctx_three_records_invalid (to be written): records, CYCLES and
+     - top_ctx_three_records_invalid: records, CYCLES and
        the cycle of job 3's fetch request compared with the model
    * - 58
      - Reset in the middle of case 51, with DESC_CONS 3, CPL_PROD 1 and
@@ -979,9 +989,9 @@ tests named in the last column are not yet in this tree.
        Reset says that a counted job gets no record after a reset. Both
        counts reset to 0, and ``a_count_range`` in the Checkers table
        holds them below 3.
-     - top_ctx_three_records_reset (to be written): reset at several
+     - top_ctx_three_records_reset: reset at several
        points of case 51 from random initial state, with an AXI4-Lite
-       access in the first cycle after reset ends
+       access in the first cycle after reset ends; job_sched_three_reset
 
 A second reading of the fixed text, again without the RTL, worked twelve
 cases of short one-PRB jobs through the same sections and the contexts

@@ -1359,16 +1359,17 @@ array_seq_formal_pair_reach    cover, yices       27      48    1500     The sam
 array_seq_formal_proof (long)  unbounded, abc     \-      \-    3000     The rules of the first row for two jobs
                                pdr                                       under free timing, unbounded; does not
                                                                          close (known failure)
-job_sched_proof                k-induction,       length  8     600      One context at SLICE_PRBS 0 and WEIGHT 1,
-                               yices              3                      two jobs: every record names the next
+job_sched_proof                k-induction,       length  9     600      One context at SLICE_PRBS 0 and WEIGHT 1,
+                               yices              3                      three jobs: every record names the next
                                                                          consumed ring entry, once; a failed record
                                                                          write resolves the jobs in flight
-job_sched_order                BMC, abc bmc3      40      13    1800     The same under free timing
-job_sched_bound                BMC, abc bmc3      60      113   1800     The same with every unit answering at once:
+job_sched_order                BMC, abc bmc3      40      9     1800     The same under free timing
+job_sched_bound                BMC, abc bmc3      60      105   1800     The same with every unit answering at once:
                                                                          every consumed job gets its record within
                                                                          40 cycles of progress, 32 without an abort
-job_sched_reach                cover, bitwuzla    64      85    1800     Two completions, abort, fatal halt, drain
-                                                                         after a failed record write
+job_sched_reach                cover, bitwuzla    64      127   1800     Two completions, three busy records (step
+                                                                         53), abort, fatal halt, drain after a
+                                                                         failed record write
 job_sched_ctx_order            BMC, abc bmc3      36      14    1800     Two contexts of two jobs each, one-block
                                                                          slices, context 0's ring of one record read
                                                                          only when the environment chooses: per
@@ -1379,20 +1380,20 @@ job_sched_ctx_bound (long)     BMC, abc bmc3      72      \-    2400     The sam
                                                                          cycles on a scheduler without work,
                                                                          whatever context 0's software does; not
                                                                          completed (known failure)
-job_sched_ctx_reach (long)     cover, yices       70      580   1800     Every unit answering at once, no errors,
+job_sched_ctx_reach (long)     cover, yices       70      471   1800     Every unit answering at once, no errors,
                                                                          slices held up to 15 cycles: context 1
                                                                          writes a record while context 0's ring is
                                                                          full (step 42), context 0 completes twice
                                                                          (52) and then ends an abort (55), a flush
                                                                          replays a slice (56)
-job_sched_ctx_reach_fault      cover, yices       70      188   1800     Every unit answering at once: a descriptor
+job_sched_ctx_reach_fault      cover, yices       70      184   1800     Every unit answering at once: a descriptor
                                                                          read halt of context 0 (step 27), and
                                                                          context 0 idle after a failed record write
                                                                          with both jobs consumed (55)
-job_sched_ctx_reach_ok (long)  cover, yices       120     394   1800     Every unit answering at once, no abort,
+job_sched_ctx_reach_ok (long)  cover, yices       120     347   1800     Every unit answering at once, no abort,
                                                                          error or invalid descriptor: both contexts'
                                                                          second records with status OK (step 113)
-job_sched_ctx_pair (long)      BMC, yices         115     509   1800     The rules of job_sched_ctx_order and
+job_sched_ctx_pair (long)      BMC, yices         115     519   1800     The rules of job_sched_ctx_order and
                                                                          job_sched_ctx_bound in the environment of
                                                                          job_sched_ctx_reach_ok, past both
                                                                          contexts' second records
