@@ -198,7 +198,7 @@ INDUCTION = {
                     f"({{gold:x_rd_written_layers}} <= 5'd{lane} || "
                     f"{{gold:x_rd_data}}[{32 * lane + 31}:{32 * lane}] == "
                     f"{{gate:x_rd_data}}[{32 * lane + 31}:{32 * lane}])" for lane in range(16))},
-                outputs={"x_rd_data": "1'b0"}, engine="smtbmc bitwuzla", depth=2),
+                outputs={"x_rd_data": "1'b0"}, engine="smtbmc yices", depth=2),
     # sigma_n may differ in the second cycle after a column load starts, when the
     # rounding half still belongs to the previous shift, and before the first load
     # since reset. The core reads sigma_n only with a diagonal write, which never falls
@@ -302,9 +302,10 @@ def flatten_side(side, proof, mutated, tree, work):
     script = [f"read_slang -I{os.path.join(tree, 'rtl')} --top {proof['module']} " + " ".join(sources),
               f"hierarchy -check -top {proof['module']}", "proc", "flatten",
               f"hierarchy -top {proof['module']}", "memory", "opt_clean",
-              f"write_json {side}_ports.json", "expose -dff -evert-dff", "opt_clean",
+              "design -save flat", "delete t:*", f"write_json {side}_ports.json", "design -load flat",
+              "expose -dff -evert-dff", "opt_clean",
               f"rename {proof['module']} {proof['module']}_{side}",
-              f"write_rtlil {side}.il", f"write_json {side}.json"]
+              f"write_rtlil {side}.il", "delete t:*", f"write_json {side}.json"]
     result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", "-p", "; ".join(script)],
                             cwd=work, capture_output=True, text=True)
     if result.returncode != 0:
@@ -312,8 +313,9 @@ def flatten_side(side, proof, mutated, tree, work):
         raise SystemExit(f"FAIL: yosys could not flatten the {side} copy of {proof['module']}")
     ports = {}
     for name, suffix in (("original", "_ports.json"), ("everted", ".json")):
-        # The netlists in JSON run to hundreds of megabytes on the larger
-        # units: each is read once and removed
+        # Both files hold the module without its cells, because only port and
+        # net names are read here and the full netlists in JSON ran to
+        # hundreds of megabytes on the larger units
         with open(os.path.join(work, side + suffix)) as handle:
             modules = json.load(handle)["modules"]
         os.remove(os.path.join(work, side + suffix))
