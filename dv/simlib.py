@@ -24,6 +24,12 @@ WARN_OFF = [
 # as a mutant's copy does (dv/mutants/run.py).
 OPT_FAST = os.environ.get("VMD_OPT_FAST", "-O1")
 
+# Compile the Verilator runtime at -O2 instead of its default -Os. Its coverage
+# tables are built at start-up and written at the end of every run, which took
+# about 0.4 s of CPU more per top-level run at -Os, and -O2 compiles it in the
+# same time.
+OPT_GLOBAL = "-O2"
+
 
 def read_filelist(path, options=None):
     """Expand a .f file list into source paths; collect +define options."""
@@ -82,6 +88,7 @@ def build(name, top, sources, defines=None, flags=None, coverage=False, brief=Fa
               for f in os.listdir(os.path.join(ROOT, "dv", "checkers"))]
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-O2",
            "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=" + level,
+           "-MAKEFLAGS", "OPT_GLOBAL=" + OPT_GLOBAL,
            "--x-initial", "unique", "--x-assign", "unique",
            "-I" + os.path.join(ROOT, "rtl"), "-I" + os.path.join(ROOT, "dv", "checkers"),
            "--top-module", top, "--Mdir", mdir, "-Wno-fatal"]
