@@ -1937,6 +1937,19 @@ it was stopped. The simulation of ``top_random_1`` on that model took
 2.3 to 2.6 s of CPU at ``-O1`` and 2.1 s at ``-Os``, so the slower code
 costs far less than the compile saves.
 
+The Verilator runtime library is compiled at ``-O2`` (``OPT_GLOBAL``)
+rather than its default ``-Os``. A run of the coverage model spends a
+large part of a short run in the runtime, which builds the table of
+coverage points at start-up and writes it at the end, and it checks the
+assertion controls at every assertion. The same model objects were
+linked once with the runtime at each level and three top-level runs
+repeated three times on each, alternating, at a load of about 20 on 8
+cores. The mean CPU time per run fell from 1.84 to 1.47 s for
+``top_smoke``, from 2.35 to 1.95 s for one run of
+``top_abort_sweep_direct`` and from 4.24 to 3.87 s for ``top_iterative``.
+The six runtime files took 23.7 CPU-s to compile at ``-Os`` and 23.6 at
+``-O2``, and ccache serves them to the later builds of a run.
+
 A build whose runs take seconds is compiled at ``-O0`` instead
 (``simlib.build`` with ``brief=True``). These are the 16-PE top-level
 build and the MAC array and write engine testbenches. ``-O0`` halves the
@@ -1980,16 +1993,51 @@ with the top-level build, because ``equiv_M55`` started about nine
 minutes into the last CI run and ended it; that change has not been
 timed in a full run.
 
+``equiv_M55`` now runs smtbmc with yices instead of bitwuzla, and every
+induction proof reads its ports and register names from a JSON netlist
+without cells. The full netlists in JSON had cost vmd_iter_update's gold
+copy 66.8 s in Yosys and 23.7 s in Python, against 74.0 and 5.3 s now,
+and the gate copy's peak memory fell from 2.98 to 1.85 GB. The flattened
+ports and registers of M06, M16, M35 and M55 were compared between the
+two scripts and are the same. ``equiv_M55`` took 582 CPU-s in
+``run_tests.py formal -k equiv_ -j 2`` after the change and 633 CPU-s in
+``run_tests.py formal -k equiv_M55 -j 1`` on the tree before it, both run
+at the same time at a load of about 22, and sby's own process time fell
+from 469 to 418 s. Other proofs keep bitwuzla, because yices was no
+faster on them. In runs a few minutes apart, not at the same time,
+``equiv_M29`` took 142 CPU-s with yices against 128 with bitwuzla,
+``equiv_M33`` 28 against 27 and ``equiv_M35`` 206 against 157, and the
+induction steps of M06 and M16 in yices were stopped after more than two
+minutes without a result, where bitwuzla finished the whole proofs in 77
+and 27 CPU-s.
+
 Two other cuts were tried and dropped. Compiling the top-level model's
 largest file, the testbench's initial process, at ``-O0`` saved about
 100 CPU-s of the coverage build's 790 but made ``tb_iterative`` simulate
 18 percent slower. The top-level tests and ``top_accuracy`` spend about
 19 CPU-minutes simulating on that model, so the slower runs would cost
-more than the compile saves.
+more than the compile saves. At ``-Og`` the same file compiled in 73
+CPU-s against 120 at ``-O1``, but ``tb_iterative`` took 9.4 CPU-s against
+7.2 in one set of three runs each, so ``-Og`` was not taken up either.
 A shared compiler cache does not help the mutants' copies, because a
 mutation that changes a model header changes the precompiled header and
 with it every object (``mutant_M45`` after ``mutant_M44`` found none of
 its 33 objects in the cache).
+
+Other engines for ``rd_engine_formal_control`` were run on its task with
+``sby -f`` at a load of about 20, against 333 CPU-s and 941 s of wall
+time for ``abc bmc3``, which spends most of that on the last step of
+depth 16. Within the same or more time, smtbmc with yices had reached
+step 14 of the 16 steps, bitwuzla step 11, boolector step 9 and btormc
+step 7, and ``abc pdr``, which would prove the property at every depth,
+had not converged after 392 CPU-s. The task keeps ``abc bmc3``.
+Folding the comparisons that both copies of the ``equiv_M55`` miter
+compute from the same merged net (``opt_expr`` after ``opt_merge``)
+removed 4,586 of its 4,627 ``$eq`` cells but only 4,700 of its 315,378
+cells, because the registers that the remaining comparisons read keep
+nearly all of the gold copy's next-state logic, so it was not taken up.
+In CI the top-level tests already share one model, the coverage build,
+and no plain build of the top level is made.
 
 ``.ci/run`` on a clean clone of commit 261e9cc, with CI set, an empty
 HOME and the 8 cores of a machine shared with other builds and
@@ -2006,6 +2054,56 @@ figures include the load of the shared machine, which inflates CPU time.
 The per-test limit of ``make ci`` is 3,600 s, because a coverage build on
 a loaded machine once took 44.6 minutes against the runner's default of
 1,800 s.
+
+The last run of ``.ci/run`` before the runtime was compiled at ``-O2``
+and ``equiv_M55`` moved to yices ran 456 tests in 27.1 minutes and 172.6
+CPU-minutes, with 454 passed, 0 failed and the two waived mutants (M19
+and M40). Its largest tests were ``equiv_M55`` (855 CPU-s), ``top_regs``
+(780), ``top_accuracy`` (446), ``top_abort_sweep_direct`` (444) and
+``top_abort_sweep_iterative`` (417). The two changes were measured on the
+tests they touch with ``run_tests.py`` at ``-j 2``, the tree before and
+the tree after each change run at the same time, at a load of 6 to 30 on
+8 cores. ``VMD_COVERAGE=tb_top`` was set for the test suite, as in CI,
+and each tree built its own coverage model with an empty compiler cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``run_tests.py`` suite and ``-k``)
+     - CPU-s before
+     - CPU-s after
+   * - ``top_regs``, with the coverage build (``test``)
+     - 625
+     - 647
+   * - ``top_abort_sweep_direct`` (``test``)
+     - 398
+     - 346
+   * - ``top_abort_sweep_iterative`` (``test``)
+     - 306
+     - 263
+   * - ``top_ctx_abort_sweep`` (``test``)
+     - 157
+     - 144
+   * - ``top_abort_filter`` (``test``)
+     - 112
+     - 106
+   * - ``top_accuracy`` (``test``)
+     - 354
+     - 349
+   * - ``top_smoke`` and three ``top_abort_filter_*`` tests (``test``)
+     - 18
+     - 18
+   * - ``wr_random``, with its build (``test``)
+     - 96
+     - 100
+   * - ``equiv_M55`` (``formal``)
+     - 633
+     - 582
+
+A run of the coverage model saves about 0.4 CPU-s, so the sweeps, with
+25 to 108 runs each, gain the most, and the coverage build took 22 CPU-s
+more in this pair of runs, within the spread of that build on a loaded
+machine. The full CI run has not been repeated with these changes.
 
 The iterative control's mutants (M37 to M41) each build the iterative
 control's unit testbench afresh, which now takes one to three minutes. They change the iterative
