@@ -1997,7 +1997,8 @@ timed in a full run.
 induction proof reads its ports and register names from a JSON netlist
 without cells. The full netlists in JSON had cost vmd_iter_update's gold
 copy 66.8 s in Yosys and 23.7 s in Python, against 74.0 and 5.3 s now,
-and the gate copy's peak memory fell from 2.98 to 1.85 GB. The flattened
+and each copy's Yosys run now peaks at about 1.85 GB, against 1.38 GB for
+the gold copy and 2.98 GB for the gate copy before. The flattened
 ports and registers of M06, M16, M35 and M55 were compared between the
 two scripts and are the same. ``equiv_M55`` took 582 CPU-s in
 ``run_tests.py formal -k equiv_ -j 2`` after the change and 633 CPU-s in
