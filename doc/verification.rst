@@ -2004,7 +2004,9 @@ two scripts and are the same. ``equiv_M55`` took 582 CPU-s in
 ``run_tests.py formal -k equiv_ -j 2`` after the change and 633 CPU-s in
 ``run_tests.py formal -k equiv_M55 -j 1`` on the tree before it, both run
 at the same time at a load of about 22, and sby's own process time fell
-from 469 to 418 s. Other proofs keep bitwuzla, because yices was no
+from 469 to 418 s. A second pair, both run with ``-k equiv_M55 -j 1`` at a
+load of about 6, took 681 CPU-s after the change and 787 before it.
+Other proofs keep bitwuzla, because yices was no
 faster on them. In runs a few minutes apart, not at the same time,
 ``equiv_M29`` took 142 CPU-s with yices against 128 with bitwuzla,
 ``equiv_M33`` 28 against 27 and ``equiv_M35`` 206 against 157, and the
@@ -2097,9 +2099,9 @@ and each tree built its own coverage model with an empty compiler cache.
    * - ``wr_random``, with its build (``test``)
      - 96
      - 100
-   * - ``equiv_M55`` (``formal``)
-     - 633
-     - 582
+   * - ``equiv_M55`` (``formal``), two pairs
+     - 633 and 787
+     - 582 and 681
 
 A run of the coverage model saves about 0.4 CPU-s, so the sweeps, with
 25 to 108 runs each, gain the most, and the coverage build took 22 CPU-s
