@@ -2064,7 +2064,8 @@ CPU-minutes, with 454 passed, 0 failed and the two waived mutants (M19
 and M40). Its largest tests were ``equiv_M55`` (855 CPU-s), ``top_regs``
 (780), ``top_accuracy`` (446), ``top_abort_sweep_direct`` (444) and
 ``top_abort_sweep_iterative`` (417). The two changes were measured on the
-tests they touch with ``run_tests.py`` at ``-j 2``, the tree before and
+tests they touch with ``run_tests.py`` at ``-j 2`` (``equiv_M55`` as given
+above), the tree before and
 the tree after each change run at the same time, at a load of 6 to 30 on
 8 cores. ``VMD_COVERAGE=tb_top`` was set for the test suite, as in CI,
 and each tree built its own coverage model with an empty compiler cache.
