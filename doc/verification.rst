@@ -770,7 +770,8 @@ a failing read, and takes the job of a failing write from its burst.
 Every run prints its number of flushes and of bursts that wrote bytes
 again, a run of one ring also the number of data bytes written, and a
 contexts run the number of unfinished slices that a flush ended only
-because their job had failed. The
+because their job had failed. Only ``top_ctx_sweep_failed_slices``
+(``ctx_sweep:10``) has such a flush, which ends two slices. The
 check works on bytes
 and strobes, so two bursts to the same AWADDR and AWLEN that write
 different byte lanes are not counted. The block issues such pairs

@@ -387,10 +387,10 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
 - A data byte written a second time fails every top-level run of a case,
   on one ring and with contexts. With contexts only a slice of another context
   that runs again after an abort drain may rewrite its bytes, and a slice
-  whose job had failed before the flush may not. No listed test has a
-  flush that ends an unfinished slice of a failed job, so that last rule
-  is not exercised, and no planted fault has yet made the check fail a
-  run (listed in `dv/known_failures.txt`).
+  whose job had failed before the flush may not. One test,
+  `top_ctx_sweep_failed_slices`, has a flush that ends unfinished slices
+  of failed jobs (two), and no planted fault has yet made the check fail
+  a run (listed in `dv/known_failures.txt`).
 - The requirements' other later work (interference-rejection combining,
   a K-best detector and beamspace
   reduction) is not in this release.
