@@ -113,7 +113,7 @@ vmd_mac_pe_CROSSING := op_type op_hreg op_row op_col op_wslot op_antennas op_spa
                        y_commit y_lo y_hi row_valid row_hreg row_index row_data lane_sum
 vmd_mac_pe_lane1_CROSSING := $(vmd_mac_pe_CROSSING)
 vmd_adder_tree_CROSSING := span_log copy_high in_data sums
-vmd_array_ctrl_CROSSING := abort pass_valid pass_ready pass_type pass_slot pass_hreg \
+vmd_array_ctrl_CROSSING := abort_flush_next pass_valid pass_ready pass_type pass_slot pass_hreg \
                            pass_layers pass_antennas pass_ainv_buf pass_shift pass_iter \
                            pass_ctx pass_wslot pass_done_valid pass_done_type \
                            pass_done_hreg hreg_busy ainv_rd_valid ainv_rd_buf \
