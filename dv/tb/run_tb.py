@@ -18,7 +18,7 @@ def top_sources(filelist="rtl/vmd_top.f"):
     checkers = sorted(os.path.relpath(p, simlib.ROOT)
                       for p in glob.glob(os.path.join(simlib.ROOT, "dv", "checkers", "*.f")))
     return ([filelist] + checkers + TB_SOURCES
-            + ["dv/tb/vmd_regs_dpi.cpp", "dv/tb/vmd_tb_top.sv"])
+            + ["dv/tb/vmd_regs_dpi.cpp", "dv/tb/vmd_tb_fetch_probe.sv", "dv/tb/vmd_tb_top.sv"])
 
 
 # Features that vmd_top reports as UNSUPPORTED (its FEATURES constant).

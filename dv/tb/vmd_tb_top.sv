@@ -1549,6 +1549,45 @@ module vmd_tb_top;
   int              ctx_reset_job = -1;
   bit              ctx_reset_fired = 0;
 
+  // Abort windows: fetch requests, first ARVALID and AWVALID cycles, and the CTRL.ABORT
+  // write's acceptance. An abort timed from a run without it names its target job and
+  // kind (alloc, ar or aw) and the target's cycle in that run
+  localparam int OUTCOME_NONE = 8;
+  localparam int ENABLE_REACTION = 10;
+  longint unsigned alloc_cycle       [MAX_CONTEXTS]                                 [$];
+  longint unsigned job_ar_rise       [int];
+  longint unsigned job_first_aw_rise [int];
+  longint unsigned job_last_aw_rise  [int];
+  bit              ar_pending = 0;
+  bit              aw_pending = 0;
+  bit              ctrl_watch = 0;
+  longint unsigned ctrl_aw_accept = 0;
+  longint unsigned ctrl_w_accept = 0;
+  longint unsigned abort_landed      [MAX_CONTEXTS];
+  longint unsigned abort_rise        [MAX_CONTEXTS];
+  string           window_kind = "";
+  int              window_job = -1;
+  longint          window_target = -1;
+
+  // Keys of the abort and halt cases
+  int              hold_b_job = -1;
+  int              hold_b_cycles = 0;
+  longint unsigned hold_b_until = 0;
+  int              hold_b_saved = -1;
+  bit              hold_b_done = 0;
+  int              quiet_after_flush [$];
+  int              job_writes_after_flush[int];
+  longint unsigned first_flush_cycle = 0;
+  bit              reenable_on_fatal [MAX_CONTEXTS];
+  bit              abort_and_halt    [MAX_CONTEXTS];
+  int              ctx_irq_causes    [MAX_CONTEXTS];
+  int              ctx_record_offset [MAX_CONTEXTS];
+  bit              ctx_offset_known  [MAX_CONTEXTS];
+  longint unsigned cpl_error_cycle   [MAX_CONTEXTS];
+  longint unsigned enable_landed     [MAX_CONTEXTS];
+  int              enable_flushes    [MAX_CONTEXTS];
+  bit              axil_claim = 0;
+
   task automatic read_ctx_setup(string path);
     int              file;
     string           line;
@@ -1725,6 +1764,13 @@ module vmd_tb_top;
             "closed_before_abort": closed_before.push_back(value[0]);
             "desc_in_flight": desc_in_flight.push_back(value[0]);
             "abort_cons": abort_cons[value[0]] = value[1];
+            "hold_b": begin
+              hold_b_job    = value[0];
+              hold_b_cycles = value[1];
+            end
+            "no_write_after_flush": quiet_after_flush.push_back(value[0]);
+            "reenable_on_fatal": reenable_on_fatal[value[0]] = 1;
+            "abort_and_halt": abort_and_halt[value[0]] = 1;
             default: fail($sformatf("%s: unknown key in '%s'", path, line));
           endcase
         end
@@ -1737,7 +1783,7 @@ module vmd_tb_top;
   task automatic ctx_access(bit write, int c, string name, inout logic [31:0] data,
                             input bit quiet = 0);
     logic [1:0] resp;
-    while (axil_busy) @(posedge clk);
+    while (axil_busy || axil_claim) @(posedge clk);
     axil_busy = 1;
     if (write) axil.write(offset(name) + PAGE_BYTES * c, data, 4'hF, resp);
     else axil.read(offset(name) + PAGE_BYTES * c, data, resp);
@@ -1939,6 +1985,45 @@ module vmd_tb_top;
   // Watch the master: descriptor reads, first sample reads, write-backs and responses
   always @(posedge clk) begin
     if (ctx_mode && rst_n) begin
+      // Note fetch requests, valid rises and the acceptance of an abort write
+      if (vmd_tb_probe_pkg::fetch_alloc === 1'b1 && vmd_tb_probe_pkg::alloc_ctx < MAX_CONTEXTS)
+        alloc_cycle[vmd_tb_probe_pkg::alloc_ctx].push_back(cycle);
+      if (m_axi_arvalid && !ar_pending) begin
+        int g;
+        g = desc_job_of(m_axi_araddr);
+        if (g >= 0 && !job_ar_rise.exists(g)) job_ar_rise[g] = cycle;
+      end
+      ar_pending = m_axi_arvalid && !m_axi_arready;
+      if (m_axi_awvalid && !aw_pending) begin
+        int r;
+        r = ctx_region_of(m_axi_awaddr);
+        if (r >= 0 && ctx_region_owner[r] >= 0) begin
+          if (!job_first_aw_rise.exists(ctx_region_owner[r]))
+            job_first_aw_rise[ctx_region_owner[r]] = cycle;
+          job_last_aw_rise[ctx_region_owner[r]] = cycle;
+        end
+      end
+      aw_pending = m_axi_awvalid && !m_axi_awready;
+
+      // Hold every write response for a while once the job's data beats have all been taken
+      if (hold_b_job >= 0 && !hold_b_done && job_first_aw_rise.exists(hold_b_job) &&
+          ctx_job_written(hold_b_job)) begin
+        hold_b_done  = 1;
+        hold_b_saved = mem.b_stall;
+        hold_b_until = cycle + hold_b_cycles;
+        mem.set_channel_stall("b", 100);
+        $display("ctx: write responses held for %0d cycles from cycle %0d", hold_b_cycles,
+                 cycle - ctx_start_cycle);
+      end
+      if (hold_b_until != 0 && cycle >= hold_b_until) begin
+        hold_b_until = 0;
+        mem.set_channel_stall("b", hold_b_saved);
+      end
+      for (int c = 0; c < MAX_CONTEXTS; c++)
+        if (dut.ctrl_abort[c] === 1'b1 && abort_rise[c] == 0) abort_rise[c] = cycle;
+      if (ctrl_watch && s_axil_awvalid && s_axil_awready) ctrl_aw_accept = cycle;
+      if (ctrl_watch && s_axil_wvalid && s_axil_wready) ctrl_w_accept = cycle;
+
       if (m_axi_arvalid && m_axi_arready) begin
         int g;
         read_burst_addr.push_back(m_axi_araddr);
@@ -1966,6 +2051,9 @@ module vmd_tb_top;
         if (r >= 0 && ctx_region_owner[r] >= 0) begin
           g = ctx_region_owner[r];
           job_last_aw[g] = cycle;
+          if (ctx_flushes > 0)
+            job_writes_after_flush[g] = (job_writes_after_flush.exists(g) ?
+                                         job_writes_after_flush[g] : 0) + 1;
           foreach (abort_ctx[a])
             if (!abort_fired[a] && abort_event[a] == "write_back" && abort_job[a] == g &&
                 slice_of_write(g, m_axi_awaddr) ==
@@ -1986,6 +2074,7 @@ module vmd_tb_top;
       end
       if (m_axi_wvalid && m_axi_wready) rewrite_w_strobe.push_back(m_axi_wstrb);
       check_rewrites();
+      if (dut.flush && first_flush_cycle == 0) first_flush_cycle = cycle;
       if (dut.flush) mark_flush();
 
       // Fail a job at an error response after the flush test, because a response in the
@@ -2008,6 +2097,8 @@ module vmd_tb_top;
         if (data && g >= 0 && m_axi_bresp != OKAY && !job_failed_flush.exists(g))
           job_failed_flush[g] = ctx_flushes;
         if (!data && g >= 0) job_record_resp[g] = cycle;
+        if (!data && g >= 0 && m_axi_bresp != OKAY && cpl_error_cycle[job_ctx[g]] == 0)
+          cpl_error_cycle[job_ctx[g]] = cycle;
         if (g >= 0 && job_slot[g] >= 0) slot_last[job_slot[g]] = cycle;
       end
       // Arm on reads outstanding while the job before reads and the job is not yet fetched
@@ -2177,6 +2268,7 @@ module vmd_tb_top;
       for (int waited = 0; waited < 2000 && !irq_lines[c]; waited++) @(posedge clk);
       ctx_read(c, "IRQ_STATUS", status);
       if (status != 0) ctx_write(c, "IRQ_STATUS", status);
+      ctx_irq_causes[c] |= status;
       ctx_read(c, "CPL_PROD", produced);
       if (produced != taken) begin
         check(ctx_irq_seen[c], $sformatf("context %0d's records written without its irq", c));
@@ -2187,6 +2279,26 @@ module vmd_tb_top;
         ctx_records[c] = ctx_collected[c].size();
         $display("ctx: context %0d has %0d records at cycle %0d", c, ctx_records[c],
                  cycle - ctx_start_cycle);
+
+        // Find by its tag the job of the first record after a halt that was enabled again
+        if (reenable_on_fatal[c] && !ctx_offset_known[c] && ctx_halt_job[c] >= 0 &&
+            ctx_records[c] > ctx_halt_job[c]) begin
+          int first;
+          first = -1;
+          foreach (job_ctx[g])
+            if (job_ctx[g] == c && job_tag[g] == ctx_collected[c][ctx_halt_job[c]][31:0])
+              first = job_index[g];
+          if (first < ctx_halt_job[c]) begin
+            fail($sformatf("context %0d's first record after its halt has tag %h of no later job",
+                           c, ctx_collected[c][ctx_halt_job[c]][31:0]));
+            first = ctx_halt_job[c];
+          end
+          ctx_record_offset[c] = first - ctx_halt_job[c];
+          ctx_offset_known[c] = 1;
+          ctx_expected[c] = ctx_jobs[c] - ctx_record_offset[c];
+          $display("ctx: context %0d's first record after its halt is job %0d, jobs %0d to %0d stopped",
+                   c, first, ctx_halt_job[c], first - 1);
+        end
 
         // Keep the ring full for a while so that the context must wait
         if (cons_at[c] == 0 || cons_write_cycle[c] != 0) begin
@@ -2233,7 +2345,8 @@ module vmd_tb_top;
         ctx_read(c, "DESC_CONS", consumed);
         ctx_expected[c] = (consumed - ctx_ring_start[c]) & ((1 << ctx_desc_log2[c]) - 1);
       end
-      if (ctx_halted[c] && ctx_halt_job[c] >= 0) ctx_expected[c] = ctx_halt_job[c];
+      if (ctx_halted[c] && ctx_halt_job[c] >= 0 && !reenable_on_fatal[c])
+        ctx_expected[c] = ctx_halt_job[c];
       ctx_done[c] = ctx_records[c] >= ctx_expected[c] && (!ctx_aborted[c] || ctx_abort_done[c]) &&
                     (ctx_halt_job[c] < 0 || ctx_halted[c]);
       if (ctx_records[c] > ctx_expected[c]) begin
@@ -2295,8 +2408,41 @@ module vmd_tb_top;
       job_written_at_abort[closed_before[i]] = ctx_job_written(closed_before[i]);
     foreach (job_outcome[g])
       if (job_outcome[g] == OUTCOME_IF_CLOSED) job_written_at_abort[g] = ctx_job_written(g);
+    while (axil_busy || axil_claim) @(posedge clk);
+    ctrl_aw_accept = 0;
+    ctrl_w_accept = 0;
+    ctrl_watch = 1;
     ctx_write(c, "CTRL", CTRL_ABORT);
+    ctrl_watch = 0;
     axil.max_delay = 3;
+    abort_landed[c] = ctrl_aw_accept > ctrl_w_accept ? ctrl_aw_accept : ctrl_w_accept;
+    $display("window: abort of context %0d accepted at cycle %0d", c,
+             abort_landed[c] - ctx_start_cycle);
+  endtask
+
+  // Enable a context again as soon as its completion write error halts it, during the
+  // drain that the halt starts, and take the bus ahead of the other threads to do so
+  task automatic ctx_reenabler(int c);
+    logic [1:0] resp;
+    while (!ctx_done[c] && !(cpl_error_cycle[c] != 0 && irq_lines[c])) @(posedge clk);
+    if (ctx_done[c]) return;
+    axil_claim = 1;
+    while (axil_busy) @(posedge clk);
+    axil_busy = 1;
+    ctrl_aw_accept = 0;
+    ctrl_w_accept = 0;
+    ctrl_watch = 1;
+    axil.max_delay = 0;
+    axil.write(offset("CTRL") + PAGE_BYTES * c, CTRL_ENABLE, 4'hF, resp);
+    axil.max_delay = 3;
+    ctrl_watch = 0;
+    axil_busy = 0;
+    axil_claim = 0;
+    check(!axil.lost && resp == OKAY, $sformatf("CTRL write of context %0d answered %0d", c,
+                                                resp));
+    enable_landed[c] = ctrl_aw_accept > ctrl_w_accept ? ctrl_aw_accept : ctrl_w_accept;
+    $display("ctx: context %0d's record write error at cycle %0d, CTRL.ENABLE written 1 at cycle %0d",
+             c, cpl_error_cycle[c] - ctx_start_cycle, enable_landed[c] - ctx_start_cycle);
   endtask
 
   // Bytes of a job's LLR regions answered OKAY
@@ -2319,6 +2465,12 @@ module vmd_tb_top;
     return value;
   endfunction
 
+  // Job index of a context's record, past the jobs stopped by a halt that was enabled again
+  function automatic int record_job(int c, int k);
+    return reenable_on_fatal[c] && ctx_halt_job[c] >= 0 && k >= ctx_halt_job[c] ?
+        k + ctx_record_offset[c] : k;
+  endfunction
+
   // Check one context's records, job by job
   task automatic ctx_check_records(int c, output int written_faults);
     written_faults = 0;
@@ -2332,11 +2484,11 @@ module vmd_tb_top;
       longint unsigned highest;
 
       record = ctx_collected[c][k];
-      if (!ctx_job_of[c].exists(k)) begin
+      if (!ctx_job_of[c].exists(record_job(c, k))) begin
         fail($sformatf("context %0d record %0d has no job", c, k));
         continue;
       end
-      g = ctx_job_of[c][k];
+      g = ctx_job_of[c][record_job(c, k)];
       status = record[39:32];
       f = job_fault.exists(g) ? job_fault[g] : -1;
       check(record[31:0] == job_tag[g] && record_field(record, 8, 2) == job_entry[g],
@@ -2557,7 +2709,7 @@ module vmd_tb_top;
                ctx_region_length[r]; a++)
             if (mem.byte_written(a)) stray++;
       if (k >= ctx_collected[c].size()) begin
-        check(job_outcome[g] == OUTCOME_IF_READ && !read,
+        check((job_outcome[g] == OUTCOME_IF_READ && !read) || job_outcome[g] == OUTCOME_NONE,
               $sformatf("job %0d has no record, expected outcome %0d%s", g, job_outcome[g],
                         read ? " (its descriptor was read)" : ""));
         check(stray == 0, $sformatf("job %0d has no record but %0d bytes written", g, stray));
@@ -2617,6 +2769,149 @@ module vmd_tb_top;
       check(ctx_collected[c].size() == wanted,
             $sformatf("context %0d has %0d records after its abort, expected %0d", c,
                       ctx_collected[c].size(), wanted));
+    end
+  endtask
+
+  // Halts enabled again, aborts that meet a halt, and jobs that must write nothing after a flush
+  task automatic ctx_check_halts_and_windows();
+    foreach (quiet_after_flush[i]) begin
+      int g;
+      int bursts;
+      g = quiet_after_flush[i];
+      bursts = job_writes_after_flush.exists(g) ? job_writes_after_flush[g] : 0;
+      $display("ctx: job %0d issued %0d write bursts after the first flush (cycle %0d)", g, bursts,
+               first_flush_cycle == 0 ? 0 : first_flush_cycle - ctx_start_cycle);
+      check(first_flush_cycle != 0, $sformatf("no flush came, so job %0d ran in no drain", g));
+      check(bursts == 0, $sformatf("job %0d issued %0d write bursts after the flush", g, bursts));
+    end
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      if (!ctx_used[c]) continue;
+      if (reenable_on_fatal[c]) begin
+        if (cpl_error_cycle[c] == 0 || enable_landed[c] == 0) begin
+          fail($sformatf("context %0d had no record write error or was not enabled again", c));
+        end else begin
+          // HALTED is set in the cycle after the failing response
+          $display("ctx: context %0d enabled %0d cycles after its halt, first flush at cycle %0d",
+                   c, enable_landed[c] - cpl_error_cycle[c] - 1,
+                   first_flush_cycle == 0 ? 0 : first_flush_cycle - ctx_start_cycle);
+          check(enable_landed[c] > cpl_error_cycle[c] &&
+                    enable_landed[c] <= cpl_error_cycle[c] + 1 + ENABLE_REACTION,
+                $sformatf("context %0d's CTRL.ENABLE accepted %0d cycles after its halt, not within %0d",
+                          c, longint'(enable_landed[c]) - longint'(cpl_error_cycle[c]) - 1,
+                          ENABLE_REACTION));
+          check(first_flush_cycle > enable_landed[c],
+                $sformatf("context %0d's CTRL.ENABLE was not written during the drain", c));
+        end
+        check(ctx_offset_known[c],
+              $sformatf("context %0d wrote no record after it was enabled again", c));
+      end
+      if (abort_and_halt[c]) begin
+        $display("ctx: context %0d's interrupt causes %h, %0d flushes", c, ctx_irq_causes[c],
+                 ctx_flushes);
+        check(ctx_flushes == 0, $sformatf("context %0d's abort drained with no slice computing", c));
+        check(abort_fired.size() != 0 && abort_fired[0],
+              $sformatf("context %0d's abort was not written", c));
+      end
+    end
+    if (window_kind != "") ctx_check_window();
+  endtask
+
+  // The outcome of an abort timed at a fetch request (alloc), a descriptor's ARVALID (ar) or
+  // a job's last AWVALID (aw). An abort accepted before the fetch request, in its cycle or in
+  // the cycle after cancels the fetch, and one accepted later lets it count unless a drain
+  // cuts it off. Near ARVALID or AWVALID either outcome is allowed, if DESC_CONS agrees
+  task automatic ctx_check_window();
+    int          g;
+    int          c;
+    int          k;
+    int          status;
+    bit          read;
+    bit          counted;
+    bit          recorded;
+    logic [31:0] consumed;
+    longint      landed;
+    g = window_job;
+    if (g < 0 || g >= job_ctx.size()) begin
+      fail($sformatf("window job %0d is not in the case", g));
+      return;
+    end
+    c = job_ctx[g];
+    k = job_index[g];
+    if (abort_landed[c] == 0) begin
+      fail($sformatf("the abort of context %0d was not written", c));
+      return;
+    end
+    landed = longint'(abort_landed[c] - ctx_start_cycle);
+    ctx_read(c, "DESC_CONS", consumed);
+    counted = ((consumed - ctx_ring_start[c]) & ((1 << ctx_desc_log2[c]) - 1)) > k;
+    read = job_desc_read.exists(g);
+    recorded = ctx_collected[c].size() > k;
+    status = recorded ? int'(ctx_collected[c][k][39:32]) : -1;
+    $display("window: job %0d: descriptor %s, %s in DESC_CONS, %s, %0d flushes, abort at %0d (%0d from the target)",
+             g, read ? "read" : "not read", counted ? "counted" : "not counted",
+             recorded ? $sformatf("record status %0d", status) : "no record", ctx_flushes, landed,
+             window_target < 0 ? 0 : landed - window_target);
+    check(counted == recorded, $sformatf("job %0d is %s in DESC_CONS but has %s", g,
+                                         counted ? "counted" : "not counted",
+                                         recorded ? "a record" : "no record"));
+    case (window_kind)
+      "alloc": begin
+        if (alloc_cycle[c].size() > k) begin
+          longint offset;
+          offset = longint'(abort_landed[c]) - longint'(alloc_cycle[c][k]);
+          $display("window: abort accepted %0d cycles after job %0d's fetch request, ctrl_abort high %0d cycles after it",
+                   offset, g, longint'(abort_rise[c]) - longint'(alloc_cycle[c][k]));
+
+          // A request after the abort's write is allowed only if it goes no further
+          if (offset <= 1)
+            check(!read && !counted && !recorded,
+                  $sformatf("job %0d's fetch went on after an abort written %0d cycles after its request",
+                            g, offset));
+          else if (ctx_flushes == 0)
+            check(read && counted && recorded && status == ST_ABORTED &&
+                      record_field(ctx_collected[c][k], 24, 4) == 0,
+                  $sformatf("job %0d, fetched %0d cycles before the abort, is not ABORTED with no bytes",
+                            g, offset));
+        end else begin
+          $display("window: abort accepted before job %0d's fetch request", g);
+          check(!read && !counted && !recorded,
+                $sformatf("job %0d was fetched after its context's abort", g));
+        end
+      end
+      "ar": begin
+        if (job_ar_rise.exists(g))
+          $display("window: abort accepted %0d cycles after job %0d's descriptor ARVALID",
+                   longint'(abort_landed[c]) - longint'(job_ar_rise[g]), g);
+        check(read == counted, $sformatf("job %0d's descriptor %s but %s", g,
+                                         read ? "was read" : "was not read",
+                                         counted ? "counted" : "not counted"));
+        if (recorded)
+          check(status == ST_ABORTED && record_field(ctx_collected[c][k], 24, 4) == 0,
+                $sformatf("job %0d status %0d, expected ABORTED with no bytes", g, status));
+      end
+      "aw": begin
+        if (job_last_aw_rise.exists(g))
+          $display("window: abort accepted %0d cycles after job %0d's last AWVALID",
+                   longint'(abort_landed[c]) - longint'(job_last_aw_rise[g]), g);
+        check(recorded && (status == job_status[g] || status == ST_ABORTED),
+              $sformatf("job %0d status %0d, expected its own %0d or ABORTED", g, status,
+                        job_status[g]));
+      end
+      default: fail($sformatf("unknown window kind %s", window_kind));
+    endcase
+  endtask
+
+  // Cycles of every job's fetch request, descriptor ARVALID and first and last AWVALID
+  task automatic ctx_report_windows();
+    foreach (job_ctx[g]) begin
+      longint alloc;
+      alloc = alloc_cycle[job_ctx[g]].size() > job_index[g] ?
+          longint'(alloc_cycle[job_ctx[g]][job_index[g]] - ctx_start_cycle) : -1;
+      $display("window: job %0d context %0d alloc %0d ar %0d first_aw %0d last_aw %0d", g,
+               job_ctx[g], alloc,
+               job_ar_rise.exists(g) ? longint'(job_ar_rise[g] - ctx_start_cycle) : -1,
+               job_first_aw_rise.exists(g) ? longint'(job_first_aw_rise[g] - ctx_start_cycle) : -1,
+               job_last_aw_rise.exists(g) ? longint'(job_last_aw_rise[g] - ctx_start_cycle) : -1);
     end
   endtask
 
@@ -2758,9 +3053,14 @@ module vmd_tb_top;
                ((1 << ctx_cpl_log2[c]) - 1));
     ctx_read(c, "STATUS", status);
     ctx_read(c, "DESC_CONS", consumed);
-    if (ctx_halt_job[c] >= 0) begin
+    if (ctx_halt_job[c] >= 0 && !reenable_on_fatal[c]) begin
       int g;
       g = ctx_job_of[c][ctx_halt_job[c]];
+      if (abort_and_halt[c])
+        check(status[2] == 1 && (ctx_irq_causes[c] & (IRQ_ABORT_DONE | IRQ_FATAL)) ==
+                  (IRQ_ABORT_DONE | IRQ_FATAL),
+              $sformatf("context %0d's STATUS %h and interrupt causes %h, expected ABORT_DONE and HALTED with both causes",
+                        c, status, ctx_irq_causes[c]));
       check(status[3] == 1 && status[5:4] == ctx_halt_cause[c] &&
                 status[31:16] == (ctx_halt_cause[c] == 1 ? job_entry[g] : job_cpl_entry[g]),
             $sformatf("context %0d's STATUS %h after its fatal error on job %0d", c, status,
@@ -2844,6 +3144,25 @@ module vmd_tb_top;
     end
     abort_armed.delete();
     foreach (abort_fired[a]) abort_fired[a] = 0;
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      alloc_cycle[c].delete();
+      abort_landed[c] = 0;
+      abort_rise[c] = 0;
+      ctx_irq_causes[c] = 0;
+      ctx_record_offset[c] = 0;
+      ctx_offset_known[c] = 0;
+      cpl_error_cycle[c] = 0;
+      enable_landed[c] = 0;
+    end
+    job_ar_rise.delete();
+    job_first_aw_rise.delete();
+    job_last_aw_rise.delete();
+    ar_pending = 0;
+    aw_pending = 0;
+    hold_b_until = 0;
+    hold_b_done = 0;
+    job_writes_after_flush.delete();
+    first_flush_cycle = 0;
     chan_logged.delete();
     wb_logged.delete();
     sample_reads.delete();
@@ -2973,6 +3292,10 @@ module vmd_tb_top;
               ctx_poster(context_number);
               ctx_collector(context_number);
             join_none
+            if (reenable_on_fatal[c])
+              fork
+                ctx_reenabler(context_number);
+              join_none
           end
         foreach (abort_ctx[a]) begin
           automatic int abort_number = a;
@@ -2997,6 +3320,8 @@ module vmd_tb_top;
     end
     ctx_check_in_flight();
     ctx_check_outcomes();
+    ctx_check_halts_and_windows();
+    ctx_report_windows();
     foreach (job_ctx[g]) begin
       int c;
       c = job_ctx[g];
@@ -3006,6 +3331,9 @@ module vmd_tb_top;
       // Jobs stopped by a completion write error have no record and correct bytes
       if (ctx_halt_cause[c] == 2 && job_index[g] >= ctx_halt_job[c] &&
           job_index[g] < ((ctx_halt_job[c] + 2 < ctx_jobs[c]) ? ctx_halt_job[c] + 2 : ctx_jobs[c]))
+        ctx_job_mode[g] = JOB_UNCHECKED;
+      if (reenable_on_fatal[c] && job_index[g] >= ctx_halt_job[c] &&
+          job_index[g] < ctx_halt_job[c] + ctx_record_offset[c])
         ctx_job_mode[g] = JOB_UNCHECKED;
     end
     ctx_compare_outputs();
@@ -3410,6 +3738,9 @@ module vmd_tb_top;
     ctx_resume = $test$plusargs("ctx_resume");
     void'($value$plusargs("ctx_abort_cycle=%d", ctx_abort_cycle));
     void'($value$plusargs("ctx_abort_ctx=%d", ctx_abort_ctx));
+    void'($value$plusargs("window_kind=%s", window_kind));
+    void'($value$plusargs("window_job=%d", window_job));
+    void'($value$plusargs("window_target=%d", window_target));
     for (int point = 0; point < 8; point++) begin
       string kind;
       int    job;

@@ -92,9 +92,10 @@ def fault_address(desc, kind, spans, prb, ue, symbol):
 OUTCOME_NO_BYTES = 5
 OUTCOME_IF_READ = 6
 OUTCOME_IF_CLOSED = 7
+OUTCOME_NONE = 8
 
 
-def abort_outcomes(abort, entries, results, contexts):
+def abort_outcomes(abort, entries, results, contexts, desc_faults=()):
     """Outcome lines of the jobs of an aborted context whose fetch the abort meets.
 
     The abort is written while job j of context A at SLICE_PRBS 0 is being fetched,
@@ -109,6 +110,11 @@ def abort_outcomes(abort, entries, results, contexts):
     and job j's read may not have been issued when the drain starts. The flush
     then cuts the fetch off: job j is counted and completed only if its read
     was issued. A descriptor that fails validation completes with DESC_INVALID.
+
+    When job j's descriptor read returns an error, the case posts job j after
+    every earlier job has completed, so no slice of A computes. The jobs before
+    j complete with their own status, and job j is not counted and gets no
+    record, because the abort and the halt both end the context.
     """
     c = abort["ctx"]
     if abort["event"] == "fetch" and abort["value"] != c:
@@ -119,6 +125,12 @@ def abort_outcomes(abort, entries, results, contexts):
     aborted = status_code("ABORTED")
     j = abort["job"]
     lines = []
+    if (c, j) in desc_faults:
+        for g, (context, index, _, _, _) in enumerate(entries):
+            if context == c and index <= j:
+                lines.append(f"outcome {g} {results[g].status if index < j else OUTCOME_NONE}")
+        lines.append(f"abort_cons {c} {j}")
+        return lines
     for g, (context, index, _, _, _) in enumerate(entries):
         if context != c or index > j:
             continue
@@ -266,7 +278,8 @@ def generate(case, folder, build_job, allocator, log=print):
                      if entry[:2] == (abort["ctx"], abort["job"])][0]
         lines.append(f"abort {abort['ctx']} {abort['event']} {abort['value']} {owner} "
                      f"{abort['slice']} {abort.get('delay', 0)} {abort.get('after', 0)}")
-        lines += abort_outcomes(abort, entries, results, contexts)
+        desc_faults = {(f["ctx"], f["job"]) for f in case["faults"] if f["kind"] == "desc"}
+        lines += abort_outcomes(abort, entries, results, contexts, desc_faults)
     lines += case["setup"]
 
     touched = set()
