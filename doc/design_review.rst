@@ -1023,10 +1023,11 @@ does. No test named below is in this tree yet.
        before ``abort`` rose still reports its done, which is what
        ``vmd_wr_axi`` does (``end_push`` is ``take_end`` outside
        ``abort``). Abort and replay names the command queue.
-     - top_ctx_abort_closed_slice (to be written): abort while the end
-       marker is queued and the responses are held 300 cycles, job 0
-       expected OK with all of its bytes and context 1's slice not
-       replayed
+     - top_ctx_abort_closed_slice: abort 28 cycles after job 0's last
+       write burst, with the responses of job 0 and of context 1's closed
+       slice held for the 290 cycles after it, job 0 expected OK with all
+       of its bytes, jobs 1 and 2 ABORTED, DESC_CONS 3, and context 1's
+       slice not replayed
    * - 60
      - An abort written near job 0's last write burst, or near a
        descriptor read. "Issued" was not defined, and the windows of a
@@ -1037,7 +1038,7 @@ does. No test named below is in this tree yet.
        AWVALID or ARVALID has risen with it, and says that an abort close
        to either may give either outcome, which the records and DESC_CONS
        show.
-     - top_ctx_abort_window (to be written): the abort swept from 4
+     - top_ctx_abort_window: the abort swept from 4
        cycles before to 4 after the last AWVALID and the descriptor
        ARVALID, either outcome accepted when the records agree with
        DESC_CONS
@@ -1055,7 +1056,7 @@ does. No test named below is in this tree yet.
        ready. Abort and replay and Fatal halts now say so, and the
        interface says that the stopped jobs never run again and that
        fetching resumes only once they have ended.
-     - top_ctx_cpl_write_err_reenable (to be written): SLVERR on a
+     - top_ctx_cpl_write_err_reenable: SLVERR on a
        record write with a job in RUN and ENABLE written 1 within 10
        cycles of HALTED; no write of job 1 after the flush, and the next
        job complete with all of its bytes
@@ -1068,7 +1069,12 @@ does. No test named below is in this tree yet.
        forms, read and not run: both events fire in the first cycle in
        which the context has no busy record, so ABORT_DONE and HALTED
        are both set with FATAL_CAUSE 1.
-     - top_ctx_abort_desc_err (to be written)
+     - top_ctx_abort_desc_err: the abort written 40 cycles into the
+       read of job 2's descriptor, which returns SLVERR, after jobs 0 and
+       1 have completed. Records 0 and 1 OK, none for job 2, DESC_CONS 2,
+       ABORT_DONE and HALTED with FATAL_CAUSE 1 and FATAL_INDEX 2, both
+       interrupt causes and no drain. Whether both are set in one cycle
+       is not checked
    * - 63
      - CTRL.ABORT written in the cycle of the context's fetch request.
        The interface did not say whether that fetch counts as requested.
@@ -1078,8 +1084,8 @@ does. No test named below is in this tree yet.
        without a record. The fetch machine cancels a fetch stopped in
        FETCH_ADDR_LO or FETCH_ADDR_HI, the two cycles before the read
        request.
-     - top_ctx_abort_at_fetch (to be written): the abort write aligned to
-       the fetch request and to the two cycles after it
+     - top_ctx_abort_at_fetch: the abort write accepted from one cycle
+       before to three cycles after the fetch request
    * - 64
      - Registers and scheduler said that one ``vmd_job_slot`` per entry
        keeps the record fields and that ``vmd_top`` builds one context,

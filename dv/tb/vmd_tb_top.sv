@@ -2097,8 +2097,14 @@ module vmd_tb_top;
         if (data && g >= 0 && m_axi_bresp != OKAY && !job_failed_flush.exists(g))
           job_failed_flush[g] = ctx_flushes;
         if (!data && g >= 0) job_record_resp[g] = cycle;
-        if (!data && g >= 0 && m_axi_bresp != OKAY && cpl_error_cycle[job_ctx[g]] == 0)
+        if (!data && g >= 0 && m_axi_bresp != OKAY && cpl_error_cycle[job_ctx[g]] == 0) begin
           cpl_error_cycle[job_ctx[g]] = cycle;
+
+          // Answer the entry's next record OKAY, because the context writes its first record
+          // after the halt into the same entry
+          if (reenable_on_fatal[job_ctx[g]] && job_fault.exists(g))
+            mem.bresp_inject.delete(fault_address[job_fault[g]] >> 6);
+        end
         if (g >= 0 && job_slot[g] >= 0) slot_last[job_slot[g]] = cycle;
       end
       // Arm on reads outstanding while the job before reads and the job is not yet fetched
