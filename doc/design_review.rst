@@ -999,7 +999,7 @@ chapter's neighbours (the write engine contract, flush and results in
 flight). Seven came out as written, among them the fixes of rows 51 to
 58. The rows below are the others. For row 59 and row 63 the RTL of the
 write engine and the scheduler was read, and the text now says what it
-does. No test named below is in this tree yet.
+does. Each row's test was written afterwards from the fixed text.
 
 .. list-table::
    :header-rows: 1
@@ -1079,11 +1079,16 @@ does. No test named below is in this tree yet.
      - CTRL.ABORT written in the cycle of the context's fetch request.
        The interface did not say whether that fetch counts as requested.
      - Low
-     - Requests that meet says that an abort written in the cycle of the
-       fetch request or the cycle after cancels the fetch, uncounted and
-       without a record. The fetch machine cancels a fetch stopped in
-       FETCH_ADDR_LO or FETCH_ADDR_HI, the two cycles before the read
-       request.
+     - Requests that meet says that an abort written before the fetch
+       request or in its cycle cancels the fetch, uncounted and without
+       a record, and that one written later lets the descriptor count
+       and complete ABORTED. The fetch machine cancels a fetch stopped in
+       FETCH_ADDR_LO or FETCH_ADDR_HI, the two cycles after the request,
+       and ``ctrl_abort`` rises two cycles after the CTRL write is
+       accepted. The first text of this row named the request's cycle
+       and the cycle after, one cycle late, which
+       top_ctx_abort_at_fetch found (a write accepted in the cycle after
+       the request let the descriptor count).
      - top_ctx_abort_at_fetch: the abort write accepted from one cycle
        before to three cycles after the fetch request
    * - 64

@@ -1020,9 +1020,11 @@ Abort of a context whose descriptor      Both complete in one cycle: ABORT_DONE 
 read returns an error                    HALTED are set, with FATAL_CAUSE 1 and the
                                          failing index, both interrupt causes are set
                                          and ENABLE ends 0
-Abort of a context written in the cycle  The fetch is cancelled: the descriptor is not
-of its fetch request or the cycle after  counted, gets no record and is fetched when you
-                                         next enable the context
+Abort of a context written before its    The fetch is cancelled: the descriptor is not
+fetch request or in the cycle of the     counted, gets no record and is fetched when you
+request                                  next enable the context. An abort written in a
+                                         later cycle lets the descriptor be read and
+                                         counted, and the job completes ABORTED
 CTRL.ABORT of a second context written   Served by that drain if written before its
 while a drain for another is in progress flush, otherwise by a drain of its own after
                                          the first has ended

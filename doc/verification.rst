@@ -1913,7 +1913,7 @@ times, and every check passed on the unmutated sequencer. M16 survives
 both, as the flag it changes is never read while it differs, and is
 proved equivalent instead (``equiv_M16``, above).
 
-Of the 77 rows, 63 are killed by their tests and 12 are proved
+Of the 83 rows, 69 are killed by their tests and 12 are proved
 equivalent, and two survive, within the two waivers allowed. Both are waived,
 with their reasons in ``dv/known_failures.txt``: M40 (the reset value of
 the iterative control's current-X flag) and M19 (the conditioner's
@@ -1935,7 +1935,7 @@ read in a reset cycle open, where ``a_read_busy`` is disabled, so it is
 not used.
 
 ``make mutants`` and CI run every row and end with a count of the rows
-by outcome (``mutant table: 77 of 77 rows run, 63 killed by their tests, ...``), and a run of the
+by outcome (``mutant table: 83 of 83 rows run, 69 killed by their tests, ...``), and a run of the
 whole suite fails if a row has no test.
 
 Continuous integration

@@ -248,7 +248,7 @@ module vmd_job_sched_checker #(
         if (record_fire) begin
           chain_valid <= 1'b1;
           last_index  <= cpl_data[`VMD_C_DESC_INDEX];
-        end else if (!ctrl_enable[c] && sched_idle[c]) begin
+        end else if (kill[c] || (!ctrl_enable[c] && sched_idle[c])) begin
           chain_valid <= 1'b0;
         end
       end

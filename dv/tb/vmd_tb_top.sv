@@ -2823,9 +2823,8 @@ module vmd_tb_top;
   endtask
 
   // The outcome of an abort timed at a fetch request (alloc), a descriptor's ARVALID (ar) or
-  // a job's last AWVALID (aw). An abort accepted before the fetch request, in its cycle or in
-  // the cycle after cancels the fetch, and one accepted later lets it count unless a drain
-  // cuts it off. Near ARVALID or AWVALID either outcome is allowed, if DESC_CONS agrees
+  // a job's last AWVALID (aw). An abort accepted before the fetch request or in its cycle
+  // cancels the fetch, and one accepted later lets it count unless a drain cuts it off. Near ARVALID or AWVALID either outcome is allowed, if DESC_CONS agrees
   task automatic ctx_check_window();
     int          g;
     int          c;
@@ -2869,7 +2868,7 @@ module vmd_tb_top;
                    offset, g, longint'(abort_rise[c]) - longint'(alloc_cycle[c][k]));
 
           // A request after the abort's write is allowed only if it goes no further
-          if (offset <= 1)
+          if (offset <= 0)
             check(!read && !counted && !recorded,
                   $sformatf("job %0d's fetch went on after an abort written %0d cycles after its request",
                             g, offset));

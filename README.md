@@ -150,7 +150,8 @@ Other targets:
 | Write engine, 16 layers, cycles per group with 1, 2, 4, 8 and 16 UEs of 256QAM and 16 UEs of mixed modulation, write responses 50 cycles after WLAST | 25.0, 26.0, 28.0, 32.0, 40.0, 30.0 | 48 (the array's) | `make test` (wr_rate) |
 | The same with write responses 300 cycles after WLAST | 25.0, 26.0, 28.0, 32.0, 40.8, 38.6 | 48 | `make test` (wr_rate_slow_bresp) |
 | Demapper, 16-layer group | 24.0 cycles | 24 (the array's 48 at two REs a cycle) | `make test` (demapper_rate) |
-| Mutants killed or proved equivalent | 63 killed by their tests and 12 proved equivalent of 77; M40 and M19 survive and are waived | every one, at most 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | 69 killed by their tests and 12 proved equivalent of 83; M40 and M19 survive and are waived | every one, at most 2 waived | `make mutants` |
+| Short jobs back to back, 16 iterative single-item jobs of one context, doorbell to last write response | 11,556 cycles (16,109 with two job records per context, 11,472 before contexts) | three jobs in flight | `make test` (top_ctx_three_records_handover) |
 | Iterative job hand-over, 16 single-item jobs at ITERS 2, modelled units | 3,516 cycles (4,190 before the hand-over rule) | | `make test` (array_seq_handover_cost) |
 
 Iterative convergence on the RTL, 64 x 8 i.i.d. Rayleigh at 20 dB, 16QAM,
@@ -204,18 +205,18 @@ and BC. The gate-level run of the control units (`make gate`) keeps
 every handshake output and the interrupt known from reset and matches
 the model on a small job.
 
-Coverage of the shipped build over 412 runs of the 138 top-level tests
-is 93.2 percent of Verilator's line points (4,251 of 4,560) and 98.1
-percent of branch points (2,643 of 2,693) of `rtl/`, against the 90
+Coverage of the shipped build over 422 runs of the 148 top-level tests
+is 93.6 percent of Verilator's line points (4,268 of 4,560) and 98.2
+percent of branch points (2,644 of 2,693) of `rtl/`, against the 90
 percent targets, with no exclusion, and every one of the test plan's 97
 cover properties is hit, among them the full covers of ten queues that
 `top_fifo_fill` fills and the aborts with a FILTER pass in flight
 (top_coverage). `doc/verification.rst` lists the least covered files and
 the unit covers that no top-level test reaches. `.ci/run` on a clean
-clone of f2d2be2, on 8 cores shared with a layout run and other
-simulations, took 27.1 minutes and 172.6 CPU-minutes and closed with 454
-passed and 0 failed, with the mutant table counted as 63 rows killed,
-12 proved and 2 waived. Its build folder peaked at 3.4 GB. The same run
+clone of 04fb8d0, on 8 cores shared with a synthesis run and other
+simulations, took 27.1 minutes and 165.1 CPU-minutes and closed with 476
+passed and 0 failed, with the mutant table counted as 69 rows killed,
+12 proved and 2 waived. Its build folder held 2.6 GB at the end. The same run
 on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
 351 tests.
 
@@ -306,18 +307,20 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   runs are run only on the 64-PE build. No refused descriptor is run in
   a context of the 16-PE build, because the contexts mode of
   `dv/tb/run_tb.py` has no `--as-built`.
-- `.ci/run` took 172.6 CPU-minutes on a clean clone of f2d2be2 (27.1
+- `.ci/run` took 165.1 CPU-minutes on a clean clone of 04fb8d0 (27.1
   minutes of wall time on the shared 8-core machine), against about 120
-  aimed at for a 2-core machine. Before contexts it took 129.9
+  aimed at for a 2-core machine. At f2d2be2 it took 172.6. Before contexts it took 129.9
   CPU-minutes, and contexts added 75 unit, top-level, proof and mutant
   tests, which brought it to 198.8. Compiling the mutant copies and the
   unit and 16-PE builds whose runs are brief at `-O0` took it back to
   170.0, and a lighter preparation of the equivalence proofs and
   stopping a mutant's test at its first failed assertion save about 8
   more (`doc/verification.rst`), which the abort sweeps, the 16-PE
-  tests and the comb-path checks added back. The largest items are
-  `equiv_M55` (14.3 CPU-minutes), the top-level coverage build (13.0,
-  in `top_regs`) and `top_accuracy` (7.4). No check was dropped or
+  tests and the comb-path checks added back. Compiling the Verilator runtime at `-O2` and solving `equiv_M55`
+  with yices took off about 5 more, and the tests of three job records
+  per context added some back. The largest items at 04fb8d0 are the
+  top-level coverage build (13.4 CPU-minutes, in `top_regs`),
+  `equiv_M55` (11.8) and `top_accuracy` (6.9). No check was dropped or
   moved to `make long` to reach the aim.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
