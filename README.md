@@ -196,10 +196,11 @@ noise power. The model's own table, on its own draws, is in
 `doc/numerics.rst`.
 
 Post-synthesis timing per unit at the slow corner is in
-`syn/README.rst` (`make synth`). Every unit that finished synthesis had
-positive setup slack at 491.52 MHz, the least being the conditioner's
-310.7 ps, so no timing exception is needed, but those rows are of
-earlier RTL (see the known issues). The layouts that finished (`make
+`syn/README.rst` (`make synth`, one run on the RTL of 2b7747f). Every
+unit that finished had positive setup slack at 491.52 MHz, the least
+being the conditioner's 348.0 ps, with no latch and no input-to-output
+path, so no timing exception is needed. The iterative control, the write
+engine and the 16-PE top have no row (see the known issues). The layouts that finished (`make
 pnr`) are routed without DRC violations and meet setup and hold at WC
 and BC. The gate-level run of the control units (`make gate`) keeps
 every handshake output and the interrupt known from reset and matches
@@ -248,20 +249,17 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
 - After a job fails, at most one channel and one data request that were
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
-- Apart from the solver and the register file, no unit has been
-  synthesized on the RTL of this README. The register file with its four
-  pages has 17,314 cells, 1,975 flops and 880.8 ps of setup slack at WC
-  (f493c40, the same RTL). The 29-bit solver has 1,695,717 cells, 74,568 flops and
-  516.1 ps of setup slack at WC (fd6447d), against 1,934,292 cells and
-  80,411 flops with 32-bit words, and one lane alone has 58,552 cells and
-  427.0 ps. The other rows of `syn/README.rst` predate the demapper's
-  item stages, the write engine's response records, the conditioner's
-  registered crossing paths, contexts and the registered readies of the
-  array and the sequencer, and the iterative control, the sequencer, the
-  write engine and the 16-PE top have no row on current RTL. The
-  scheduler's row at f493c40 was synthesized at one context, its
-  module's default, not the four that ship. Whether the write engine's 128-entry response queue meets 2,034 ps
-  is not measured, and no top-level path has been timed after synthesis.
+- `make synth` ran on the RTL of 2b7747f, whose files differ from this
+  README's only in the scheduler (`rtl/vmd_job_*.v`, three job records
+  per context). Eleven units have rows, all with positive setup slack at
+  WC, no latch and no input-to-output path (`syn/README.rst`). The
+  iterative control has no row: ABC stopped at the 8 GB limit on its
+  flat netlist, and its run by module has not finished. The write engine
+  had no result when the table was written, the scheduler's row is of its
+  two job records per context, and the 16-PE top was left out, because it
+  needs more than the 8 GB limit. Whether the write engine's 128-entry
+  response queue meets 2,034 ps is not measured, and no top-level path
+  has been timed after synthesis.
 - Layout (`make pnr`) passes every check for the register file, the
   array control and the adder tree (earlier RTL), and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
@@ -377,8 +375,9 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   A job that becomes ready just after a pick waits one whole slice, and
   its pick comes about 2,400 cycles before its first array pass, not two
   blocks, because the pick is made at the sequencer's channel look-ahead
-  point. The scheduler and register file have not been synthesized or
-  laid out with contexts.
+  point. The scheduler and register file have been synthesized with
+  contexts (the scheduler with two job records per context) but not laid
+  out.
 - The contexts fetch rule has three weaknesses found by reasoning and
   listed in `dv/known_failures.txt`, none measured by a test: a slice
   shorter than a descriptor fetch leaves the next job unvalidated at the
