@@ -260,8 +260,8 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   needs more than the 8 GB limit. Whether the write engine's 128-entry
   response queue meets 2,034 ps is not measured, and no top-level path
   has been timed after synthesis.
-- Layout (`make pnr`) passes every check for the register file, the
-  array control and the adder tree (earlier RTL), and for the PE at one
+- Layout (`make pnr`) passes every check for the register file and the
+  array control (earlier RTL) and the adder tree, and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
   setup slack at WC, `syn/README.rst`) and for the solver's split
   product (`vmd_ldl_mul`, 14,140 cells, 237.9 ps). The sample buffer's layout
