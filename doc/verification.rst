@@ -2100,6 +2100,13 @@ The per-test limit of ``make ci`` is 3,600 s, because a coverage build on
 a loaded machine once took 44.6 minutes against the runner's default of
 1,800 s.
 
+``.ci/run`` on a clean clone of 76ddb26, with both changes and the
+tests of three job records per context, ran 483 tests in 26.2 minutes
+and 177.4 CPU-minutes on the 8 cores of a machine that also ran a
+synthesis, with 481 passed, 0 failed and the two waived mutants. Its
+largest tests were ``top_regs`` (904 CPU-s), ``equiv_M55`` (805) and
+``top_accuracy`` (392).
+
 The last run of ``.ci/run`` before the runtime was compiled at ``-O2``
 and ``equiv_M55`` moved to yices ran 456 tests in 27.1 minutes and 172.6
 CPU-minutes, with 454 passed, 0 failed and the two waived mutants (M19
