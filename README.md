@@ -199,8 +199,8 @@ Post-synthesis timing per unit at the slow corner is in
 `syn/README.rst` (`make synth`, one run on the RTL of 2b7747f). Every
 unit that finished had positive setup slack at 491.52 MHz, the least
 being the conditioner's 348.0 ps, with no latch and no input-to-output
-path, so no timing exception is needed. The iterative control, the write
-engine and the 16-PE top have no row (see the known issues). The layouts that finished (`make
+path, so no timing exception is needed. The iterative control and the
+16-PE top have no row (see the known issues). The layouts that finished (`make
 pnr`) are routed without DRC violations and meet setup and hold at WC
 and BC. The gate-level run of the control units (`make gate`) keeps
 every handshake output and the interrupt known from reset and matches
@@ -251,12 +251,11 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   every burst of the requests it accepted before the failure.
 - `make synth` ran on the RTL of 2b7747f, whose files differ from this
   README's only in the scheduler (`rtl/vmd_job_*.v`, three job records
-  per context). Eleven units have rows, all with positive setup slack at
+  per context). Twelve units have rows, all with positive setup slack at
   WC, no latch and no input-to-output path (`syn/README.rst`). The
   iterative control has no row: ABC stopped at the 8 GB limit on its
-  flat netlist, and its run by module has not finished. The write engine
-  had no result when the table was written, the scheduler's row is of its
-  two job records per context, and the 16-PE top was left out, because it
+  flat netlist, and its run by module has not finished. The scheduler's
+  row is of its two job records per context, and the 16-PE top was left out, because it
   needs more than the 8 GB limit. Whether the write engine's 128-entry
   response queue meets 2,034 ps is not measured, and no top-level path
   has been timed after synthesis.
