@@ -196,7 +196,8 @@ noise power. The model's own table, on its own draws, is in
 `doc/numerics.rst`.
 
 Post-synthesis timing per unit at the slow corner is in
-`syn/README.rst` (`make synth`, one run on the RTL of 2b7747f). Every
+`syn/README.rst` (`make synth`, one run on the RTL of 2b7747f, and the
+scheduler again on 6c844ad, whose RTL is that of this README). Every
 unit that finished had positive setup slack at 491.52 MHz, the least
 being the conditioner's 348.0 ps, with no latch and no input-to-output
 path, so no timing exception is needed. The iterative control and the
@@ -251,14 +252,14 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   every burst of the requests it accepted before the failure.
 - `make synth` ran on the RTL of 2b7747f, whose files differ from this
   README's only in the scheduler (`rtl/vmd_job_*.v`, three job records
-  per context). Twelve units have rows, all with positive setup slack at
+  per context), and the scheduler was run again on 6c844ad (82,943
+  cells, 17,653 flops, 651.5 ps). Twelve units have rows, all with positive setup slack at
   WC, no latch and no input-to-output path (`syn/README.rst`). The
   iterative control has no row: ABC stopped at the 8 GB limit on its
-  flat netlist, and its run by module has not finished. The scheduler's
-  row is of its two job records per context, and the 16-PE top was left out, because it
-  needs more than the 8 GB limit. Whether the write engine's 128-entry
-  response queue meets 2,034 ps is not measured, and no top-level path
-  has been timed after synthesis.
+  flat netlist, and its run by module has not finished. The 16-PE top
+  was left out, because it
+  needs more than the 8 GB limit. No top-level path has been timed after
+  synthesis.
 - Layout (`make pnr`) passes every check for the register file and the
   array control (earlier RTL) and the adder tree, and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
@@ -377,8 +378,7 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   its pick comes about 2,400 cycles before its first array pass, not two
   blocks, because the pick is made at the sequencer's channel look-ahead
   point. The scheduler and register file have been synthesized with
-  contexts (the scheduler with two job records per context) but not laid
-  out.
+  contexts but not laid out.
 - The contexts fetch rule has three weaknesses found by reasoning and
   listed in `dv/known_failures.txt`, none measured by a test: a slice
   shorter than a descriptor fetch leaves the next job unvalidated at the
