@@ -2141,8 +2141,8 @@ module vmd_tb_top;
     return -1;
   endfunction
 
-  // Start the rewrite check of one ring from an empty record
-  function automatic void ring_watch_start();
+  // Empty the rewrite check's bursts, beats, byte record and counts
+  function automatic void rewrite_clear();
     rewrite_aw_job.delete();
     rewrite_aw_addr.delete();
     rewrite_aw_len.delete();
@@ -2153,10 +2153,15 @@ module vmd_tb_top;
     rewrite_replayed = 0;
     byte_flush.delete();
     byte_cycle.delete();
-    ctx_flushes = 0;
     replayed_bursts = 0;
     repeated_bursts = 0;
     repeated_first.delete();
+  endfunction
+
+  // Start the rewrite check of one ring from an empty record
+  function automatic void ring_watch_start();
+    rewrite_clear();
+    ctx_flushes = 0;
     ring_region_job.delete();
     foreach (region_kind[r]) begin
       ring_region_job.push_back(region_kind[r] == "cpl" ? -1 : region_job(r));
@@ -3121,16 +3126,7 @@ module vmd_tb_top;
     slot_last.delete();
     ctx_write_owner.delete();
     ctx_write_data.delete();
-    rewrite_aw_job.delete();
-    rewrite_aw_addr.delete();
-    rewrite_aw_len.delete();
-    rewrite_aw_cycle.delete();
-    rewrite_w_strobe.delete();
-    rewrite_beat = 0;
-    rewrite_repeated = 0;
-    rewrite_replayed = 0;
-    byte_flush.delete();
-    byte_cycle.delete();
+    rewrite_clear();
     slice_done_flush.delete();
     read_burst_addr.delete();
     read_burst_len.delete();
@@ -3171,9 +3167,6 @@ module vmd_tb_top;
     chan_logged.delete();
     wb_logged.delete();
     sample_reads.delete();
-    replayed_bursts = 0;
-    repeated_bursts = 0;
-    repeated_first.delete();
     ctx_start_cycle = cycle;
   endtask
 
