@@ -57,7 +57,6 @@ vmd_ldl_diag_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_prep_LISTS     := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_report_LISTS   := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 vmd_ldl_solver_ARGS  := SYNTH_HIERARCHICAL=1
-vmd_iter_ctrl_ARGS   := SYNTH_HIERARCHICAL=1
 vmd_mac_pe_LISTS     := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_adder_tree_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
 vmd_array_ctrl_LISTS := rtl/vmd_common.f rtl/vmd_mac_array.f
@@ -91,7 +90,7 @@ vmd_ldl_mul_LISTS            := rtl/vmd_common.f rtl/vmd_ldl_solver.f
 # Yosys turns the seed tables of the reciprocals and the square root and the
 # iteration's bound table (8,960 bits) into ROMs, which map to logic; the
 # flow's RAM check would stop at 4,096 bits
-vmd_iter_ctrl_ARGS   := SYNTH_MEMORY_MAX_BITS=8960
+vmd_iter_ctrl_ARGS   := SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8960
 
 # Spread the sequencer's die for its 12,733 ports, which need about 1,222 um
 # of edge at two-track spacing where the die at 40 percent has 287 um
