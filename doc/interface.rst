@@ -254,6 +254,7 @@ you write the ring registers while CTRL.ENABLE is 0 and STATUS.BUSY is 0:
 To post jobs, you write descriptors at ring entries DESC_PROD onward
 (entry ``i`` at ``DESC_BASE + 512 i``) and then write the new producer
 index to DESC_PROD. The block fetches each descriptor with one 8-beat read,
+split into two bursts where the entry crosses a 4 KB boundary, and
 advances DESC_CONS once the read has returned (before validation). The
 block works on up to three slices at once, one loaded, one computing and
 one writing back, where a job is one slice unless SLICE_PRBS is set (see
@@ -421,7 +422,8 @@ where D is the number of set bits in SYMBOL_MASK. A byte counts once even
 when its slice is run again after an abort of another context (see
 Contexts). For a job that writes no
 data (DESC_INVALID, or ABORTED before its first write), CYCLES runs to the
-cycle its completion record is issued, so it is never zero.
+cycle in which its record is ready to be written, which may be one record
+response before the record's AW, so it is never zero.
 
 Memory layouts
 --------------
@@ -704,9 +706,12 @@ The block guarantees the following, and nothing else about order:
 * A record is written only after every data write of its job, in every
   run of its slices, has its response. No write of a job follows its
   record.
-* Between two flushes, the slices of all contexts use the read and write
-  ports in pick order. The slices that run again after a flush keep their
-  pick order and come ahead of every slice picked after the flush.
+* Between two flushes, the slices of all contexts use the read port in
+  pick order, and their LLR bursts, and their SINR bursts among
+  themselves, use the write port in pick order. The SINR record of a
+  block may go out ahead of LLR bursts of slices picked before it. The
+  slices that run again after a flush keep their pick order and come
+  ahead of every slice picked after the flush.
 
 The order of fetches, records and interrupts of different contexts is
 free, and so is the number of times a byte of a job is written before its
@@ -728,9 +733,11 @@ Read port                          Channel and sample reads follow pick order, a
                                    descriptor fetches come between them. A read
                                    error belongs to one slice and fails only its
                                    job
-Write port                         LLR and SINR bursts follow pick order. A
-                                   completion record goes out ahead of the next
-                                   chunk, one record at a time
+Write port                         LLR bursts follow pick order, and so do SINR
+                                   bursts among themselves. The SINR record of a
+                                   block may go out ahead of LLR bursts of slices
+                                   picked before it. A completion record goes out
+                                   ahead of the next chunk, one record at a time
 Completion write                   Of the contexts whose oldest record is ready,
                                    the first after the context written last goes
                                    first. No record waits for ring space
@@ -765,9 +772,11 @@ data (SLVERR, DECERR)              beats are drained and discarded, its remainin
                                    READ_ERROR with the address. The job's later slices
                                    are cancelled (see Errors in a sliced job). Later
                                    jobs proceed
-Write error on LLR or SINR data    No further writes for the job. Status WRITE_ERROR
-                                   after its outstanding responses return. The job's
-                                   later slices are cancelled. Later jobs proceed
+Write error on LLR or SINR data    No write burst of the job is issued after the
+                                   cycle that follows the failing response. Status
+                                   WRITE_ERROR after its outstanding responses
+                                   return. The job's later slices are cancelled.
+                                   Later jobs proceed
 Read error on a descriptor         The context's fetching stops. DESC_CONS does not
                                    advance past the failing descriptor. The jobs of
                                    the context already fetched complete in order with
@@ -896,8 +905,8 @@ ABORTED, in A's order: the jobs with slices in the job table, the job in
 A's context store and a job whose descriptor has been read. Its
 LLR_BYTES counts the bytes of its slices answered OKAY up to the flush,
 including the responses that the drain collects, and its CYCLES
-ends at its last data write response, or at its record if it wrote no
-data. A job of A whose slices all finished, or that has DESC_INVALID or
+ends at its last data write response, or, if it wrote no data, in the
+cycle in which its record is ready to be written. A job of A whose slices all finished, or that has DESC_INVALID or
 an earlier error, completes with its own status. The slices of the other
 contexts start again without waiting for A's records. When A's last
 record is written, A's STATUS.ABORT_DONE and IRQ ABORT_DONE are set and
@@ -991,8 +1000,14 @@ abort completes                          still in progress. ABORT_DONE is set an
 CTRL written with ENABLE and ABORT both  The abort starts and ENABLE ends 0
 set
 AXI4-Lite read and write reaching one    The read returns the value before the write. A
-register in one cycle                    write takes effect in the cycle in which both
-                                         its address and its data have been accepted
+register in one cycle                    write takes effect when its B response becomes
+                                         valid. A read accepted before the first cycle
+                                         in which BVALID is high for the write returns
+                                         the old value, and a later one the new value.
+                                         That cycle is at the earliest the second after
+                                         the write's last handshake, and never before
+                                         the previous write's B response has been
+                                         accepted
 DESC_PROD written while the scheduler    The scheduler sees the old or the new value.
 reads it                                 Either order is correct, because a newly posted
                                          descriptor is then fetched later

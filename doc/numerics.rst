@@ -209,7 +209,7 @@ RE        ``x_l = sat_16(rnd(sum_a W_la * yw_a, x_sh))``               16 bits
 
 The Gram pass forms the entries of the job's layers only (``i`` and
 ``j`` below LAYERS). ``M`` is the full Hermitian ``A^-1`` mantissa matrix (``M_lk`` for
-``k > l`` is ``conj(M_kl)``). The FILTER sum has at most 16 terms and the
+``k > l`` is rounded from ``conj(X_kl)``, see Output). The FILTER sum has at most 16 terms and the
 RE sum at most 64, so both fit 38 bits. The two shifts are the
 ``pass_shift`` fields of the contracts:
 
