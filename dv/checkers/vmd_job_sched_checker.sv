@@ -493,6 +493,10 @@ module vmd_job_sched_checker #(
   a_wr_done_running :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_job_done_valid |-> state_of(wr_job_done_slot) == SLOT_RUN);
+  // A data response after its entry ended would be credited to no job, or to the entry's next one
+  a_wr_resp_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_resp_valid |-> state_of(wr_resp_slot) == SLOT_RUN);
   a_pivot_running :
   assert property (@(posedge clk) disable iff (!rst_n)
     pivot_valid |-> state_of(pivot_slot) == SLOT_RUN);
