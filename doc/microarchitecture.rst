@@ -1897,20 +1897,24 @@ aborted        1     The job ends ABORTED
 llr_bytes      32    Sum over its ended slices
 pivots         32    Sum over its ended slices
 cycles         32    Counter from the fetch request, as the slot counts today
-done_cycles    32    ``cycles`` at the latest ``wr_job_done`` of a slice of the job
 resp_cycles    32    ``cycles`` at the job's last data write response
 ============== ===== ===========================================================
 
 A record is ready when it is busy and either invalid or closed with no
-slice open. The counter itself runs until the record is freed, and the
-record's CYCLES is chosen from the three counts: for an aborted job
-``resp_cycles`` if it wrote data and ``cycles`` otherwise, for any other
-job ``done_cycles`` once a slice has ended with ``wr_job_done``, else
-``resp_cycles`` if it wrote data, else ``cycles``. The writer samples the
-choice in ``CPL_SPACE``, so a job that wrote nothing counts until its
-record is issued. The fields above come to 290 flop bits a record, so the
-twelve records of four contexts hold about 3,700 flop bits with their
-counts and control, about 1,200 more than two records per context.
+slice open. The counter itself runs until the record is freed. The
+record's CYCLES is ``resp_cycles`` once a data write response of the job
+has come, whatever the job's status, and ``cycles`` otherwise. The writer
+samples the choice in ``CPL_SPACE``, so a job that wrote nothing counts
+until its record is issued. The end report of a slice plays no part, so a
+failed slice, whose end report comes only once its reads have drained,
+still ends CYCLES at its last response. A response (``wr_resp_valid``)
+counts for the job of the entry it names only while that entry is in RUN.
+No response arrives for an ended entry, because the write engine reports a
+slice's end only after its last response and the flush waits for the write
+engine to be quiet. The bound checker asserts it (``a_wr_resp_running``).
+The fields above come to 258 flop bits a record, so the twelve records of
+four contexts hold about 3,300 flop bits with their counts and control,
+about 1,100 more than two records per context.
 
 Fetch
 ~~~~~
@@ -2439,6 +2443,7 @@ a_cancel_time            An error of a slice raises ``job_cancel`` of every late
 a_cancel_no_offer        A cancelled entry is never newly offered for dispatch
 a_no_failed_replay       An entry of a failed job is not replayed by a flush
 a_done_not_replayed      An entry that reported ``wr_job_done`` ends
+a_wr_resp_running        A data write response names an entry in RUN
 a_entry_has_record       A taken entry belongs to a busy record with an open slice
 a_open_count             A record's open slices are its taken entries and the one
                          retired in the cycle before

@@ -23,7 +23,6 @@ module vmd_job_record (
     input wire [31:0] retire_llr_bytes,
     input wire [15:0] retire_pivots,
     input wire        retire_aborted,
-    input wire        slice_done,
     input wire        slice_resp,
 
     // Errors, abort and the written record
@@ -62,14 +61,12 @@ module vmd_job_record (
   reg [3:0] failed_detail_reg;
   reg [`VMD_AXI_ADDR_W-1:0] failed_addr_reg;
   reg aborted_reg;
-  reg done_seen_reg;
   reg wrote_reg;
   reg [31:0] tag_reg;
   reg [`VMD_RING_IDX_W-1:0] index_reg;
   reg [31:0] llr_bytes_reg;
   reg [31:0] pivots_reg;
   reg [31:0] cycles_reg;
-  reg [31:0] done_cycles_reg;
   reg [31:0] resp_cycles_reg;
 
   wire [31:0] cycles_next = cycles_reg + 1'b1;
@@ -77,26 +74,24 @@ module vmd_job_record (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg      <= 1'b0;
-      counting_reg  <= 1'b0;
-      closed_reg    <= 1'b0;
-      open_reg      <= 2'd0;
-      field_reg     <= `VMD_FIELD_NONE;
-      failed_reg    <= 1'b0;
-      aborted_reg   <= 1'b0;
-      done_seen_reg <= 1'b0;
-      wrote_reg     <= 1'b0;
+      busy_reg     <= 1'b0;
+      counting_reg <= 1'b0;
+      closed_reg   <= 1'b0;
+      open_reg     <= 2'd0;
+      field_reg    <= `VMD_FIELD_NONE;
+      failed_reg   <= 1'b0;
+      aborted_reg  <= 1'b0;
+      wrote_reg    <= 1'b0;
     end else begin
       if (alloc) begin
-        busy_reg      <= 1'b1;
-        counting_reg  <= 1'b0;
-        closed_reg    <= 1'b0;
-        open_reg      <= 2'd0;
-        field_reg     <= `VMD_FIELD_NONE;
-        failed_reg    <= 1'b0;
-        aborted_reg   <= 1'b0;
-        done_seen_reg <= 1'b0;
-        wrote_reg     <= 1'b0;
+        busy_reg     <= 1'b1;
+        counting_reg <= 1'b0;
+        closed_reg   <= 1'b0;
+        open_reg     <= 2'd0;
+        field_reg    <= `VMD_FIELD_NONE;
+        failed_reg   <= 1'b0;
+        aborted_reg  <= 1'b0;
+        wrote_reg    <= 1'b0;
       end
       if (requesting) begin
         counting_reg <= 1'b1;
@@ -112,9 +107,6 @@ module vmd_job_record (
       end
       if (retire && retire_aborted) begin
         aborted_reg <= 1'b1;
-      end
-      if (slice_done) begin
-        done_seen_reg <= 1'b1;
       end
       if (slice_resp) begin
         wrote_reg <= 1'b1;
@@ -155,9 +147,6 @@ module vmd_job_record (
     if (tag_valid) begin
       tag_reg <= tag_data;
     end
-    if (slice_done) begin
-      done_cycles_reg <= cycles_next;
-    end
     if (slice_resp) begin
       resp_cycles_reg <= cycles_next;
     end
@@ -168,9 +157,8 @@ module vmd_job_record (
     end
   end
 
-  // An aborted job ends at its last write response; a job that wrote nothing counts to its record
-  assign cycles = aborted_reg ? (wrote_reg ? resp_cycles_reg : cycles_reg) :
-      done_seen_reg ? done_cycles_reg : wrote_reg ? resp_cycles_reg : cycles_reg;
+  // End at the last data write response, or count to the record without one
+  assign cycles = wrote_reg ? resp_cycles_reg : cycles_reg;
 
   assign busy = busy_reg;
   assign ready = busy_reg && (invalid_now || (closed_reg && open_reg == 2'd0));

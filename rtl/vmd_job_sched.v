@@ -657,9 +657,7 @@ module vmd_job_sched #(
   // Job records, three per context by record count
   wire [KEY_W-1:0] fetch_key = {fetch_ctx, fetch_rec_seq};
   wire [KEY_W-1:0] pick_key = {pick_ctx, pick_seq};
-  wire [KEY_W-1:0] done_key = {slot_ctx[wr_job_done_slot], slot_seq[wr_job_done_slot]};
   wire [KEY_W-1:0] resp_key = {slot_ctx[wr_resp_slot], slot_seq[wr_resp_slot]};
-  wire done_run = wr_job_done_valid && slot_state[wr_job_done_slot] == SLOT_RUN;
   wire resp_run = wr_resp_valid && slot_state[wr_resp_slot] == SLOT_RUN;
 
   genvar rec_g;
@@ -695,7 +693,6 @@ module vmd_job_sched #(
           .retire_llr_bytes(retire_llr_reg),
           .retire_pivots(retire_pivots_reg),
           .retire_aborted(retire_aborted_reg),
-          .slice_done(done_run && done_key == REC_KEY),
           .slice_resp(resp_run && resp_key == REC_KEY),
           .error_valid(error_rd || error_wr || error_dn),
           .error_write(!error_rd),

@@ -272,7 +272,8 @@ module tb_job_sched;
     bit     consumed;
     bit     completed;
     longint req_cycle;
-    longint last_done_cycle;
+    bit     wrote;            // a data write response came for the job
+    longint resp_cycle;       // the last one, as the scheduler sees it
     bit     failed;
     int     err_status;
     int     err_detail;
@@ -687,11 +688,7 @@ module tb_job_sched;
   task automatic slice_ended(input slice_t s, input longint bytes, input bit by_done);
     jobs[s.job].llr_bytes += bytes;
     jobs[s.job].pivots += s.pivots;
-    if (by_done) begin
-      jobs[s.job].slices_done++;
-      // The scheduler sees the end a cycle after the model reports it
-      jobs[s.job].last_done_cycle = cycle + 1;
-    end
+    if (by_done) jobs[s.job].slices_done++;
     // After a read error, the later slices of the job write nothing
     if (jobs[s.job].read_failed && s.first > jobs[s.job].err_first && bytes != 0)
       fail($sformatf("job %0d slice at PRB %0d wrote %0d bytes after the read error", s.job,
@@ -876,6 +873,8 @@ module tb_job_sched;
           bad = s.index == jobs[s.job].plan_wr_slice && !s.wr_err_sent && s.responses == 1 && !abort;
           wr_resp_valid <= 1'b1;
           wr_resp_slot  <= 2'(s.slot);
+          jobs[s.job].wrote = 1;
+          jobs[s.job].resp_cycle = cycle + 1;
           if (bad) begin
             logic [1:0] code;
             logic [63:0] addr;
@@ -1035,13 +1034,17 @@ module tb_job_sched;
           if (cpl_data[`VMD_C_PIVOT_BLOCKS] != jobs[n].pivots || cpl_data[`VMD_C_FLAGS] != (jobs[n].pivots != 0))
             fail($sformatf("job %0d pivots %0d, expected %0d", n, cpl_data[`VMD_C_PIVOT_BLOCKS], jobs[n].pivots));
           if (cpl_data[`VMD_C_CYCLES] == 0) fail($sformatf("job %0d CYCLES zero", n));
-          if (exp_status == `VMD_ST_OK) begin
-            longint delta;
-            delta = longint'(cpl_data[`VMD_C_CYCLES]) - (jobs[n].last_done_cycle - jobs[n].req_cycle);
+          // CYCLES ends at the last data write response, or at the record for a job without data
+          begin
+            longint expected, delta;
+            expected = (jobs[n].wrote ? jobs[n].resp_cycle : cpl_valid_prev ? cpl_issue_cycle : cycle) -
+                jobs[n].req_cycle;
+            delta = longint'(cpl_data[`VMD_C_CYCLES]) - expected;
             if (delta < 0) delta = -delta;
             if (delta > cycles_worst) cycles_worst = delta;
-            if (delta > 1) fail($sformatf("job %0d CYCLES %0d, expected %0d", n, cpl_data[`VMD_C_CYCLES],
-                                          jobs[n].last_done_cycle - jobs[n].req_cycle));
+            if (delta > 1)
+              fail($sformatf("job %0d status %0d CYCLES %0d, expected %0d", n, exp_status,
+                             cpl_data[`VMD_C_CYCLES], expected));
           end
           if (jobs[n].completed) fail($sformatf("job %0d completed twice", n));
           jobs[n].completed = 1;
@@ -1293,7 +1296,7 @@ module tb_job_sched;
     end
     $display("slices run %0d, replays %0d, cancelled slices ended %0d, picks checked %0d, aborts %0d with %0d drains",
              slices_run, replays, cancels_seen, turn_checks, aborts_done, aborts_with_drain);
-    $display("largest CYCLES difference from the fetch request and last slice end: %0d, cycles %0d",
+    $display("largest CYCLES difference from the last data response or the record: %0d, cycles %0d",
              cycles_worst, cycle);
     if (desc_err_pct > 0) begin
       $display("descriptor read halts %0d, %0d beside another context's job, copies slowed by another context's beats %0d cycles, longest copy %0d cycles",
@@ -1582,7 +1585,6 @@ module tb_job_sched;
     int   pivots;
     bit   completed;
     longint req_cycle;       // first cycle of the descriptor fetch request
-    longint wr_done_cycle;
     bit   wrote;             // a data write response came for the job
     longint resp_cycle;      // the last one
     // plan
@@ -1966,7 +1968,6 @@ module tb_job_sched;
         jobs[serial].wr_resp = wr_job_err_resp;
         jobs[serial].wr_addr = wr_job_err_addr;
         jobs[serial].llr_bytes = wr_job_llr_bytes;
-        jobs[serial].wr_done_cycle = cycle;
       end
       if (wr_resp_valid) begin
         int serial;
@@ -2113,8 +2114,7 @@ module tb_job_sched;
         // CYCLES ends at the last data write response, or at the record for a job without data
         begin
           longint expected, delta;
-          expected = (jobs[serial].wr_done ? jobs[serial].wr_done_cycle :
-                      jobs[serial].wrote ? jobs[serial].resp_cycle : cpl_issue_cycle) -
+          expected = (jobs[serial].wrote ? jobs[serial].resp_cycle : cpl_issue_cycle) -
                      jobs[serial].req_cycle;
           delta = longint'(cpl_data[`VMD_C_CYCLES]) - expected;
           if (delta < 0) delta = -delta;
@@ -2562,7 +2562,7 @@ module tb_job_sched;
     if (!data[`VMD_STATUS_IDLE] || data[`VMD_STATUS_BUSY]) fail($sformatf("STATUS %h at the end", data));
     if ((desc_err_job >= 0 || cpl_err_job >= 0) && !fatal_seen) fail("fatal halt never seen");
 
-    $display("largest CYCLES difference from the request and end cycles: %0d", cycles_worst);
+    $display("largest CYCLES difference from the last data response or the record: %0d", cycles_worst);
     $display("aborted jobs that had written data: %0d", aborted_with_data);
     if (fail_hint_drop) begin
       $display("fetches while a failed job without a hint held its entry: %0d", early_fetches);

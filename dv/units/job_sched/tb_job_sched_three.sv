@@ -767,11 +767,11 @@ module tb_job_sched_three;
             fail($sformatf("job %0d LLR bytes %0d, expected %0d", n, cpl_data[`VMD_C_LLR_BYTES], exp_llr));
           if (cpl_data[`VMD_C_PIVOT_BLOCKS] != 0 || cpl_data[`VMD_C_FLAGS] != 0)
             fail($sformatf("job %0d pivots %0d", n, cpl_data[`VMD_C_PIVOT_BLOCKS]));
-          // CYCLES ends at the last end report, or at the last response or the record of an aborted job
+          // CYCLES ends at the last data write response, or at the record of a job without one
           if (!jobs[n].replayed) begin
             longint delta;
-            exp_cycles = (jobs[n].ended ? jobs[n].done_cycle : jobs[n].wrote ? jobs[n].resp_cycle :
-                          cpl_issue_cycle) - jobs[n].req_cycle;
+            exp_cycles = (jobs[n].wrote ? jobs[n].resp_cycle : cpl_valid_prev ? cpl_issue_cycle : cycle) -
+                jobs[n].req_cycle;
             delta = longint'(cpl_data[`VMD_C_CYCLES]) - exp_cycles;
             if (delta < -1 || delta > 1)
               fail($sformatf("job %0d CYCLES %0d, expected %0d", n, cpl_data[`VMD_C_CYCLES], exp_cycles));
