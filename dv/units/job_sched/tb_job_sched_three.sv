@@ -58,11 +58,13 @@ module tb_job_sched_three;
   logic [SLOTS-1:0] job_fail, job_cancel;
   logic seq_lookahead, fetch_hint;
   logic [1:0] fetch_hint_slot;
-  logic wr_job_done_valid;
-  logic [1:0] wr_job_done_slot;
+  logic wr_job_done_valid, wr_job_done_err;
+  logic [1:0] wr_job_done_slot, wr_job_err_resp;
+  logic [63:0] wr_job_err_addr;
   logic [31:0] wr_job_llr_bytes;
-  logic wr_resp_valid;
-  logic [1:0] wr_resp_slot;
+  logic wr_resp_valid, wr_resp_err;
+  logic [1:0] wr_resp_slot, wr_resp_code;
+  logic [63:0] wr_resp_addr;
   logic [SLOTS*32-1:0] wr_llr_bytes;
   logic cpl_valid, cpl_ready;
   logic [63:0] cpl_addr;
@@ -129,15 +131,15 @@ module tb_job_sched_three;
       .pivot_slot            (2'd0),
       .wr_job_done_valid     (wr_job_done_valid),
       .wr_job_done_slot      (wr_job_done_slot),
-      .wr_job_done_err       (1'b0),
-      .wr_job_err_resp       (2'd0),
-      .wr_job_err_addr       (64'd0),
+      .wr_job_done_err       (wr_job_done_err),
+      .wr_job_err_resp       (wr_job_err_resp),
+      .wr_job_err_addr       (wr_job_err_addr),
       .wr_job_llr_bytes      (wr_job_llr_bytes),
       .wr_resp_valid         (wr_resp_valid),
       .wr_resp_slot          (wr_resp_slot),
-      .wr_resp_err           (1'b0),
-      .wr_resp_code          (2'd0),
-      .wr_resp_addr          (64'd0),
+      .wr_resp_err           (wr_resp_err),
+      .wr_resp_code          (wr_resp_code),
+      .wr_resp_addr          (wr_resp_addr),
       .wr_llr_bytes          (wr_llr_bytes),
       .cpl_valid             (cpl_valid),
       .cpl_ready             (cpl_ready),
@@ -194,6 +196,9 @@ module tb_job_sched_three;
     bit     hold_beats;       // the descriptor's beats wait for the test or the drain
     int     done_delay;       // cycles from the close to the end report, at least
     int     read_error_at;    // cycles from the hint to a sample read error
+    int     write_error_first;  // first PRB of the slice whose response fails
+    int     write_error_burst;  // that response, -1 for none
+    bit     hold_fail_close;  // a failed slice stays open for the test
     // what happened
     int     fetches;
     bit     counted;
@@ -201,21 +206,24 @@ module tb_job_sched_three;
     int     dispatches;
     bit     hinted;
     bit     closed;
-    bit     ended;
+    bit     ended;            // its last slice, or a failed slice, has ended
+    int     next_first;       // first PRB of the next slice to be dispatched
     bit     replayed;
     bit     aborted;          // ended by the flush of its context's abort
     int     records;
     int     status_seen;
     longint llr_seen;
+    longint cycles_seen;
     longint req_cycle;
     longint hint_cycle;
     longint close_cycle;
     longint load_cycle;       // first load of the last write burst
-    longint done_cycle;
+    longint done_cycle;       // the last end report
     longint resp_cycle;
     bit     wrote;
     longint bytes;            // answered OKAY in the run that counts
     bit     failed;
+    int     err_status;
     logic [3:0] err_detail;
     logic [63:0] err_addr;
   } job_t;
@@ -275,6 +283,7 @@ module tb_job_sched_three;
     j.bursts = 3;
     j.status_seen = -1;
     j.read_error_at = 1 << 20;
+    j.write_error_burst = -1;
     jobs.push_back(j);
     return jobs.size() - 1;
   endfunction
@@ -452,6 +461,10 @@ module tb_job_sched_three;
     int     job;
     int     slot;
     int     ctx;
+    int     first;
+    int     prbs;
+    bit     last;
+    longint bytes;            // answered OKAY
     longint look_at;
     longint hint_at;
     longint last_at;          // load of the last write burst
@@ -462,8 +475,12 @@ module tb_job_sched_three;
     longint last_resp;
     bit     hinted;
     bit     closed;
-    bit     failed;           // a read error: no further burst
+    bit     failed;           // a read or write error: no further burst
     longint fail_at;
+    longint close_at;
+    bit     write_failed;
+    logic [1:0] err_resp;
+    logic [63:0] err_addr;
   } slice_t;
 
   slice_t slices[$];
@@ -497,7 +514,9 @@ module tb_job_sched_three;
       seq_lookahead     <= 1'b1;
       fetch_hint        <= 1'b0;
       wr_job_done_valid <= 1'b0;
+      wr_job_done_err   <= 1'b0;
       wr_resp_valid     <= 1'b0;
+      wr_resp_err       <= 1'b0;
       wr_llr_bytes      <= '0;
       rd_err_valid      <= 1'b0;
       slices.delete();
@@ -505,7 +524,9 @@ module tb_job_sched_three;
       bit look, hint_given, resp_given, older_open;
       fetch_hint        <= 1'b0;
       wr_job_done_valid <= 1'b0;
+      wr_job_done_err   <= 1'b0;
       wr_resp_valid     <= 1'b0;
+      wr_resp_err       <= 1'b0;
       rd_err_valid      <= 1'b0;
 
       // Flush: slices of aborting contexts end, the others run again
@@ -518,16 +539,21 @@ module tb_job_sched_three;
         foreach (slices[i]) begin
           int n;
           n = slices[i].job;
+          if (int'(wr_llr_bytes[32*slices[i].slot+:32]) != slices[i].bytes)
+            fail($sformatf("model: slice of job %0d counts %0d bytes, slot %0d", n, slices[i].bytes,
+                           wr_llr_bytes[32*slices[i].slot+:32]));
           if (ctrl_abort[slices[i].ctx]) begin
             jobs[n].aborted = 1;
-            if (int'(wr_llr_bytes[32*slices[i].slot+:32]) != jobs[n].bytes)
-              fail($sformatf("model: job %0d counts %0d bytes, slot %0d", n, jobs[n].bytes,
-                             wr_llr_bytes[32*slices[i].slot+:32]));
+          end else if (jobs[n].failed) begin
+            // A slice of a failed job ends, and its bytes answered OKAY count
+            jobs[n].ended = 1;
+            $display("cycle %0d: failed job %0d ends in entry %0d at the flush", cycle, n, slices[i].slot);
           end else begin
+            // The slice runs again and only its last run's bytes count, but CYCLES keeps every response
             jobs[n].replayed = 1;
-            jobs[n].bytes = 0;
-            jobs[n].wrote = 0;
+            jobs[n].bytes -= slices[i].bytes;
             jobs[n].hinted = 0;
+            if (slices[i].first < jobs[n].next_first) jobs[n].next_first = slices[i].first;
             replays++;
           end
         end
@@ -543,25 +569,36 @@ module tb_job_sched_three;
         n = job_of_slot(job_start_slot);
         if (n < 0 || n >= jobs.size() || !jobs[n].counted) fail($sformatf("dispatch of unknown job in entry %0d", job_start_slot));
         else begin
+          int count, length, prbs;
+          // One-PRB blocks, so a slice is SLICE_PRBS long
+          count = int'(jobs[n].desc[`VMD_D_PRB_COUNT]);
+          length = int'(slice_prbs[9*jobs[n].ctx+:9]);
+          if (length == 0) length = count;
+          prbs = (count - jobs[n].next_first < length) ? count - jobs[n].next_first : length;
           if (job_desc[DESC_W*job_start_slot+:DESC_W] != jobs[n].desc) fail($sformatf("job %0d descriptor differs", n));
-          if (job_slice[`VMD_SLICE_W*job_start_slot+:`VMD_SLICE_W] != {9'(jobs[n].desc[`VMD_D_PRB_COUNT]), 9'd0})
+          if (jobs[n].next_first >= count) fail($sformatf("job %0d dispatched twice", n));
+          else if (job_slice[`VMD_SLICE_W*job_start_slot+:`VMD_SLICE_W] != {9'(prbs), 9'(jobs[n].next_first)})
             fail($sformatf("job %0d slice fields %h", n, job_slice[`VMD_SLICE_W*job_start_slot+:`VMD_SLICE_W]));
           if (jobs[n].records > 0) fail($sformatf("job %0d dispatched after its record", n));
           if (abort_flushed[jobs[n].ctx]) fail($sformatf("job %0d dispatched after its context's abort flush", n));
           if (jobs[n].ended) fail($sformatf("job %0d dispatched after it ended", n));
-          if (jobs[n].dispatches > 0 && !jobs[n].replayed) fail($sformatf("job %0d dispatched twice", n));
           jobs[n].dispatches++;
           s = '{default: 0};
           s.job = n;
           s.slot = job_start_slot;
           s.ctx = jobs[n].ctx;
+          s.first = jobs[n].next_first;
+          s.prbs = prbs;
+          s.last = s.first + prbs == count;
+          jobs[n].next_first = s.first + prbs;
           s.look_at = cycle + LOOK_DELAY;
           s.hint_at = cycle + jobs[n].hint_delay;
           s.last_at = s.hint_at + jobs[n].compute_len;
           s.answer_at = NEVER;
           slices.push_back(s);
           if (abort_trigger_job == n) abort_trigger_at = s.last_at + abort_trigger_offset - 1;
-          $display("cycle %0d: job %0d dispatched in entry %0d", cycle, n, job_start_slot);
+          $display("cycle %0d: job %0d dispatched in entry %0d, PRBs %0d to %0d", cycle, n, job_start_slot,
+                   s.first, s.first + prbs - 1);
         end
       end
       job_start_ready <= computing() < 2 && !abort && !flush;
@@ -599,6 +636,7 @@ module tb_job_sched_three;
             rd_err_resp   <= resp;
             rd_err_addr   <= addr;
             jobs[n].failed = 1;
+            jobs[n].err_status = `VMD_ST_READ_ERROR;
             jobs[n].err_detail = {2'd2, resp};
             jobs[n].err_addr = {addr[63:6], 6'd0};
             slices[i].failed = 1;
@@ -619,15 +657,17 @@ module tb_job_sched_three;
           // The end marker is queued a few cycles after the last burst's load, never under abort
           // Its end marker follows the dropped groups through the demapper
           if (slices[i].failed && !slices[i].closed && slices[i].issued < jobs[n].bursts &&
-              cycle >= slices[i].fail_at + 12) begin
+              cycle >= slices[i].fail_at + 12 && !jobs[n].hold_fail_close) begin
             slices[i].last_load = cycle;
             slices[i].closed = 1;
+            slices[i].close_at = cycle;
             jobs[n].closed = 1;
             jobs[n].close_cycle = cycle;
           end
           if (!slices[i].closed && slices[i].issued == jobs[n].bursts &&
               cycle >= slices[i].last_load + CLOSE_DELAY) begin
             slices[i].closed = 1;
+            slices[i].close_at = cycle;
             jobs[n].closed = 1;
             jobs[n].close_cycle = cycle;
           end
@@ -639,8 +679,34 @@ module tb_job_sched_three;
           b = bytes_of(n, slices[i].answered);
           wr_resp_valid <= 1'b1;
           wr_resp_slot  <= 2'(slices[i].slot);
-          wr_llr_bytes[32*slices[i].slot+:32] <= wr_llr_bytes[32*slices[i].slot+:32] + 32'(b);
-          jobs[n].bytes += b;
+          if (slices[i].first == jobs[n].write_error_first && slices[i].answered == jobs[n].write_error_burst) begin
+            // A failing response stops the slice's further bursts, as the write engine drops them
+            logic [1:0] code;
+            logic [63:0] addr;
+            code = 2'($urandom_range(2, 3));
+            addr = {$urandom, $urandom};
+            wr_resp_err  <= 1'b1;
+            wr_resp_code <= code;
+            wr_resp_addr <= addr;
+            if (!jobs[n].failed) begin
+              jobs[n].failed = 1;
+              jobs[n].err_status = `VMD_ST_WRITE_ERROR;
+              jobs[n].err_detail = {2'd3, code};
+              jobs[n].err_addr = addr;
+            end
+            if (!slices[i].failed) begin
+              slices[i].failed = 1;
+              slices[i].fail_at = cycle;
+            end
+            slices[i].write_failed = 1;
+            slices[i].err_resp = code;
+            slices[i].err_addr = addr;
+            $display("cycle %0d: write error response of job %0d", cycle + 1, n);
+          end else begin
+            wr_llr_bytes[32*slices[i].slot+:32] <= wr_llr_bytes[32*slices[i].slot+:32] + 32'(b);
+            jobs[n].bytes += b;
+            slices[i].bytes += b;
+          end
           jobs[n].wrote = 1;
           jobs[n].resp_cycle = cycle + 1;
           slices[i].answered++;
@@ -659,13 +725,16 @@ module tb_job_sched_three;
         s = slices[0];
         n = s.job;
         if (s.closed && s.answered == s.issued && cycle > s.last_resp && !jobs[n].hold_done &&
-            cycle >= jobs[n].close_cycle + jobs[n].done_delay &&
+            cycle >= s.close_at + jobs[n].done_delay &&
             !(resp_given && s.answered == jobs[n].bursts && s.last_resp == cycle)) begin
           wr_job_done_valid <= 1'b1;
           wr_job_done_slot  <= 2'(s.slot);
+          wr_job_done_err   <= s.write_failed;
+          wr_job_err_resp   <= s.write_failed ? s.err_resp : 2'd0;
+          wr_job_err_addr   <= s.write_failed ? s.err_addr : 64'd0;
           wr_job_llr_bytes  <= wr_llr_bytes[32*s.slot+:32];
           wr_llr_bytes[32*s.slot+:32] <= '0;
-          jobs[n].ended = 1;
+          if (s.last || s.failed) jobs[n].ended = 1;
           jobs[n].done_cycle = cycle + 1;
           $display("cycle %0d: job %0d ends in entry %0d", cycle + 1, n, s.slot);
           void'(slices.pop_front());
@@ -743,7 +812,7 @@ module tb_job_sched_three;
           if (cpl_data[`VMD_C_TAG] != TAG_BASE + n)
             fail($sformatf("context %0d record tag %h, expected job %0d", c, cpl_data[`VMD_C_TAG], n));
           // Own status once its slice ended, else ABORTED by its context's abort
-          if (jobs[n].failed) exp_status = `VMD_ST_READ_ERROR;
+          if (jobs[n].failed) exp_status = jobs[n].err_status;
           else if (jobs[n].ended) exp_status = `VMD_ST_OK;
           else if (abort_written[c]) exp_status = `VMD_ST_ABORTED;
           else begin
@@ -768,13 +837,14 @@ module tb_job_sched_three;
           if (cpl_data[`VMD_C_PIVOT_BLOCKS] != 0 || cpl_data[`VMD_C_FLAGS] != 0)
             fail($sformatf("job %0d pivots %0d", n, cpl_data[`VMD_C_PIVOT_BLOCKS]));
           // CYCLES ends at the last data write response, or at the record of a job without one
-          if (!jobs[n].replayed) begin
+          begin
             longint delta;
             exp_cycles = (jobs[n].wrote ? jobs[n].resp_cycle : cpl_valid_prev ? cpl_issue_cycle : cycle) -
                 jobs[n].req_cycle;
             delta = longint'(cpl_data[`VMD_C_CYCLES]) - exp_cycles;
             if (delta < -1 || delta > 1)
               fail($sformatf("job %0d CYCLES %0d, expected %0d", n, cpl_data[`VMD_C_CYCLES], exp_cycles));
+            jobs[n].cycles_seen = longint'(cpl_data[`VMD_C_CYCLES]);
           end
           $display("cycle %0d: record of job %0d at entry %0d, status %0d, LLR bytes %0d", cycle, n,
                    cpl_prod[16*c+:16], cpl_data[`VMD_C_STATUS], cpl_data[`VMD_C_LLR_BYTES]);
@@ -901,6 +971,7 @@ module tb_job_sched_three;
     EV_HINT,
     EV_CLOSE,
     EV_END,
+    EV_END_REPORT,
     EV_RECORD
   } event_t;
 
@@ -912,6 +983,7 @@ module tb_job_sched_three;
       EV_HINT: return jobs[n].hinted;
       EV_CLOSE: return jobs[n].closed;
       EV_END: return jobs[n].ended;
+      EV_END_REPORT: return jobs[n].done_cycle != 0;
       default: return jobs[n].records > 0;
     endcase
   endfunction
@@ -1246,6 +1318,86 @@ module tb_job_sched_three;
     check_counts(0, 4, 4, "end of run");
   endtask
 
+  // A failed slice that has written data, with its end report held long after its last response
+  task automatic run_fail_late(input bit write);
+    int j[$];
+    start_run(1, 4);
+    $display("-- %s error after a data write, end report 300 cycles after the close",
+             write ? "write" : "sample read");
+    for (int i = 0; i < 2; i++) j.push_back(add_job(0));
+    if (write) begin
+      jobs[j[0]].write_error_first = 0;
+      jobs[j[0]].write_error_burst = 1;
+    end else begin
+      jobs[j[0]].read_error_at = 10;
+    end
+    jobs[j[0]].done_delay = 300;
+    post(0, j);
+    wait_records(0, 2, 5000);
+    expect_record(j[0], write ? `VMD_ST_WRITE_ERROR : `VMD_ST_READ_ERROR, "end of run");
+    expect_record(j[1], `VMD_ST_OK, "end of run");
+    check_counts(0, 2, 2, "end of run");
+    $display("job %0d: last response %0d, end report %0d, CYCLES %0d from the request at %0d", j[0],
+             jobs[j[0]].resp_cycle, jobs[j[0]].done_cycle, jobs[j[0]].cycles_seen, jobs[j[0]].req_cycle);
+    if (!jobs[j[0]].wrote || jobs[j[0]].done_cycle - jobs[j[0]].resp_cycle < 200)
+      fail("failed job's end report not 200 cycles after its last response");
+  endtask
+
+  // A failed slice ended by the flush of another context's abort, after an OK slice of its job.
+  // The failing response is the job's last, and no end report follows it
+  task automatic run_fail_flush();
+    int a, b;
+    bit ok;
+    longint start, first_end;
+    start_run(2'b11, 4);
+    $display("-- write error in the second of two slices, flushed by context 1's abort");
+    slice_prbs[8:0] <= 9'd1;
+    a = add_job(0);
+    jobs[a].desc[`VMD_D_PRB_COUNT] = 2;
+    jobs[a].desc[`VMD_D_SYMBOL_STRIDE] = 2 * 12 * 64 * 4;
+    jobs[a].write_error_first = 1;
+    jobs[a].write_error_burst = 1;
+    jobs[a].hold_fail_close = 1;
+    b = add_job(1);
+    jobs[b].hold_compute = 1;
+    post_one(0, a);
+
+    // Hold the second slice's hint until 50 cycles after the first slice's end report, and hold
+    // its last burst, so that the failing response is the job's last
+    wait_for(a, EV_HINT, 2000, "first slice's hint", ok);
+    if (!ok) return;
+    jobs[a].hold_hint = 1;
+    wait_for(a, EV_END_REPORT, 2000, "first slice's end report", ok);
+    if (!ok) return;
+    first_end = jobs[a].done_cycle;
+    jobs[a].hold_compute = 1;
+    repeat (50) @(posedge clk);
+    jobs[a].hold_hint = 0;
+    start = cycle;
+    while (!jobs[a].failed && cycle - start < 2000) @(posedge clk);
+    if (!jobs[a].failed) begin
+      fail("job of context 0 did not fail");
+      return;
+    end
+    if (jobs[a].done_cycle == 0 || jobs[a].done_cycle >= jobs[a].resp_cycle)
+      fail("first slice not ended before the failing response");
+    post_one(1, b);
+    wait_for(b, EV_DISPATCH, 2000, "context 1 job computing", ok);
+    if (!ok) return;
+    repeat (4) @(posedge clk);
+    write_abort(1);
+    wait_abort_done(1, 0);
+    wait_records(0, 1, 2000);
+    wait_records(1, 1, 2000);
+    if (flushes != 1) fail($sformatf("%0d flushes, expected one drain", flushes));
+    if (jobs[a].replayed) fail("slice of the failed job run again");
+    if (jobs[a].done_cycle != first_end) fail("failed slice ended by an end report, not by the flush");
+    expect_record(a, `VMD_ST_WRITE_ERROR, "after the flush");
+    expect_record(b, `VMD_ST_ABORTED, "after the flush");
+    $display("job %0d: first slice ended %0d, failing response %0d, CYCLES %0d from the request at %0d", a,
+             jobs[a].done_cycle, jobs[a].resp_cycle, jobs[a].cycles_seen, jobs[a].req_cycle);
+  endtask
+
   // Row 58: reset with nonzero counts, then normal jobs on the programmed context
   task automatic run_reset(input int point);
     int j[$];
@@ -1348,6 +1500,11 @@ module tb_job_sched_three;
         run_read_error(0);
       end
       "three_reset": for (int point = 0; point < 4; point++) run_reset(point);
+      "three_fail_cycles": begin
+        run_fail_late(0);
+        run_fail_late(1);
+        run_fail_flush();
+      end
       default: $fatal(1, "FAIL: unknown scenario %s", scenario);
     endcase
     repeat (20) @(posedge clk);
