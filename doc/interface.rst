@@ -420,10 +420,10 @@ answered OKAY. For a job that completes OK it
 equals the sum over its UEs of ``12 * layers_u * Qm_u * PRB_COUNT * D``,
 where D is the number of set bits in SYMBOL_MASK. A byte counts once even
 when its slice is run again after an abort of another context (see
-Contexts). For a job that writes no
-data (DESC_INVALID, or ABORTED before its first write), CYCLES runs to the
-cycle in which its record is ready to be written, which may be one record
-response before the record's AW, so it is never zero.
+Contexts). For a job that writes no data (DESC_INVALID, or READ_ERROR or
+ABORTED before its first data write), CYCLES runs to the cycle in which
+its record is ready to be written, which may be one record response
+before the record's AW, so it is never zero.
 
 Memory layouts
 --------------
@@ -563,8 +563,9 @@ chunks of those ``p`` and the SINR records of those ``b`` at the addresses
 given under Memory layouts. A channel block never spans two slices, so its
 SINR record is the one of the whole job. The job's record is written once,
 after its last slice, with PIVOT_BLOCKS, FLAGS and LLR_BYTES summed over
-its slices and CYCLES from the job's descriptor fetch request to the last
-data write response of its last slice.
+its slices and CYCLES from the job's descriptor fetch request to the
+job's last data write response, which for a job that completes OK is
+that of its last slice.
 
 Scheduling
 ~~~~~~~~~~
