@@ -196,12 +196,13 @@ noise power. The model's own table, on its own draws, is in
 `doc/numerics.rst`.
 
 Post-synthesis timing per unit at the slow corner is in
-`syn/README.rst` (`make synth`, one run on the RTL of 2b7747f, and the
-scheduler again on 6c844ad, whose RTL is that of this README). Every
-unit that finished had positive setup slack at 491.52 MHz, the least
-being the conditioner's 348.0 ps, with no latch and no input-to-output
-path, so no timing exception is needed. The iterative control and the
-16-PE top have no row (see the known issues). The layouts that finished (`make
+`syn/README.rst` (`make synth`, one run on the RTL of 2b7747f, the
+scheduler again on 90c9458, whose RTL is that of this README, and the
+iterative control by module on 0fbf618, whose iterative control is that
+of this README). Every unit has positive setup slack at 491.52 MHz, the
+least being the iterative control's 264.9 ps (1,651,130 cells), with no
+latch and no input-to-output path, so no timing exception is needed.
+The 16-PE top has no row (see the known issues). The layouts that finished (`make
 pnr`) are routed without DRC violations and meet setup and hold at WC
 and BC. The gate-level run of the control units (`make gate`) keeps
 every handshake output and the interrupt known from reset and matches
@@ -251,15 +252,14 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   already on the read port are accepted, and the read engine still issues
   every burst of the requests it accepted before the failure.
 - `make synth` ran on the RTL of 2b7747f, whose files differ from this
-  README's only in the scheduler (`rtl/vmd_job_*.v`, three job records
-  per context), and the scheduler was run again on 6c844ad (82,943
-  cells, 17,653 flops, 651.5 ps). Twelve units have rows, all with positive setup slack at
-  WC, no latch and no input-to-output path (`syn/README.rst`). The
-  iterative control has no row: ABC stopped at the 8 GB limit on its
-  flat netlist, and its run by module has not finished. The 16-PE top
-  was left out, because it
-  needs more than the 8 GB limit. No top-level path has been timed after
-  synthesis.
+  README's only in the scheduler (`rtl/vmd_job_*.v`), and the scheduler
+  was run again on 90c9458 (80,942 cells, 17,257 flops, 629.4 ps). The
+  iterative control, synthesized by module on 0fbf618, has 264.9 ps
+  (1,651,130 cells, 89,453 flops, 32 minutes and 5.2 GB). Thirteen
+  units have rows, all with positive setup slack at WC, no latch and no
+  input-to-output path (`syn/README.rst`). The 16-PE top was left out,
+  because it needs more than the 8 GB limit. No top-level path has been
+  timed after synthesis.
 - Layout (`make pnr`) passes every check for the register file and the
   array control (earlier RTL) and the adder tree, and for the PE at one
   of its four layer lanes (`vmd_mac_pe_lane1`, 24,732 cells, 557.7 ps of
