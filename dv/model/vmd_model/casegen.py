@@ -571,6 +571,14 @@ def generate(case, folder, log=print):
     jobs = case["jobs"]
     desc_log2 = max(1, math.ceil(math.log2(len(jobs) + 1)))
     cpl_log2 = desc_log2
+
+    # Place rings of the sizes that the setup lines give, so that they overlap no buffer
+    for line in case["setup"]:
+        key, _, value = line.partition(" ")
+        if key == "desc_log2":
+            desc_log2 = max(desc_log2, int(value))
+        elif key == "cpl_log2":
+            cpl_log2 = int(value)
     desc_base = alloc.take(512 << desc_log2)
     cpl_base = alloc.take(64 << cpl_log2)
 
