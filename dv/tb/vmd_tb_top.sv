@@ -953,6 +953,12 @@ module vmd_tb_top;
       for (int b = 0; b < 4; b++) cycles[8*b+:8] = record_byte(job, CYCLES_BYTE + b);
       $display("case: job %0d status %0d, %0d cycles", job, record_byte(job, 4), cycles);
       check(cycles != 0, $sformatf("CYCLES of job %0d is zero", job));
+      if (ring_last_data.exists(job))
+        check_data_cycles($sformatf("case: job %0d", job), cycles,
+                          ring_desc_read.exists(job) ?
+                              request_before(ring_request, ring_desc_read[job]) : 0,
+                          ring_desc_read.exists(job) ? ring_desc_read[job] : 0,
+                          ring_last_data[job]);
       if (max_cycles != 0)
         check(cycles <= max_cycles, $sformatf("CYCLES %0d of job %0d above %0d", cycles, job,
                                               max_cycles));
@@ -1498,11 +1504,20 @@ module vmd_tb_top;
   string           repeated_first[$];
   bit              ring_watch = 0;
   int              ring_region_job[$];
+  // Fetch requests, descriptor reads, write bursts awaiting B and last data responses of
+  // one ring's jobs. CYCLES of a job that wrote data may differ from the span between its
+  // request and its last data response by the registers in front of the counter
+  localparam int DATA_CYCLES_SLACK = 2;
+  longint unsigned ring_request[$];
+  longint unsigned ring_desc_read[int];
+  int              ring_b_job[$];
+  longint unsigned ring_last_data[int];
   // Read bursts paired with their R beats, and the jobs failed by an error response
   longint unsigned read_burst_addr[$];
   int              read_burst_len[$];
   int              read_beat = 0;
   int              job_failed_flush[int];
+  longint unsigned job_error_response[int];
   int              failed_slices_ended = 0;
   longint unsigned ctx_write_issue[$];
   bit              axil_busy = 0;
@@ -2094,8 +2109,10 @@ module vmd_tb_top;
           if (ctx_abort_written[job_ctx[g]] != 0 && issued < ctx_abort_written[job_ctx[g]])
             job_drain_bursts[g] = (job_drain_bursts.exists(g) ? job_drain_bursts[g] : 0) + 1;
         end
-        if (data && g >= 0 && m_axi_bresp != OKAY && !job_failed_flush.exists(g))
+        if (data && g >= 0 && m_axi_bresp != OKAY && !job_failed_flush.exists(g)) begin
           job_failed_flush[g] = ctx_flushes;
+          job_error_response[g] = cycle;
+        end
         if (!data && g >= 0) job_record_resp[g] = cycle;
         if (!data && g >= 0 && m_axi_bresp != OKAY && cpl_error_cycle[job_ctx[g]] == 0) begin
           cpl_error_cycle[job_ctx[g]] = cycle;
@@ -2120,6 +2137,17 @@ module vmd_tb_top;
         if (irq_lines[c]) ctx_irq_seen[c] = 1;
       end
     end else if (ring_watch && rst_n) begin
+      // Note fetch requests, descriptor reads and the last data write response of each job
+      if (vmd_tb_probe_pkg::fetch_alloc === 1'b1) ring_request.push_back(cycle);
+      if (m_axi_arvalid && m_axi_arready && ring_desc_job(m_axi_araddr) >= 0)
+        ring_desc_read[ring_desc_job(m_axi_araddr)] = cycle;
+      if (m_axi_awvalid && m_axi_awready) ring_b_job.push_back(ring_job_of(m_axi_awaddr));
+      if (m_axi_bvalid && m_axi_bready && ring_b_job.size() != 0) begin
+        int job;
+        job = ring_b_job.pop_front();
+        if (job >= 0) ring_last_data[job] = cycle;
+      end
+
       if (m_axi_awvalid && m_axi_awready) begin
         rewrite_aw_job.push_back(ring_job_of(m_axi_awaddr));
         rewrite_aw_addr.push_back(m_axi_awaddr);
@@ -2158,9 +2186,51 @@ module vmd_tb_top;
     repeated_first.delete();
   endfunction
 
+  // Job of a descriptor read on one ring, -1 for any other read
+  function automatic int ring_desc_job(longint unsigned address);
+    int job;
+    if (address < desc_base || address >= desc_base + (longint'(512) << desc_log2)) return -1;
+    job = (int'((address - desc_base) / 512) - ring_start) & ((1 << desc_log2) - 1);
+    return job < jobs ? job : -1;
+  endfunction
+
+  // Latest fetch request at or before a descriptor read, 0 when none was seen
+  function automatic longint unsigned request_before(longint unsigned requests[$],
+                                                     longint unsigned read);
+    longint unsigned latest;
+    latest = 0;
+    foreach (requests[i]) if (requests[i] <= read) latest = requests[i];
+    return latest;
+  endfunction
+
+  // Check CYCLES of a job that wrote data against the span from its fetch request to its
+  // last data write response. The request comes from the fetch probe rather than from the
+  // descriptor's AR, because a read port busy with other jobs' bursts can hold that AR back
+  // well past the few cycles by which the request leads it
+  function automatic void check_data_cycles(string name, longint unsigned cycles,
+                                            longint unsigned request, longint unsigned read,
+                                            longint unsigned last_data);
+    longint span;
+    if (request == 0 || read == 0) begin
+      fail($sformatf("%s wrote data, but its fetch request or descriptor read was not seen", name));
+      return;
+    end
+    span = longint'(last_data) - longint'(request);
+    $display("%s: CYCLES %0d, %0d from the fetch request to the last data write response, %0d from the descriptor read",
+             name, cycles, span, longint'(last_data) - longint'(read));
+    check(longint'(cycles) >= span - DATA_CYCLES_SLACK &&
+              longint'(cycles) <= span + DATA_CYCLES_SLACK,
+          $sformatf("%s CYCLES %0d, more than %0d from %0d (fetch request to last data write response)",
+                    name, cycles, DATA_CYCLES_SLACK, span));
+  endfunction
+
   // Start the rewrite check of one ring from an empty record
   function automatic void ring_watch_start();
     rewrite_clear();
+    ring_request.delete();
+    ring_desc_read.delete();
+    ring_b_job.delete();
+    ring_last_data.delete();
     ctx_flushes = 0;
     ring_region_job.delete();
     foreach (region_kind[r]) begin
@@ -2561,12 +2631,25 @@ module vmd_tb_top;
                         record_field(record, 24, 4), answered));
       end
 
-      // CYCLES runs from the fetch request to the last data response or the record
+      // CYCLES runs from the fetch request to the last data response, or to the record of a
+      // job that wrote no data
       cycles = record_field(record, CYCLES_BYTE, 4);
+      if (job_error_response.exists(g))
+        $display("ctx: job %0d's first error response at cycle %0d, %0d before its last data write response%s",
+                 g, job_error_response[g] - ctx_start_cycle,
+                 job_last_data[g] - job_error_response[g], first_flush_cycle == 0 ? "" :
+                 $sformatf(", the first flush at cycle %0d", first_flush_cycle - ctx_start_cycle));
+      if (job_last_data.exists(g)) begin
+        check_data_cycles($sformatf("ctx: job %0d context %0d record %0d status %0d", g, c, k,
+                                    status), cycles,
+                          job_desc_read.exists(g) ?
+                              request_before(alloc_cycle[c], job_desc_read[g]) : 0,
+                          job_desc_read.exists(g) ? job_desc_read[g] : 0, job_last_data[g]);
+        continue;
+      end
       highest = job_record_issue.exists(g) && job_doorbell.exists(g) ?
           job_record_issue[g] - job_doorbell[g] : 64'hFFFF_FFFF;
-      lowest = job_last_data.exists(g) && job_desc_read.exists(g) &&
-          job_last_data[g] > job_desc_read[g] ? job_last_data[g] - job_desc_read[g] - 1 : 1;
+      lowest = 1;
       $display("ctx: job %0d context %0d record %0d status %0d, %0d cycles (bounds %0d to %0d)",
                g, c, k, status, cycles, lowest, highest);
       check(cycles >= lowest && cycles <= highest,
@@ -3132,6 +3215,7 @@ module vmd_tb_top;
     read_burst_len.delete();
     read_beat = 0;
     job_failed_flush.delete();
+    job_error_response.delete();
     failed_slices_ended = 0;
     ctx_write_issue.delete();
     job_record_resp.delete();
