@@ -81,8 +81,14 @@ A case run goes as follows:
    until every record has arrived. A record that arrives without ``irq``
    having been high fails the run.
 #. Compare every byte of every region with the expected image (records as
-   copied from the ring), except the CYCLES field of each record, which must be nonzero and at most
-   ``max_cycles``. Check that no byte outside the regions was written, that
+   copied from the ring), except the CYCLES field of each record. A job
+   that got a data write response (LLR or SINR, OKAY or an error) must
+   report CYCLES within 2 cycles of the span from its fetch request (seen
+   by ``vmd_tb_fetch_probe``) to its last data write response, whatever
+   its status, in this mode and in the contexts mode. Any other job's
+   CYCLES must be nonzero and at most ``max_cycles`` (in the contexts
+   mode, at most the span from its doorbell to its record's issue).
+   Check that no byte outside the regions was written, that
    STATUS is idle and that the counters, LAST_TAG and LAST_STATUS match the
    records. When the model expects every job of the case to fail
    validation, check that the master read 8 beats per descriptor and
@@ -919,6 +925,45 @@ which is 0x00020000 for the block of contexts. top_smoke, top_reset_alone, top_r
 top_direct_then_iterative, top_desc_read_error, top_slverr_data,
 top_random_1 and top_abort_outstanding pass on the four-context top, whose
 ``irq`` bit 0 the testbench reads.
+
+CYCLES of jobs that fail after writing data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests fail a job after it has written data, where CYCLES must end at
+the job's last data write response rather than near its record. Each one
+failed on the RTL before the job records took the count at that
+response, with CYCLES near the record.
+
+=================================== =========================================== ===========================================
+Test                                Case and options                            What it shows (CYCLES against the span)
+=================================== =========================================== ===========================================
+top_cycles_read_error               ``tb_cycles_read_error --inject             64 x 4, 6 PRBs, SLVERR on block 5's channel
+                                    chan:0:0x5000``, rings of two entries       record after blocks 0 to 4 wrote LLRs
+                                                                                (2,451 against 2,452)
+top_pe16_cycles_read_error          ``pe16_cycles_read_error --build pe16       The same at 16 antennas on the 16-PE build
+                                    --inject chan:0:0x1400``                    (2,055 against 2,056)
+top_ctx_cycles_write_error          ``contexts tb_ctx_cycles_write_error``      Two contexts at SLICE_PRBS 2 and 1, SLVERR on
+                                                                                every LLR burst of context 1 in chunk 5
+                                                                                (4,352 against 4,353)
+top_pe16_ctx_cycles_write_error     The same, ``--build pe16``                  5,261 against 5,262
+top_ctx_cycles_flushed_failure      ``contexts tb_ctx_cycles_flushed_failure``  Context 1's job fails on the first burst of
+                                                                                slice 6 and context 0's abort 25 cycles
+                                                                                later flushes that slice (5,002 against
+                                                                                5,003)
+job_sched_three_fail_cycles         Scheduler unit test, seeds 1 to 3           A read error and a write error after a data
+                                                                                write with the slice's end report 300
+                                                                                cycles after its close, and a failed slice
+                                                                                flushed after an earlier OK slice
+=================================== =========================================== ===========================================
+
+top_ctx_cycles_flushed_failure depends on timing: only abort delays of 0
+to 50 cycles after the failing burst reach the flushed slice, and nothing
+at the ports shows whether a run did. On the earlier RTL the tighter
+check also failed seven existing tests whose failing jobs wrote data
+(top_slverr_data, top_decerr_llr, top_slverr_sinr, top_ctx_one_abort,
+top_ctx_sweep_failed_slices, top_ctx_error_next_read and
+top_ctx_error_next_write), and every top-level test of the test suite
+passes with it on the current RTL.
 
 Register pages
 ~~~~~~~~~~~~~~
