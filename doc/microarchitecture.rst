@@ -1905,7 +1905,8 @@ slice open. The counter itself runs until the record is freed. The
 record's CYCLES is ``resp_cycles`` once a data write response of the job
 has come, whatever the job's status, and ``cycles`` otherwise. The writer
 samples the choice in ``CPL_SPACE``, so a job that wrote nothing counts
-until its record is issued. The end report of a slice plays no part, so a
+until its record is ready to be written, which may be one record
+response before the record's AW. The end report of a slice plays no part, so a
 failed slice, whose end report comes only once its reads have drained,
 still ends CYCLES at its last response. A response (``wr_resp_valid``)
 counts for the job of the entry it names only while that entry is in RUN.
