@@ -406,6 +406,10 @@ top_rate_a8, _a16, _a32     ``tb_rate_a8``, ``tb_rate_a16``,             273 PRB
 top_rate_interp4_l1 to _l16 ``tb_rate_interp4_l1`` to ``_l16``           4-PRB blocks interpolated per symbol at 64
 (long)                                                                   x 1, 4, 8 and 16 with 273, 273, 261 and 126
                                                                          PRBs, CYCLES at most 245,760
+top_rate_interp1_l1 to _l16 ``tb_rate_interp1_l1`` to ``_l16``,          1-PRB blocks interpolated per symbol at 64
+and _a32 (long)             ``tb_rate_interp1_a32``                      x 1, 4, 8 and 16 with 273, 123, 65 and 31
+                                                                         PRBs and at 32 x 1 with 273, CYCLES at most
+                                                                         245,760
 top_sweep_long (long)       ``sweep:100:24``, 20 percent stalls          24 sweep jobs
 =========================== ============================================ ==============================================
 
@@ -1200,39 +1204,47 @@ RTL to equal the model and prints the loss without the 0.3 dB target:
 Measured rates
 ~~~~~~~~~~~~~~
 
-``make rate-table`` runs the rate tests of the long suite at 300-cycle
-read latency and compares each with the figure of "Rate by
-configuration" in the microarchitecture chapter. Each test runs one job
-of the planned PRB count (two for top_throughput), and the measured
-figure is ``PRB_COUNT * 245,760 / CYCLES`` of its slowest job, capped
-at 273 PRBs as the plan is. The uncapped figure includes the start and
-the end of the job, so it is a lower bound of the steady rate.
+``make rate-table`` runs the rate tests of the long suite with the memory
+answering reads and writes after 300 cycles, and compares each with the
+figure of "Rate by configuration" in the microarchitecture chapter. Each
+test runs one job of the planned PRB count (two for top_throughput), and
+the measured figure is ``PRB_COUNT * 245,760 / CYCLES`` of its slowest
+job, capped at 273 PRBs as the plan is. The uncapped figure includes the
+start and the end of the job, so it is a lower bound of the steady rate.
+The table below is one run on the RTL of 0fbf618.
 
 =================================== ======= ======= ======== ======== ==================== ======================
 Configuration (13 symbols, 256QAM)  Planned CYCLES  Measured Uncapped Result               Test
 =================================== ======= ======= ======== ======== ==================== ======================
-64 x 16, hold, one interval, 1 PRB  273     204,844 273      327      met                  top_throughput
-32 x 16, hold, one interval, 1 PRB  273     164,224 273      408      met                  top_rate_a32
-16 x 16, hold, one interval, 1 PRB  273     164,092 273      408      met                  top_rate_a16
-8 x 8, hold, one interval, 1 PRB    273     85,494  273      784      met                  top_rate_a8
-64 x 16, hold, two intervals, 1 PRB 205     245,904 204      204      missed by 144 cycles top_rate_hold_two
-64 x 1, interpolated, 4 PRBs        273     180,587 273      371      met                  top_rate_interp4_l1
-64 x 4, interpolated, 4 PRBs        273     182,529 273      367      met                  top_rate_interp4_l4
-64 x 8, interpolated, 4 PRBs        261     248,251 258      258      missed by 2,491      top_rate_interp4_l8
-64 x 16, interpolated, 4 PRBs       126     249,228 124      124      missed by 3,468      top_rate_interp4_l16
+64 x 16, hold, one interval, 1 PRB  273     205,064 273      327      met                  top_throughput
+32 x 16, hold, one interval, 1 PRB  273     164,487 273      407      met                  top_rate_a32
+16 x 16, hold, one interval, 1 PRB  273     164,355 273      408      met                  top_rate_a16
+8 x 8, hold, one interval, 1 PRB    273     85,757  273      782      met                  top_rate_a8
+64 x 16, hold, two intervals, 1 PRB 205     246,167 204      204      missed by 407 cycles top_rate_hold_two
+64 x 1, interpolated, 1 PRB         273     326,081 205      205      missed by 80,321     top_rate_interp1_l1
+32 x 1, interpolated, 1 PRB         273     278,019 241      241      missed by 32,259     top_rate_interp1_a32
+64 x 4, interpolated, 1 PRB         123     244,434 123      123      met                  top_rate_interp1_l4
+64 x 8, interpolated, 1 PRB         65      244,770 65       65       met                  top_rate_interp1_l8
+64 x 16, interpolated, 1 PRB        31      241,695 31       31       met                  top_rate_interp1_l16
+64 x 1, interpolated, 4 PRBs        273     180,850 273      370      met                  top_rate_interp4_l1
+64 x 4, interpolated, 4 PRBs        273     182,792 273      367      met                  top_rate_interp4_l4
+64 x 8, interpolated, 4 PRBs        261     248,514 258      258      missed by 2,754      top_rate_interp4_l8
+64 x 16, interpolated, 4 PRBs       126     249,491 124      124      missed by 3,731      top_rate_interp4_l16
 =================================== ======= ======= ======== ======== ==================== ======================
 
-The 8, 16 and 32 antenna rows confirm at 16 layers (8 at 8 antennas) that
-fewer antennas do not lower the figure. The interpolated rows at 8 and 16
-layers miss their figures by about one percent, with every byte equal to
-the model, and are listed in ``dv/known_failures.txt``. The interpolated
-1-PRB column and the hold column of 4-PRB blocks were not measured.
+Every byte of every row equals the model, and the five rows that miss
+are listed in ``dv/known_failures.txt``. The 8, 16 and 32 antenna rows of
+the hold column confirm at 16 layers (8 at 8 antennas) that fewer
+antennas do not lower the figure. The two-interval row and the
+interpolated 4-PRB rows at 8 and 16 layers miss by up to 1.5 percent.
 
-The table was measured while the memory answered writes 50 cycles after
-WLAST, and it was not rerun at the 300 cycles of the specification. The
-longer last response ends each job about 250 cycles later: top_throughput
-now takes 204,754 and 205,066 cycles (204,503 and 204,815 before), so
-top_rate_hold_two is expected to miss by about 400 cycles.
+In the interpolated 1-PRB column the rows at 4, 8 and 16 layers meet
+their figures with 1,326, 990 and 4,065 cycles to spare. The one-layer
+row takes 1,194 cycles per PRB (91.9 per item of one data symbol) where
+273 PRBs allow 900, and so reaches 205 PRBs per slot. At 32 antennas it
+reaches 241 PRBs (1,018 cycles per PRB), more than at 64 antennas but
+also short of the planned 273. The hold column of 4-PRB blocks was not
+measured.
 
 Code coverage
 ~~~~~~~~~~~~~
