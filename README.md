@@ -168,10 +168,13 @@ target applies at ITERS 3.
 | 4 | 28.435 | 0.016 | `make convergence` (top_convergence_iters4) |
 
 The rate table of the microarchitecture chapter is measured by `make
-rate-table`, and `doc/verification.rst` gives its rows, which were not
-rerun on the RTL of this README. At 8, 16 and 32 antennas and at 1 and 4
-layers with interpolated 4-PRB blocks the full 273 PRBs fit the slot,
-and three rows miss (see the known issues).
+rate-table`, and `doc/verification.rst` gives its rows, run on the RTL
+of 0fbf618, whose job records ended CYCLES at a slice's end report (a
+few cycles later than this README's RTL for jobs that complete OK). At
+8, 16 and 32 antennas and at 1 and 4 layers with interpolated 4-PRB
+blocks the full 273 PRBs fit the slot, the interpolated 1-PRB column
+meets its figures at 4, 8 and 16 layers, and five rows miss (see the
+known issues).
 
 The RTL's accuracy against double-precision MMSE (64 x 16, 256QAM, 2,004
 REs per point, `make accuracy`). The estimates that the demapper reads
@@ -225,17 +228,24 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
 
 ## Known issues
 
-- Three rows of the microarchitecture chapter's rate table miss, with
-  every byte equal to the model (`make rate-table`, listed in
-  `dv/known_failures.txt`). Interpolated 4-PRB blocks reach 258 PRBs per
-  slot at 64 x 8 (planned 261) and 124 at 64 x 16 (planned 126), and two
-  hold intervals per 1-PRB block reach 204 PRBs (205 take 245,904
-  cycles). All three are bound by the solver, one solve per block and
-  interval, and the table neither rounds PRBs to whole blocks nor allows
-  for the start and end of a job. The table was measured with write
-  responses 50 cycles after WLAST and not rerun at the specification's
-  300 cycles, at which the two-interval row is expected to miss by about
-  400 cycles.
+- Five rows of the microarchitecture chapter's rate table miss, with
+  every byte equal to the model (`make rate-table` on the RTL of 0fbf618,
+  memory answering after 300 cycles, listed in `dv/known_failures.txt`).
+  Interpolated 4-PRB blocks reach 258 PRBs per slot at 64 x 8 (planned
+  261) and 124 at 64 x 16 (planned 126), and two hold intervals per
+  1-PRB block reach 204 PRBs (205 take 246,167 cycles). These three are
+  bound by the solver, one solve per block and interval, and the table
+  neither rounds PRBs to whole blocks nor allows for the start and end of
+  a job. One layer with 1-PRB blocks interpolated per symbol reaches 205
+  PRBs at 64 antennas (1,194 cycles per PRB) and 241 at 32 antennas
+  (1,018), against 273 (900 cycles per PRB). It is bound by the turn of
+  the two H registers: a register freed by a FILTER is loaded, its Gram
+  pass and solve run, and only the next FILTER frees it again, 183 cycles
+  per two items at 64 antennas, of which load, Gram and solve alone take
+  139 against the 138 that the figure allows. The table counts no such
+  turn. Meeting it needs more H storage for items of few layers, such as
+  each H register split into two 8-layer halves, which was not built.
+  The same column at 4, 8 and 16 layers meets its figures.
 - Iterative mode with one group per item at ITERS 1 and 2 takes 119
   cycles per item against 106 and 118 of array work, because the path
   from a Gram pass through the step sizes to the next MF pass needs 26
