@@ -2478,3 +2478,398 @@ the responses and read data of unmapped offsets follow the interface
 ``irq`` line is low in and right after reset
 (``a_irq_quiet_after_reset``) and that at most one record event comes
 in a cycle (``a_one_record``).
+
+Interference-rejection combining
+--------------------------------
+
+This chapter is the plan of a feature that is not yet built. Nothing in
+the RTL, the model or the tests implements it, and the interface chapter
+describes the block without it. When the feature is built, its descriptor
+fields, validation rules and record layout move to the interface chapter,
+and VERSION reads 0x00020100 (interface version 2.1).
+
+Interference-rejection combining (IRC) replaces the per-antenna noise of
+direct mode with a noise-plus-interference covariance that the channel
+estimator supplies per channel block in low-rank form:
+
+``R = diag(N_a) + G G^H``
+
+``G`` holds ``N`` residual columns of ANTENNAS entries. An estimator that
+has residuals ``e_n = y_dmrs - H x_dmrs`` at ``N`` DMRS REs of the block
+writes ``g_n = e_n / sqrt(N)``. It may write any other factor of its
+covariance estimate instead (for example eigenvectors scaled by the
+square root of their eigenvalues less the noise), because the block uses
+only ``G G^H``. The block detects with MMSE over the augmented channel
+``Ha = [H, G]`` of ``K = L + N`` columns, where ``L`` is LAYERS:
+
+``A = Ha^H Ha + sigma^2 I``, ``x = (A^-1 Ha^H y)`` rows 0 to ``L - 1``
+
+By the matrix inversion lemma these rows equal
+``(H^H R^-1 H + I)^-1 H^H R^-1 y`` for unit-power symbols, with ``R`` in
+whitened units (``sigma^2 I + G G^H``, ``G`` whitened like ``H``). The
+top-left ``L x L`` block of ``sigma^2 A^-1`` is the Schur complement
+``(H^H R^-1 H + I)^-1``, so the direct-mode rules for the MSE
+``g_l = sigma^2 (A^-1)_ll``, ``SINR_l = (1 - g_l) / g_l``,
+``mu_l = 1 - g_l``, ``u_l`` and ``s_l`` give the MMSE-IRC SINR and
+unbiasing of each layer unchanged. The estimates of the ``N`` residual
+streams are never formed, and only the ``L`` rows of W that the RE pass
+needs are filtered.
+
+Choice of form
+~~~~~~~~~~~~~~
+
+=========================== ================================================== ========
+Form                        Cost against direct mode at 64 antennas            Decision
+=========================== ================================================== ========
+Low-rank residual columns   No extra read, because the columns use the words   Chosen
+in the channel record,      of the channel record above LAYERS. Gram, solve
+augmented MMSE              and FILTER of ``K <= 16`` columns, RE pass
+                            unchanged. At 64 x 8 with rank 8, 693 instead of
+                            688 cycles per PRB
+Full ``R`` as a whitening   16 KB more read per block (a 64 x 64 factor), so   Rejected
+factor written upstream     944 beats per 1-PRB block against 900 cycles per
+                            PRB at 273 PRBs. Whitening one RE by a 64 x 64
+                            matrix is 4,096 complex MACs, 16 array cycles on
+                            top of the RE pass's 4, so at most 78 PRBs per
+                            slot, and the array would need a pass that returns
+                            64 samples per RE
+``R`` estimated in the      Needs the DMRS REs, the DMRS sequences and port    Rejected
+block                       mapping of TS 38.211 section 6.4.1.1 and the
+                            channel at every DMRS RE. The upstream estimator
+                            already holds all three and forms the residuals
+                            as a by-product of its own fit
+=========================== ================================================== ========
+
+A reduced-dimension projection supplied from upstream is the beamspace
+reduction stage of the later work and is not part of IRC.
+
+The low-rank form keeps the array, the sample path, the demapper and the
+write engine as they are, and an integrator needs no new buffer: the
+estimator writes ``N`` more words into each 64-byte row it already
+writes. Its limit is the array's 16 layer lanes and the solver's 16
+lanes, so ``L + N <= 16``.
+
+Descriptor
+~~~~~~~~~~
+
+Two fields take bits that are reserved in version 2.0. A descriptor with
+IRC clear is a version 2.0 descriptor, and IRC_RANK is then ignored.
+
+=========== ======== ===== ======================== ====================================
+Byte offset Field    Bits  ``VMD_D_*`` range        Encoding
+=========== ======== ===== ======================== ====================================
+5           IRC      4     ``VMD_D_IRC`` 44         1 detects with the residual columns
+10          IRC_RANK 3:0   ``VMD_D_IRC_RANK`` 83:80 Residual columns ``N``, 1 to 15
+=========== ======== ===== ======================== ====================================
+
+Validation checks the rules in code order, as today. Rule 14 gains one
+case and rule 15 (``VMD_FIELD_IRC_RANK``) is new:
+
+==== =========== ================================================================
+Code Field       Rule
+==== =========== ================================================================
+14   UNSUPPORTED As today, and also IRC set with MODE 1 (iterative)
+15   IRC_RANK    With IRC set, IRC_RANK is 1 to 15 and LAYERS + IRC_RANK is at
+                 most 16
+==== =========== ================================================================
+
+A descriptor with IRC set, MODE 1 and IRC_RANK 0 therefore fails with
+code 14. Both builds run IRC in direct mode (``vmd_top_pe16.f`` at 8 and
+16 antennas).
+
+Residual columns
+~~~~~~~~~~~~~~~~
+
+The channel record keeps its size and address (``ANTENNAS x 64`` bytes
+per block and estimate). Row ``a`` holds:
+
+===================================== ============================================
+Bytes of row ``a``                    Content
+===================================== ============================================
+``4l``, ``l < LAYERS``                ``H[a][l]``, as today
+``4 (LAYERS + n)``, ``n < IRC_RANK``  ``g_n[a]``, 16-bit I/Q in sample units (the
+                                      scale of the samples and of ``H``)
+From ``4 (LAYERS + IRC_RANK)`` on     Ignored
+===================================== ============================================
+
+In hold mode every estimate record carries its own columns, and an item
+uses the columns of its estimate. In interpolation mode every data symbol
+uses the columns of estimate 0 without interpolation, because
+interpolating two independent residual sets would shrink ``G G^H``. The
+columns of estimate 1 are not used, but they count in the block peak, so
+write them as zero or as a copy of estimate 0's. ``g_n`` is rounded and
+saturated to 16 bits by the estimator. NOISE[a] stays the diagonal of
+``R``, so residuals that include noise count the noise twice in the span
+of ``G``, which acts as extra loading there.
+
+Numerics
+~~~~~~~~
+
+Conditioning treats the residual columns as layers. The block peak, the
+exponent ``e`` and the normalized entries cover the columns below ``K``,
+so ``H`` and ``G`` share one exponent and ``sigma2`` keeps its rule.
+Entries at and above ``K`` are zero. Whitening scales the residual entries
+of antenna ``a`` by ``w_a`` with the rest of the row, which turns
+``diag(N_a) + G G^H`` into ``N_min I + (wG)(wG)^H``. In interpolation
+mode the columns at and above LAYERS are taken from ``Hn0`` (weight 0).
+The Gram pass forms the exact ``K x K`` lower triangle.
+
+The solver keeps its 29-bit words, its normalization and its pivot
+threshold, and changes three steps. ``N`` is IRC_RANK (0 without IRC):
+
+#. It factors the matrix with the residual columns first. Internal index
+   ``i`` is Gram index ``(i + L) mod K``, so the layers sit at ``N`` to
+   ``K - 1``. An entry whose indices swap order is taken conjugated.
+   Every one of the ``K`` pivots is tested against ``2^(W-22)``.
+#. It forms only the rows of ``X`` that belong to the layers (internal
+   rows ``N`` to ``K - 1``), all their columns, and their diagonal. The
+   recurrence for those rows reads no other row. The scale is
+   ``q = bitlen(min_{j >= N} D_j) - 7``.
+#. ``p`` is the larger of the layers' ``max X_ll`` and the largest
+   ``|Re|`` or ``|Im|`` of their entries in the residual columns.
+   ``v = bitlen(p) - 15``, and ``M`` holds the layers' rows in Gram
+   order, rounded with ``v``. Entries with both indices at or above ``L``
+   are zero. ``t = q + s + W - 2 - v`` as today.
+
+Per-layer values come from the layers' ``X_ll`` with the direct-mode
+rules and are zero for every index at or above ``L``. The FILTER pass
+forms ``W_la = sat_16(rnd(sum_{k<K} M_lk conj(Hn_ak), f))`` with ``f``
+and ``x_sh`` from ``t`` and ``e`` as today. The bound behind ``f`` still
+holds, because ``A >= Ha^H Ha`` gives ``sum_a |W_la|^2 <= (A^-1)_ll`` and
+``M_ll`` stays below ``2^15``. An entry of the layers' rows of ``X``
+that exceeds the word saturates as today, and the accuracy run counts
+such entries. With ``N = 0`` every step is today's, so a job without IRC
+gives the same bytes as in release 2.0.
+
+The two changes avoid two losses of the plain augmented solve. A residual
+column in the noise subspace has a pivot near ``sigma2``, far below the
+layers' pivots, and with today's order and ``q`` the layers' rows of ``X``
+would keep only the bits above ``1/D_min``. A layer's coefficients in the
+residual columns can exceed its diagonal, so scaling ``M`` by the
+diagonal alone would saturate them, and scaling by the residual block
+would leave the layers' rows with a few bits. W must null interference
+that can lie 20 dB or more above the wanted signal in ``y``, and an error
+in a residual coefficient lands on exactly that interference.
+
+No regularization is added beyond ``sigma2`` on every diagonal entry,
+which keeps ``A`` positive definite for any ``N`` when some variance is
+nonzero. With every variance zero, ``A`` is singular when ``[H, G]`` is
+rank-deficient: a zero residual column, noise-free residuals of fewer
+interferers than columns, or ``K`` above ANTENNAS. The pivot rule then
+flags the item and its LLRs are zero, as for a rank-deficient channel
+today.
+
+Passes and cycles
+~~~~~~~~~~~~~~~~~
+
+An IRC item runs the Gram pass and the solve of ``K`` columns and a
+FILTER pass of ``J = ceil(L/4)`` W slots by ``K`` terms. The RE pass,
+the estimate FIFO, the demapper and the write engine see ``L`` layers as
+today, so RE packing and the W slot rules are unchanged.
+
+============ ============================ ==================
+Pass         Cycles with IRC              Direct, ``L`` layers
+============ ============================ ==================
+Gram         ``ceil(K(K+1)/8)``           ``ceil(L(L+1)/8)``
+Solve        that of ``K`` layers         that of ``L``
+FILTER       ``J K + 5 - J``              ``J L + 5 - J``
+RE           48 per group at 64 antennas  unchanged
+============ ============================ ==================
+
+The solver unit test measures the solve at every order
+(``run_ldl_solver.py --seeds 7 --cases 32 --layers 1,2,...,16 --isolated 1
+--item-stall 0``): 51, 85, 119, 153, 187, 221, 255, 289, 324, 360, 397,
+435, 474, 514, 555 and 597 cycles for 1 to 16. The table gives the items
+of one hold interval of 1-PRB blocks at 64 antennas and 13 data symbols.
+The PRB period is the larger of the item and the 688 beats that the read
+port moves per PRB (624 sample and 64 channel beats), which also bounds
+direct mode at 12 layers and fewer.
+
+======== ====== ===== ====== ===== ====== ========== ==========
+Layers + ``K``  Gram  FILTER Solve Item   PRB period Direct
+rank                                                 period
+======== ====== ===== ====== ===== ====== ========== ==========
+2 + 8    10     14    14     360   652    688        688
+4 + 4    8      9     12     289   645    688        688
+4 + 8    12     20    16     435   660    688        688
+4 + 12   16     34    20     597   678    688        688
+8 + 4    12     20    27     435   671    688        688
+8 + 8    16     34    35     597   693    693        688
+12 + 4   16     34    50     597   708    708        688
+======== ====== ===== ====== ===== ====== ========== ==========
+
+At 64 x 8 with rank 8, 273 PRBs take 189,189 cycles plus the fill, 77
+percent of the slot, against 187,824 for the same job without IRC and
+197,379 for the 64 x 16 target job. The next table extends the Rate by
+configuration table to IRC, with the same rules and the read bound. An
+item shorter than its solve is bound by the solver, so in those columns an
+IRC job runs at the rate of a direct job of ``K`` layers.
+
+======== =========== =========== ============ =========== ============
+Layers + Hold, one   Hold, two   Interpolated Hold, one   Interpolated
+rank     interval,   intervals,  per symbol,  interval,   per symbol,
+         1 PRB       1 PRB       1 PRB        4 PRBs      4 PRBs
+======== =========== =========== ============ =========== ============
+2 + 8    273         273         52           273         210
+4 + 4    273         273         65           273         261
+4 + 8    273         273         43           273         173
+4 + 12   273         205         31           273         126
+8 + 4    273         273         43           273         173
+8 + 8    273         205         31           273         126
+12 + 4   273         205         31           273         126
+======== =========== =========== ============ =========== ============
+
+At 8 + 8 the five columns take 693, 1,194, 7,761, 641 and 1,940 cycles
+per PRB. A full carrier in one slot therefore needs one hold interval
+(any ``K``), two hold intervals with ``K <= 12`` (870 cycles per PRB at
+12), or interpolated 4-PRB blocks with ``K <= 7``. Interpolated 1-PRB
+blocks never reach it, as in direct mode above one layer. Jobs without
+IRC keep every cycle count, so the direct-mode slot target is unchanged.
+
+Reads, storage and flops
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Read bytes per PRB are those of a job without IRC: 688 beats (44,032
+bytes) with one estimate per 1-PRB block, 752 with two, and 640 and 656
+per PRB for 4-PRB blocks. An IRC item is never shorter than the direct
+item of the same layers, so the read port is never busier than without
+IRC. No buffer grows: the channel buffer, the H registers (16 entries per
+PE), the solver's input matrix and A^-1 buffer (16 x 16) and the W slots
+already hold ``K <= 16``. The solver gains one running maximum per lane
+for ``p`` (16 registers of 28 bits) and the index maps, and the pass and
+solve commands a 4-bit rank field, about 600 flop bits in all. The
+residual columns need no diagonal entry of ``X``, and the cycles that
+this saves must cover the final reduction of the lane maxima, so a solve
+of ``K`` columns stays within the measured cycles of ``K`` layers. The
+solver unit test holds it to them.
+
+Changes by unit
+~~~~~~~~~~~~~~~
+
+============== ==============================================================
+Unit           Change
+============== ==============================================================
+vmd_job_sched  ``vmd_desc_check`` takes IRC and IRC_RANK and checks rules 14
+               and 15
+vmd_chan_cond  The peak and the zero mask cover ``K`` columns. Columns at and
+               above LAYERS are loaded with interpolation weight 0
+vmd_array_seq  Gram pass and solve command of ``K`` columns, FILTER pass with
+               ``pass_streams``, IRC fields from the descriptor
+vmd_mac_array  ``vmd_array_ctrl`` books a FILTER of ``J K + 5 - J`` cycles
+               and issues ``K`` terms per W slot. Gram entries of ``K``
+               columns
+vmd_ldl_solver Rotated input and output index maps, inverse of the layers'
+               rows only, ``q`` and ``p`` rules, per-layer values below
+               ``L``, A^-1 entries above ``L`` in both indices zero
+vmd_regs       VERSION reads 0x00020100
+Others         None. The read engine, sample buffer, iterative control,
+               demapper, SINR report and write engine see ``L`` layers
+============== ==============================================================
+
+The contracts between the units change as follows. ``K`` equals LAYERS
+in a job without IRC, so every old meaning stays.
+
+================== ========== ======================================================
+Signal             Direction  Meaning with IRC
+================== ========== ======================================================
+pass_streams[4:0]  seq>array  New. GRAM: columns ``K``. FILTER: terms per W slot
+                              ``K``. ``pass_layers`` keeps LAYERS for the FILTER's
+                              W slots and the RE pass
+solve_layers       seq>solver Order ``K`` of the matrix
+solve_rank[3:0]    seq>solver New. ``N``, so the layers are ``solve_layers -
+                              solve_rank``
+ainv_rd_data       solver>arr Zero for rows at or above LAYERS. Columns run to
+                              ``K - 1``
+item_*             solver>dem Values for layers below LAYERS, zero above
+h_row_data         cond>array Entries at and above ``K`` zero
+================== ========== ======================================================
+
+The conditioner reads IRC, IRC_RANK and LAYERS from ``job_desc``. No
+handshake, latency or credit changes, and the quiet levels and the flush
+cover the new work because it runs inside existing passes and solves.
+
+Interaction with other features
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===================== =======================================================
+Feature               With IRC
+===================== =======================================================
+RE packing            RE passes use ``L <= ANTENNAS`` layers and pack as today.
+                      Each H and W copy holds ``K`` entries. ``K`` may exceed
+                      ANTENNAS, which is legal while some variance is nonzero
+Block of 1, 2, 4 PRBs Residual columns belong to the block and its estimate.
+                      The estimator chooses ``N`` from the block's DMRS REs
+Hold intervals        Each interval uses the columns of its estimate
+Interpolation         Columns of estimate 0, not interpolated
+Whitening             Applied to the residual rows with ``H`` and ``y``
+Iterative mode        Refused with UNSUPPORTED (code 14). The Richardson
+                      bounds assume many more antennas than columns and
+                      i.i.d. columns, which strong residual columns break
+UE grouping           Only layers below LAYERS belong to UEs, LAYER_MOD and
+                      LAYER_UE are unchanged
+SINR report           Layers below LAYERS, from the IRC SINR
+Contexts and slices   IRC is a property of the job. A slice reads the records
+                      of its blocks, residual columns included
+Abort and errors      Unchanged. A read error on a record fails the job as
+                      today
+Pivot flag            Any of the ``K`` pivots below the threshold flags the
+                      item, its LLRs and SINR are zero and it is counted
+16-PE build           Runs IRC at 8 and 16 antennas
+===================== =======================================================
+
+Verification
+~~~~~~~~~~~~
+
+The transaction model gains the two fields, rules 14 and 15, the ``K``
+column conditioning and the three solver steps, and is written from this
+chapter. Its truth for an IRC item is double-precision MMSE-IRC on the
+same 16-bit inputs: with ``Hw`` and ``Gw`` whitened and ``yw`` the
+whitened samples, ``R = N_job I + Gw Gw^H``, ``Q = numpy.linalg.solve(R,
+Hw)``, ``A = Hw^H Q + I``, ``x = numpy.linalg.solve(A, Q^H yw)`` and
+``z_l = x_l / (1 - (A^-1)_ll)``. The model also checks the augmented form
+``numpy.linalg.solve(Ha^H Ha + N_job I, Ha^H yw)`` against it, as a check
+of the identity that the design rests on.
+
+The accuracy target has the form of the requirements' fixed-point target.
+At 64 x 8, 256QAM, 1-PRB blocks and one data symbol, with an i.i.d.
+Rayleigh channel, four i.i.d. Rayleigh rank-1 interferers each at 0, 10
+and 20 dB above the noise per receive antenna, an SNR of 10, 20 and 30
+dB and IRC_RANK 8 from the residuals of 8 DMRS REs (``g_n = e_n /
+sqrt(8)``), 2,004 REs per point, the error between the RTL's unbiased
+estimates and double-precision MMSE-IRC must sit at least 15 dB below
+MMSE-IRC's own error. Before the solver RTL changes, ``make accuracy``
+must show the model at least 25 dB below at every point, the reserve that
+set the solver width, and count the saturated entries of ``X`` and ``M``
+in the layers' rows.
+
+Unit tests cover the solver at every ``(L, N)`` with ``K <= 16`` against
+the model bit for bit, with the solve cycles of the table as a budget, the
+array's FILTER with ``L`` and ``K`` apart, and the conditioner's masks.
+Top-level tests compare every region and record with the model:
+
+* 64 x 8 with rank 8 in every time mode and block size, 256QAM
+* 64 x 12 with rank 4 and 64 x 4 with rank 12
+* 8 antennas with 4 layers and rank 12, 24 antennas (two copies) and 40
+  antennas (shifted steps), whitening on with spread variances
+* interpolation with nonzero columns in estimate 1
+* zero residual columns with noise, which must give the bytes of the
+  same job without IRC while the normalized ``sigma2`` is not below the
+  pivot threshold, and zero noise with a zero column (pivot flag)
+* IRC and direct jobs back to back in both orders, and sliced IRC jobs
+  in two contexts with an abort and a read error in a record
+* descriptors failing rules 14 and 15, and IRC on the 16-PE build
+
+A throughput run of 273 PRBs at 64 x 8 with rank 8 in one hold interval
+must end within one slot, and the existing throughput target must keep
+its figure.
+
+Limits
+~~~~~~
+
+``L + N`` cannot exceed 16, so a 16-layer job has no IRC. The accuracy
+target covers interferers up to 20 dB above the noise. Stronger
+interference needs the residual coefficients of the filter to be held to
+more than the 16 bits of the A^-1 mantissa, and the model must show how
+far the margin falls there before the RTL is written. Raw residuals give
+``R`` the estimation loss of a sample covariance of ``N`` vectors, which
+only a better estimate upstream can reduce.
