@@ -1100,3 +1100,152 @@ does. Each row's test was written afterwards from the fixed text.
      - Both paragraphs now name the slices, ``vmd_job_record``, four
        contexts and pick order.
      - Text only
+
+Interference-rejection combining
+--------------------------------
+
+The interference-rejection combining chapter of the microarchitecture
+plan was reviewed before any RTL by a reviewer who had no part in it and
+who was given only the requirements and the chapter. The reviewer worked
+concrete cases through it, with a NumPy sketch of its fixed-point rules
+for the accuracy cases. The fixes are in that chapter. No RTL, model code
+or test of the feature exists yet, so every test named below is planned
+and none has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 65
+     - 64 x 8 with rank 8 from raw residuals, four interferers, 2,004 REs.
+       One 16-bit scale for the whole row of ``M`` is set by the residual
+       coefficients at high SNR. In the reviewer's sketch they were 13 to
+       23 times ``X_ll`` at 30 dB, the layer coefficients kept about 9
+       bits and the error sat only 13.4 to 14.5 dB below MMSE-IRC's,
+       short of the 15 dB target. The loss grows with SNR.
+     - High
+     - ``M`` has two scales: ``v`` from the layers' diagonal for the
+       layer columns and ``v_r`` from the residual entries, with
+       ``d = v_r - v`` clamped to -7 ... 7. The FILTER shifts the terms
+       of the coarser columns left by ``|d|`` and rounds at
+       ``f + max(0, -d)``, and the PE sums grow from 38 to 45 bits. A
+       signed ``d`` was taken over the proposed one-sided shift because
+       under strong interference the residual coefficients fall below
+       ``X_ll`` and need the finer scale.
+     - Planned: ``make accuracy`` at the chapter's points, 30 and 40 dB
+       SNR included. Solver unit vectors with residual entries from
+       1/128 to 128 times ``X_ll``, and the array's FILTER at every ``d``
+   * - 66
+     - The same item written with IRC_RANK 4 and with IRC_RANK 8 as an
+       eigen factor whose four noise columns are zero. ``G G^H`` is the
+       same, but every one of the ``K`` pivots was tested, so the rank-8
+       item was flagged whenever the normalized ``sigma2`` fell below
+       the threshold.
+     - High
+     - Only the layers' pivots flag the item. A residual pivot below the
+       threshold drops its column (reciprocal zero, factor column zero).
+       A residual column equal to a channel column with zero noise still
+       flags, through that layer's pivot. The zero-column test now
+       expects the bytes of the job without the column.
+     - Planned: ``G`` against ``[G, 0]`` just above and below the
+       threshold, eigen-factor inputs, 8 antennas with 4 layers and rank
+       12 at 30 dB SNR, and a residual equal to a channel column with
+       zero noise, which must flag
+   * - 67
+     - 64 x 16 with IRC set and IRC_RANK 0 failed rule 15 and wrote no
+       LLRs, although the chapter defined ``N = 0`` as direct mode.
+     - Medium
+     - With IRC set, IRC_RANK 0 runs direct mode, and rule 15 is only
+       LAYERS + IRC_RANK at most 16.
+     - Planned: IRC set with rank 0 against IRC clear, byte for byte,
+       and rule-15 descriptors at ``L + N`` of 16 and 17
+   * - 68
+     - The A^-1 read contract was given three ways. An array that took
+       entries above the diagonal as conjugates of the lower triangle
+       would read the residual coefficients from rows at or above
+       LAYERS, which read zero, and form ``W`` from ``X_LL`` alone.
+     - Medium
+     - ``ainv_rd_data`` returns ``M_lk`` for ``l < L`` and every
+       ``k < K`` from row ``l`` as written, rows at or above LAYERS read
+       zero, and the solver writes both sides of the diagonal of the
+       layers' rows. The unit table and the numerics steps say the same.
+     - Planned: FILTER unit test with ``L`` and ``K`` apart and nonzero
+       residual coefficients, and an assertion that the FILTER reads only
+       rows below LAYERS
+   * - 69
+     - The slot fits rested on solve cycles that were isolated direct
+       solves of ``K`` layers, with no schedule for the residual columns
+       and no fill. Two hold intervals of 1-PRB blocks at ``K = 12``
+       left 15 cycles per solve before the fill.
+     - Medium
+     - The chapter gives the solve schedule, built from the measured
+       phases of the direct solve, and its cycles for every ``(L, N)``
+       (548 at 8 + 8 against 597). Solves run back to back at no more
+       than those cycles. The fits count a fill of 7,687 cycles, taken
+       from top_throughput, so a period of at most 872 cycles fits.
+     - Planned: solver unit test at every ``(L, N)`` back to back
+       against the budget, and 273-PRB throughput runs at two hold
+       intervals with ``K = 12`` and at interpolated 4-PRB blocks with
+       ``K = 7``
+   * - 70
+     - The accuracy target left out the correlated channels of the
+       requirements, eigen-factor inputs and interference stronger than
+       10 dB over a layer, and it counted saturated entries with no
+       limit.
+     - Medium
+     - The target adds the 0.3 and 0.5 correlated channels, eigen
+       factors, 30 dB interference at 10 and 20 dB SNR and a 40 dB SNR
+       point. Any saturated entry or clamped ``d`` fails the run.
+     - Planned: ``make accuracy``
+   * - 71
+     - The FILTER formula ``J K + 5 - J`` gives 65 cycles at 16 layers,
+       where the requirements give 64 (197,379 = 273 x (624 + 34 + 65)).
+     - Low
+     - The chapter says once that the 64 cycles are the issue cycles and
+       that every budget counts the 65 booked.
+     - Planned: throughput run at 64 x 16
+   * - 72
+     - The full-carrier summary held only for 1-PRB blocks. Two hold
+       intervals with 2- or 4-PRB blocks fit at any ``K``, and
+       interpolated 2-PRB blocks fit at ``K <= 3``.
+     - Low
+     - The rate table has rows for two hold intervals at 1, 2 and 4 PRBs
+       and interpolation at 1, 2 and 4 PRBs, and the summary names the
+       block size of each case.
+     - Planned: a model rate sweep over the table
+   * - 73
+     - The reported SINR is that under the supplied ``R``. Against the
+       true covariance the median error was +2.5 dB at 64 x 8 with rank 8
+       from 8 REs, and -1.3 to -2.0 dB at 8 antennas with 4 layers and
+       rank 8 or 12.
+     - Low
+     - The SINR report row says what the report means with IRC.
+     - Planned: a model run that prints the reported SINR against the
+       SINR under the true covariance
+   * - 74
+     - ``N_job`` was undefined, ``A`` named two matrices, the top-left
+       block of ``sigma^2 A^-1`` was called the Schur complement, ``W``
+       named both the word width and the filter, W copies were said to
+       hold ``K`` entries, and the flop total cited a 4-bit rank field
+       for a 5-bit ``pass_streams``.
+     - Low
+     - Each term is defined or renamed (``B`` for the model's matrix),
+       the block is ``sigma^2`` times the inverse of the Schur
+       complement, and the flop growth is listed by register with the
+       command widths.
+     - Text only
+   * - 75
+     - Whether a 2.0 descriptor with bits 83:80 set behaves as before,
+       and whether a slice keeps bits 44 and 83:80, depended on rules the
+       chapter did not give.
+     - Low
+     - The chapter says that version 2.0 ignores reserved bits, so IRC
+       clear ignores IRC_RANK and bit 44 set turns IRC on, and that a
+       slice copies the whole descriptor.
+     - Planned: a descriptor with IRC clear and IRC_RANK nonzero, and a
+       sliced IRC job in a context against the same job unsliced

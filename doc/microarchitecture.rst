@@ -2498,22 +2498,25 @@ estimator supplies per channel block in low-rank form:
 has residuals ``e_n = y_dmrs - H x_dmrs`` at ``N`` DMRS REs of the block
 writes ``g_n = e_n / sqrt(N)``. It may write any other factor of its
 covariance estimate instead (for example eigenvectors scaled by the
-square root of their eigenvalues less the noise), because the block uses
-only ``G G^H``. The block detects with MMSE over the augmented channel
-``Ha = [H, G]`` of ``K = L + N`` columns, where ``L`` is LAYERS:
+square root of their eigenvalues less the noise), because the result
+depends only on ``G G^H``. The block detects with MMSE over the augmented
+channel ``Ha = [H, G]`` of ``K = L + N`` columns, where ``L`` is LAYERS:
 
 ``A = Ha^H Ha + sigma^2 I``, ``x = (A^-1 Ha^H y)`` rows 0 to ``L - 1``
 
-By the matrix inversion lemma these rows equal
-``(H^H R^-1 H + I)^-1 H^H R^-1 y`` for unit-power symbols, with ``R`` in
-whitened units (``sigma^2 I + G G^H``, ``G`` whitened like ``H``). The
-top-left ``L x L`` block of ``sigma^2 A^-1`` is the Schur complement
-``(H^H R^-1 H + I)^-1``, so the direct-mode rules for the MSE
+Here ``sigma^2`` is the job's noise variance ``N_job`` of the numerics
+chapter (Noise and whitening), and ``R`` is taken in whitened units
+(``sigma^2 I + G G^H``, with ``G`` whitened like ``H``). The Schur
+complement of the residual block of ``A`` is
+``S = sigma^2 (H^H R^-1 H + I)``, so the top-left ``L x L`` block of
+``sigma^2 A^-1`` is ``sigma^2 S^-1 = (H^H R^-1 H + I)^-1``, and rows 0 to
+``L - 1`` of ``x`` equal ``(H^H R^-1 H + I)^-1 H^H R^-1 y`` for
+unit-power symbols. The direct-mode rules for the MSE
 ``g_l = sigma^2 (A^-1)_ll``, ``SINR_l = (1 - g_l) / g_l``,
-``mu_l = 1 - g_l``, ``u_l`` and ``s_l`` give the MMSE-IRC SINR and
-unbiasing of each layer unchanged. The estimates of the ``N`` residual
-streams are never formed, and only the ``L`` rows of W that the RE pass
-needs are filtered.
+``mu_l = 1 - g_l``, ``u_l`` and ``s_l`` therefore give the MMSE-IRC SINR
+and unbiasing of each layer unchanged. The estimates of the ``N``
+residual streams are never formed, and only the ``L`` rows of the filter
+that the RE pass needs are computed.
 
 Choice of form
 ~~~~~~~~~~~~~~
@@ -2552,14 +2555,19 @@ lanes, so ``L + N <= 16``.
 Descriptor
 ~~~~~~~~~~
 
-Two fields take bits that are reserved in version 2.0. A descriptor with
-IRC clear is a version 2.0 descriptor, and IRC_RANK is then ignored.
+Two fields take bits that are reserved in version 2.0, where reserved
+bits are ignored. A descriptor with IRC clear is a version 2.0
+descriptor whatever IRC_RANK holds, so a 2.0 descriptor with bits 83:80
+set behaves as before. A 2.0 descriptor with bit 44 set runs IRC under
+version 2.1, which is why the interface asks for reserved bits written as
+zero.
 
 =========== ======== ===== ======================== ====================================
 Byte offset Field    Bits  ``VMD_D_*`` range        Encoding
 =========== ======== ===== ======================== ====================================
 5           IRC      4     ``VMD_D_IRC`` 44         1 detects with the residual columns
-10          IRC_RANK 3:0   ``VMD_D_IRC_RANK`` 83:80 Residual columns ``N``, 1 to 15
+10          IRC_RANK 3:0   ``VMD_D_IRC_RANK`` 83:80 Residual columns ``N``, 0 to 15.
+                                                    With IRC set, 0 runs direct mode
 =========== ======== ===== ======================== ====================================
 
 Validation checks the rules in code order, as today. Rule 14 gains one
@@ -2569,13 +2577,18 @@ case and rule 15 (``VMD_FIELD_IRC_RANK``) is new:
 Code Field       Rule
 ==== =========== ================================================================
 14   UNSUPPORTED As today, and also IRC set with MODE 1 (iterative)
-15   IRC_RANK    With IRC set, IRC_RANK is 1 to 15 and LAYERS + IRC_RANK is at
-                 most 16
+15   IRC_RANK    With IRC set, LAYERS + IRC_RANK is at most 16
 ==== =========== ================================================================
 
-A descriptor with IRC set, MODE 1 and IRC_RANK 0 therefore fails with
-code 14. Both builds run IRC in direct mode (``vmd_top_pe16.f`` at 8 and
+A descriptor with IRC set and MODE 1 therefore fails with code 14 at any
+IRC_RANK. A job with IRC set and IRC_RANK 0 gives the bytes of the same
+job with IRC clear, so an estimator that found no interference can leave
+IRC set. Both builds run IRC in direct mode (``vmd_top_pe16.f`` at 8 and
 16 antennas).
+
+A slice copies the whole descriptor from its context store into its job
+table entry, so every slice of an IRC job carries bits 44 and 83:80 and
+reads the residual columns of its own blocks.
 
 Residual columns
 ~~~~~~~~~~~~~~~~
@@ -2615,49 +2628,117 @@ mode the columns at and above LAYERS are taken from ``Hn0`` (weight 0).
 The Gram pass forms the exact ``K x K`` lower triangle.
 
 The solver keeps its 29-bit words, its normalization and its pivot
-threshold, and changes three steps. ``N`` is IRC_RANK (0 without IRC):
+threshold of 128 (``2^-20`` of the normalized scale), and changes four
+steps. ``N`` is IRC_RANK (0 without IRC):
 
 #. It factors the matrix with the residual columns first. Internal index
    ``i`` is Gram index ``(i + L) mod K``, so the layers sit at ``N`` to
    ``K - 1``. An entry whose indices swap order is taken conjugated.
-   Every one of the ``K`` pivots is tested against ``2^(W-22)``.
+#. A layer pivot (internal ``N`` to ``K - 1``) below the threshold flags
+   the item. A residual pivot below the threshold drops its column: its
+   reciprocal is zero, so its factor column is zero and it adds nothing
+   to later pivots or to the inverse. Such a column adds almost nothing
+   to ``G G^H`` beyond the columns before it.
 #. It forms only the rows of ``X`` that belong to the layers (internal
    rows ``N`` to ``K - 1``), all their columns, and their diagonal. The
    recurrence for those rows reads no other row. The scale is
    ``q = bitlen(min_{j >= N} D_j) - 7``.
-#. ``p`` is the larger of the layers' ``max X_ll`` and the largest
-   ``|Re|`` or ``|Im|`` of their entries in the residual columns.
-   ``v = bitlen(p) - 15``, and ``M`` holds the layers' rows in Gram
-   order, rounded with ``v``. Entries with both indices at or above ``L``
-   are zero. ``t = q + s + W - 2 - v`` as today.
+#. ``M`` gets two scales. The layer columns use
+   ``v = bitlen(max(1, max_l X_ll)) - 15`` as today. The residual columns
+   use ``v_r = bitlen(p_r) - 15``, where ``p_r`` is the largest ``|Re|`` or
+   ``|Im|`` of the layers' entries in the residual columns, and
+   ``d = v_r - v`` is clamped to -7 ... 7 (``d = 0`` when ``p_r`` is
+   zero). ``M_lk = sat_16(rnd(X_lk, v))`` for a layer column and
+   ``sat_16(rnd(X_lk, v + d))`` for a residual column, held in Gram order.
+   ``t = q + s + 27 - v`` as today, and the solver reports ``d`` with
+   ``t``.
 
 Per-layer values come from the layers' ``X_ll`` with the direct-mode
 rules and are zero for every index at or above ``L``. The FILTER pass
-forms ``W_la = sat_16(rnd(sum_{k<K} M_lk conj(Hn_ak), f))`` with ``f``
-and ``x_sh`` from ``t`` and ``e`` as today. The bound behind ``f`` still
-holds, because ``A >= Ha^H Ha`` gives ``sum_a |W_la|^2 <= (A^-1)_ll`` and
-``M_ll`` stays below ``2^15``. An entry of the layers' rows of ``X``
-that exceeds the word saturates as today, and the accuracy run counts
-such entries. With ``N = 0`` every step is today's, so a job without IRC
-gives the same bytes as in release 2.0.
+forms
 
-The two changes avoid two losses of the plain augmented solve. A residual
+``W_la = sat_16(rnd(sum_{k<K} M_lk conj(Hn_ak) 2^(c_k), f + max(0, -d)))``
+
+with ``c_k = max(0, d)`` for a residual column, ``c_k = max(0, -d)`` for a
+layer column, and ``f`` and ``x_sh`` from ``t`` and ``e`` as today. Each
+term is shifted left by ``c_k`` before it is added, so the sum is exact
+in the units of the finer of the two scales. A term is then below
+``2^(31+7)`` per component, and 16 terms with the rounding bias fit 45
+bits, so the PE sum registers grow from 38 to 45 bits. The bound behind
+``f`` still holds, because ``A >= Ha^H Ha`` gives
+``sum_a |W_la|^2 <= (A^-1)_ll`` and ``M_ll`` stays below ``2^15``. An
+entry of the layers' rows of ``X`` that exceeds the word, or of ``M``
+beyond the clamp of ``d``, saturates, and the accuracy run requires none.
+With ``N = 0`` every step is today's, so a job without IRC gives the same
+bytes as in release 2.0.
+
+The changes avoid three losses of the plain augmented solve. A residual
 column in the noise subspace has a pivot near ``sigma2``, far below the
 layers' pivots, and with today's order and ``q`` the layers' rows of ``X``
-would keep only the bits above ``1/D_min``. A layer's coefficients in the
-residual columns can exceed its diagonal, so scaling ``M`` by the
-diagonal alone would saturate them, and scaling by the residual block
-would leave the layers' rows with a few bits. W must null interference
-that can lie 20 dB or more above the wanted signal in ``y``, and an error
-in a residual coefficient lands on exactly that interference.
+would keep only the bits above ``1/D_min``. The same small pivot would
+flag the item at high SNR although the column leaves ``G G^H`` almost
+unchanged. A layer's coefficients in the residual columns can be many
+times its diagonal at high SNR and far below it under strong
+interference, so one scale for both would cost the smaller set several
+bits. W must null interference that can lie 20 dB or more above the
+wanted signal in ``y``, and an error in a residual coefficient lands on
+exactly that interference.
 
 No regularization is added beyond ``sigma2`` on every diagonal entry,
 which keeps ``A`` positive definite for any ``N`` when some variance is
-nonzero. With every variance zero, ``A`` is singular when ``[H, G]`` is
-rank-deficient: a zero residual column, noise-free residuals of fewer
-interferers than columns, or ``K`` above ANTENNAS. The pivot rule then
-flags the item and its LLRs are zero, as for a rank-deficient channel
-today.
+nonzero, although a pivot can still fall below the threshold. With every
+variance zero, a residual column that depends on earlier residual
+columns (a zero column, noise-free residuals of fewer interferers than
+columns, or ``K`` above ANTENNAS) is dropped, and the item is flagged
+only when a layer depends on the columns before it, for example a
+residual column equal to a channel column.
+
+Solve schedule
+~~~~~~~~~~~~~~
+
+The IRC solve runs the phases of a direct solve, which the solver unit
+test measures at 1 to 16 layers (51, 85, 119, 153, 187, 221, 255, 289,
+324, 360, 397, 435, 474, 514, 555 and 597 cycles, from the last Gram
+beat to ``solve_done_valid``, ``ldl_solver_budget``). A direct solve of
+``U`` layers takes 9 cycles of preparation and load, 20 per factor column
+after the first and 17 to drain the last reciprocal, ``I(U)`` for the
+inverse, 8 cycles to settle the output scale (4 at one layer) and 21 for
+the output and the per-layer values. ``I(1)`` is 0, and for ``U >= 2``
+``I(U) = 10 + sum_{T=2}^{U-1} max(14, T + 7)``, where ``T`` is the
+number of terms of an inverse column and 14 the recurrence through the
+diagonal of the column before.
+
+An IRC solve of ``K`` columns factors all ``K`` as a direct solve of
+``K`` does. The inverse then runs the ``L`` layer columns exactly as a
+direct inverse of ``L`` (``I(L)``), followed by the ``N`` residual
+columns from internal ``N - 1`` down to 0. A residual column of ``T``
+terms has no diagonal and no tree step. Its terms issue back to back, and
+only its last term waits for the column before, whose entries reach the
+lanes 6 cycles after their issue, so it costs ``max(T, 6)``. The first
+residual column waits for the diagonal of column ``N`` instead and costs
+``max(13, L)`` (10 at one layer). The lane maxima for ``p_r`` are reduced
+and ``d`` formed in the 10 cycles after the last term:
+
+``solve = 57 + 20 (K - 1) + I(L) + R``, with
+``R = max(13, L) + sum_{T=L+1}^{K-1} max(T, 6)``
+
+The solver runs one solve at a time and the next item's Gram loads into
+the input matrix while a solve runs, so solves follow each other at no
+more than these cycles apart. The budgets below use them as the
+back-to-back interval.
+
+======== ====== ===== ======================== ===== ===========
+Layers + ``K``  Gram  FILTER (issue + idle)    Solve Direct, ``K``
+rank                                                 layers
+======== ====== ===== ======================== ===== ===========
+2 + 8    10     14    10 + 4                   308   360
+4 + 4    8      9     8 + 4                    267   289
+4 + 8    12     20    12 + 4                   385   435
+4 + 12   16     34    16 + 4                   519   597
+8 + 4    12     20    24 + 3                   414   435
+8 + 8    16     34    32 + 3                   548   597
+12 + 4   16     34    48 + 2                   572   597
+======== ====== ===== ======================== ===== ===========
 
 Passes and cycles
 ~~~~~~~~~~~~~~~~~
@@ -2665,66 +2746,54 @@ Passes and cycles
 An IRC item runs the Gram pass and the solve of ``K`` columns and a
 FILTER pass of ``J = ceil(L/4)`` W slots by ``K`` terms. The RE pass,
 the estimate FIFO, the demapper and the write engine see ``L`` layers as
-today, so RE packing and the W slot rules are unchanged.
+today, so RE packing and the W slot rules are unchanged. The Gram pass
+takes ``ceil(K(K+1)/8)`` cycles and the FILTER pass issues for ``J K``
+and books ``5 - J`` idle cycles behind. The requirements' 64 filter
+cycles at 16 layers are the issue cycles, and every budget here counts
+the booked ``J K + 5 - J`` (65 at 16 layers, so the 64 x 16 item period
+is 624 + 34 + 65 = 723).
 
-============ ============================ ==================
-Pass         Cycles with IRC              Direct, ``L`` layers
-============ ============================ ==================
-Gram         ``ceil(K(K+1)/8)``           ``ceil(L(L+1)/8)``
-Solve        that of ``K`` layers         that of ``L``
-FILTER       ``J K + 5 - J``              ``J L + 5 - J``
-RE           48 per group at 64 antennas  unchanged
-============ ============================ ==================
+The PRB period is the largest of the array's cycles, the beats that the
+read port moves (624 sample beats and 64 channel beats per estimate and
+block, spread over the block's PRBs) and the solver's cycles per PRB. A
+full carrier fits one slot when 273 periods and the fill take at most
+245,760 cycles. The fill is taken from the target job, whose second slot
+in top_throughput takes 205,066 cycles against 273 periods of 723, so
+7,687 cycles, and a period of at most 872 cycles therefore fits.
 
-The solver unit test measures the solve at every order
-(``run_ldl_solver.py --seeds 7 --cases 32 --layers 1,2,...,16 --isolated 1
---item-stall 0``): 51, 85, 119, 153, 187, 221, 255, 289, 324, 360, 397,
-435, 474, 514, 555 and 597 cycles for 1 to 16. The table gives the items
-of one hold interval of 1-PRB blocks at 64 antennas and 13 data symbols.
-The PRB period is the larger of the item and the 688 beats that the read
-port moves per PRB (624 sample and 64 channel beats), which also bounds
-direct mode at 12 layers and fewer.
+The table gives PRBs per slot at 64 antennas and 13 data symbols,
+``(245,760 - 7,687) / period`` capped at 273. Unlike the direct-mode
+Rate by configuration table it subtracts the fill. Hold with one
+interval fits at every block size and ``K``.
 
-======== ====== ===== ====== ===== ====== ========== ==========
-Layers + ``K``  Gram  FILTER Solve Item   PRB period Direct
-rank                                                 period
-======== ====== ===== ====== ===== ====== ========== ==========
-2 + 8    10     14    14     360   652    688        688
-4 + 4    8      9     12     289   645    688        688
-4 + 8    12     20    16     435   660    688        688
-4 + 12   16     34    20     597   678    688        688
-8 + 4    12     20    27     435   671    688        688
-8 + 8    16     34    35     597   693    693        688
-12 + 4   16     34    50     597   708    708        688
-======== ====== ===== ====== ===== ====== ========== ==========
+========================== ====== ====== ====== ====== ====== ====== ======
+Channel blocks             2 + 8  4 + 4  4 + 8  4 + 12 8 + 4  8 + 8  12 + 4
+========================== ====== ====== ====== ====== ====== ====== ======
+Hold, one interval, 1 PRB  273    273    273    273    273    273    273
+Hold, two intervals, 1 PRB 273    273    273    229    273    217    208
+Hold, two intervals, 2 PRB 273    273    273    273    273    273    273
+Hold, two intervals, 4 PRB 273    273    273    273    273    273    273
+Interpolated, 1 PRB        59     68     47     35     44     33     32
+Interpolated, 2 PRB        118    137    95     70     88     66     64
+Interpolated, 4 PRB        237    273    190    141    176    133    128
+========================== ====== ====== ====== ====== ====== ====== ======
 
-At 64 x 8 with rank 8, 273 PRBs take 189,189 cycles plus the fill, 77
-percent of the slot, against 187,824 for the same job without IRC and
-197,379 for the 64 x 16 target job. The next table extends the Rate by
-configuration table to IRC, with the same rules and the read bound. An
-item shorter than its solve is bound by the solver, so in those columns an
-IRC job runs at the rate of a direct job of ``K`` layers.
+At 8 + 8 the seven rows have periods of 693, 1,096, 693, 658.5, 7,124,
+3,562 and 1,781 cycles. A full carrier in one slot therefore needs one of
+the following:
 
-======== =========== =========== ============ =========== ============
-Layers + Hold, one   Hold, two   Interpolated Hold, one   Interpolated
-rank     interval,   intervals,  per symbol,  interval,   per symbol,
-         1 PRB       1 PRB       1 PRB        4 PRBs      4 PRBs
-======== =========== =========== ============ =========== ============
-2 + 8    273         273         52           273         210
-4 + 4    273         273         65           273         261
-4 + 8    273         273         43           273         173
-4 + 12   273         205         31           273         126
-8 + 4    273         273         43           273         173
-8 + 8    273         205         31           273         126
-12 + 4   273         205         31           273         126
-======== =========== =========== ============ =========== ============
+* hold with one interval, at any block size and ``K``
+* two hold intervals with 2- or 4-PRB blocks, at any ``K``
+* two hold intervals with 1-PRB blocks and twice the solve at most 872
+  cycles, which holds for every split with ``K <= 12`` (the tightest is
+  11 + 1 at 864) and for some above it, such as 1 + 12
+* interpolated 4-PRB blocks with ``K <= 7``, or 4 + 4
+* interpolated 2-PRB blocks with ``K <= 3``
 
-At 8 + 8 the five columns take 693, 1,194, 7,761, 641 and 1,940 cycles
-per PRB. A full carrier in one slot therefore needs one hold interval
-(any ``K``), two hold intervals with ``K <= 12`` (870 cycles per PRB at
-12), or interpolated 4-PRB blocks with ``K <= 7``. Interpolated 1-PRB
-blocks never reach it, as in direct mode above one layer. Jobs without
-IRC keep every cycle count, so the direct-mode slot target is unchanged.
+Interpolated 1-PRB blocks never reach it. At 64 x 8 with rank 8 in one
+hold interval, 273 PRBs take 273 x 693 + 7,687 = 196,876 cycles, 80
+percent of the slot. Jobs without IRC keep every cycle count, so the
+direct-mode slot target is unchanged.
 
 Reads, storage and flops
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2735,13 +2804,25 @@ per PRB for 4-PRB blocks. An IRC item is never shorter than the direct
 item of the same layers, so the read port is never busier than without
 IRC. No buffer grows: the channel buffer, the H registers (16 entries per
 PE), the solver's input matrix and A^-1 buffer (16 x 16) and the W slots
-already hold ``K <= 16``. The solver gains one running maximum per lane
-for ``p`` (16 registers of 28 bits) and the index maps, and the pass and
-solve commands a 4-bit rank field, about 600 flop bits in all. The
-residual columns need no diagonal entry of ``X``, and the cycles that
-this saves must cover the final reduction of the lane maxima, so a solve
-of ``K`` columns stays within the measured cycles of ``K`` layers. The
-solver unit test holds it to them.
+already hold what IRC needs. The flops that grow are:
+
+======================== =================================================
+Flops                    Growth
+======================== =================================================
+PE sum registers         38 to 45 bits, 512 registers at 64 PEs, 3,584 bits
+Solver lane maxima       16 registers of 28 bits for ``p_r``
+Solver index maps, ``d`` Rotated input and output maps, one 4-bit ``d``
+Commands                 ``solve_rank`` (4 bits) per solve command,
+                         ``pass_streams`` (5) and ``pass_rscale`` (4) per
+                         pass command, ``solve_done_rscale`` (4)
+======================== =================================================
+
+The command widths multiply by the depths of the queues that hold them,
+and ``mac_array_flops`` gives the array's total once it is built. The
+left shift of ``c_k`` sits in the sum stage ahead of the carry-save
+level, 3 levels of multiplexers on a path that already holds an adder,
+and ``make synth`` of the PE must show it meets 2,034 ps before the
+array RTL is accepted.
 
 Changes by unit
 ~~~~~~~~~~~~~~~
@@ -2754,39 +2835,46 @@ vmd_job_sched  ``vmd_desc_check`` takes IRC and IRC_RANK and checks rules 14
 vmd_chan_cond  The peak and the zero mask cover ``K`` columns. Columns at and
                above LAYERS are loaded with interpolation weight 0
 vmd_array_seq  Gram pass and solve command of ``K`` columns, FILTER pass with
-               ``pass_streams``, IRC fields from the descriptor
+               ``pass_streams`` and ``pass_rscale``, IRC fields from the
+               descriptor
 vmd_mac_array  ``vmd_array_ctrl`` books a FILTER of ``J K + 5 - J`` cycles
-               and issues ``K`` terms per W slot. Gram entries of ``K``
-               columns
-vmd_ldl_solver Rotated input and output index maps, inverse of the layers'
-               rows only, ``q`` and ``p`` rules, per-layer values below
-               ``L``, A^-1 entries above ``L`` in both indices zero
+               and issues ``K`` terms per W slot, each with its shift
+               ``c_k``. Gram entries of ``K`` columns, 45-bit PE sums
+vmd_ldl_solver Rotated input and output index maps, the drop rule for
+               residual pivots, inverse of the layers' rows only, ``q``,
+               ``v`` and ``d`` rules, per-layer values below ``L``
 vmd_regs       VERSION reads 0x00020100
 Others         None. The read engine, sample buffer, iterative control,
                demapper, SINR report and write engine see ``L`` layers
 ============== ==============================================================
 
 The contracts between the units change as follows. ``K`` equals LAYERS
-in a job without IRC, so every old meaning stays.
+and ``d`` is 0 in a job without IRC, so every old meaning stays.
 
-================== ========== ======================================================
-Signal             Direction  Meaning with IRC
-================== ========== ======================================================
-pass_streams[4:0]  seq>array  New. GRAM: columns ``K``. FILTER: terms per W slot
-                              ``K``. ``pass_layers`` keeps LAYERS for the FILTER's
-                              W slots and the RE pass
-solve_layers       seq>solver Order ``K`` of the matrix
-solve_rank[3:0]    seq>solver New. ``N``, so the layers are ``solve_layers -
-                              solve_rank``
-ainv_rd_data       solver>arr Zero for rows at or above LAYERS. Columns run to
-                              ``K - 1``
-item_*             solver>dem Values for layers below LAYERS, zero above
-h_row_data         cond>array Entries at and above ``K`` zero
-================== ========== ======================================================
+====================== ========== ==================================================
+Signal                 Direction  Meaning with IRC
+====================== ========== ==================================================
+pass_streams[4:0]      seq>array  New. GRAM: columns ``K``. FILTER: terms per W
+                                  slot ``K``. ``pass_layers`` keeps LAYERS for the
+                                  FILTER's W slots and the RE pass
+pass_rscale[3:0]       seq>array  New. FILTER: ``d``, signed
+solve_layers           seq>solver Order ``K`` of the matrix
+solve_rank[3:0]        seq>solver New. ``N``, so the layers are ``solve_layers -
+                                  solve_rank``
+solve_done_rscale[3:0] solver>seq New. ``d`` of the item, signed
+ainv_rd_data           solver>arr ``M_lk`` for ``l < L`` and every ``k < K``, read
+                                  from row ``l`` as written, never as the
+                                  conjugate of row ``k``. Rows at or above LAYERS
+                                  and columns at or above ``K`` read zero
+item_*                 solver>dem Values for layers below LAYERS, zero above
+h_row_data             cond>array Entries at and above ``K`` zero
+====================== ========== ==================================================
 
-The conditioner reads IRC, IRC_RANK and LAYERS from ``job_desc``. No
-handshake, latency or credit changes, and the quiet levels and the flush
-cover the new work because it runs inside existing passes and solves.
+The solver writes the layers' rows of ``M`` in full, both sides of the
+diagonal, and the array reads only rows below LAYERS. The conditioner
+reads IRC, IRC_RANK and LAYERS from ``job_desc``. No handshake, latency
+or credit changes, and the quiet levels and the flush cover the new work
+because it runs inside existing passes and solves.
 
 Interaction with other features
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2795,8 +2883,9 @@ Interaction with other features
 Feature               With IRC
 ===================== =======================================================
 RE packing            RE passes use ``L <= ANTENNAS`` layers and pack as today.
-                      Each H and W copy holds ``K`` entries. ``K`` may exceed
-                      ANTENNAS, which is legal while some variance is nonzero
+                      Each H copy holds ``K`` entries and each W copy ``L``.
+                      ``K`` may exceed ANTENNAS, whose extra residual columns
+                      are dropped when their pivots fall under the threshold
 Block of 1, 2, 4 PRBs Residual columns belong to the block and its estimate.
                       The estimator chooses ``N`` from the block's DMRS REs
 Hold intervals        Each interval uses the columns of its estimate
@@ -2807,13 +2896,16 @@ Iterative mode        Refused with UNSUPPORTED (code 14). The Richardson
                       i.i.d. columns, which strong residual columns break
 UE grouping           Only layers below LAYERS belong to UEs, LAYER_MOD and
                       LAYER_UE are unchanged
-SINR report           Layers below LAYERS, from the IRC SINR
-Contexts and slices   IRC is a property of the job. A slice reads the records
-                      of its blocks, residual columns included
+SINR report           Layers below LAYERS. The SINR is that of MMSE-IRC
+                      under the supplied ``R``, so an ``R`` estimated from a
+                      few REs can put it some dB above or below the SINR
+                      under the true covariance
+Contexts and slices   IRC is a property of the job, copied into every slice
 Abort and errors      Unchanged. A read error on a record fails the job as
                       today
-Pivot flag            Any of the ``K`` pivots below the threshold flags the
-                      item, its LLRs and SINR are zero and it is counted
+Pivot flag            A layer pivot below the threshold flags the item, its
+                      LLRs and SINR are zero and it is counted. Residual
+                      pivots never flag
 16-PE build           Runs IRC at 8 and 16 antennas
 ===================== =======================================================
 
@@ -2821,55 +2913,85 @@ Verification
 ~~~~~~~~~~~~
 
 The transaction model gains the two fields, rules 14 and 15, the ``K``
-column conditioning and the three solver steps, and is written from this
+column conditioning and the four solver steps, and is written from this
 chapter. Its truth for an IRC item is double-precision MMSE-IRC on the
 same 16-bit inputs: with ``Hw`` and ``Gw`` whitened and ``yw`` the
-whitened samples, ``R = N_job I + Gw Gw^H``, ``Q = numpy.linalg.solve(R,
-Hw)``, ``A = Hw^H Q + I``, ``x = numpy.linalg.solve(A, Q^H yw)`` and
-``z_l = x_l / (1 - (A^-1)_ll)``. The model also checks the augmented form
+whitened samples, ``R = N_job I + Gw Gw^H``,
+``Q = numpy.linalg.solve(R, Hw)``, ``B = Hw^H Q + I``,
+``x = numpy.linalg.solve(B, Q^H yw)`` and ``z_l = x_l / (1 - (B^-1)_ll)``.
+The model also checks the augmented form
 ``numpy.linalg.solve(Ha^H Ha + N_job I, Ha^H yw)`` against it, as a check
-of the identity that the design rests on.
+of the identity that the design rests on, and prints the reported SINR
+of each layer beside its SINR under the true covariance of the case.
 
 The accuracy target has the form of the requirements' fixed-point target.
-At 64 x 8, 256QAM, 1-PRB blocks and one data symbol, with an i.i.d.
-Rayleigh channel, four i.i.d. Rayleigh rank-1 interferers each at 0, 10
-and 20 dB above the noise per receive antenna, an SNR of 10, 20 and 30
-dB and IRC_RANK 8 from the residuals of 8 DMRS REs (``g_n = e_n /
-sqrt(8)``), 2,004 REs per point, the error between the RTL's unbiased
-estimates and double-precision MMSE-IRC must sit at least 15 dB below
-MMSE-IRC's own error. Before the solver RTL changes, ``make accuracy``
-must show the model at least 25 dB below at every point, the reserve that
-set the solver width, and count the saturated entries of ``X`` and ``M``
-in the layers' rows.
+At 64 x 8, 256QAM, 1-PRB blocks and one data symbol, with IRC_RANK 8 and
+2,004 REs per point, the error between the RTL's unbiased estimates and
+double-precision MMSE-IRC must sit at least 15 dB below MMSE-IRC's own
+error at every point of the following set:
+
+* i.i.d. Rayleigh channels, four i.i.d. Rayleigh rank-1 interferers each
+  at 0, 10 and 20 dB above the noise per receive antenna, and SNR of 10,
+  20 and 30 dB, with raw residuals of 8 DMRS REs (``g_n = e_n / sqrt(8)``)
+* exponentially correlated channels and interferers with coefficient 0.3
+  and 0.5, interferers at 20 dB, SNR of 10, 20 and 30 dB
+* eigen factors of the same residuals (the 8 largest eigenvalues less the
+  noise, clamped at zero), and the same with only the 4 largest kept, at
+  30 dB SNR and interferers at 10 and 20 dB
+* interferers at 30 dB with SNR of 10 and 20 dB, and interferers at 20 dB
+  with SNR of 40 dB
+
+Before the solver RTL changes, ``make accuracy`` must show the model at
+least 25 dB below at every point with interferers up to 20 dB, the
+reserve that set the solver width, and report the margin at 30 dB. It
+counts the saturated entries of ``X`` and ``M`` in the layers' rows and
+the clamped ``d``, and fails on any.
 
 Unit tests cover the solver at every ``(L, N)`` with ``K <= 16`` against
-the model bit for bit, with the solve cycles of the table as a budget, the
-array's FILTER with ``L`` and ``K`` apart, and the conditioner's masks.
-Top-level tests compare every region and record with the model:
+the model bit for bit, back to back, with the solve cycles above as a
+budget, and with residual entries from 1/128 to 128 times ``X_ll``. The
+array's FILTER runs with ``L`` and ``K`` apart, nonzero coefficients in
+the residual columns and every ``d`` from -7 to 7, and an assertion holds
+it to A^-1 reads of rows below LAYERS. The conditioner's masks have a
+test of their own. Top-level tests compare every region and record with
+the model:
 
 * 64 x 8 with rank 8 in every time mode and block size, 256QAM
 * 64 x 12 with rank 4 and 64 x 4 with rank 12
-* 8 antennas with 4 layers and rank 12, 24 antennas (two copies) and 40
-  antennas (shifted steps), whitening on with spread variances
+* 8 antennas with 4 layers and rank 12 at 30 dB SNR, 24 antennas (two
+  copies) and 40 antennas (shifted steps), whitening on with spread
+  variances
 * interpolation with nonzero columns in estimate 1
-* zero residual columns with noise, which must give the bytes of the
-  same job without IRC while the normalized ``sigma2`` is not below the
-  pivot threshold, and zero noise with a zero column (pivot flag)
-* IRC and direct jobs back to back in both orders, and sliced IRC jobs
-  in two contexts with an abort and a read error in a record
-* descriptors failing rules 14 and 15, and IRC on the 16-PE build
+* ``G`` against ``[G, 0]`` with the normalized ``sigma2`` just above and
+  just below the threshold, which must give the same bytes, and zero
+  residual columns, which must give the bytes of the job without IRC
+* zero noise with a residual column equal to a channel column, which
+  must flag the item
+* 64 x 16 with IRC set and IRC_RANK 0 against the same job with IRC clear
+* IRC and direct jobs back to back in both orders, and a sliced IRC job
+  in a context against the same job unsliced, with an abort and a read
+  error in a record
+* descriptors failing rules 14 and 15 at ``L + N`` of 16 and 17, IRC
+  clear with IRC_RANK nonzero, and IRC on the 16-PE build
 
-A throughput run of 273 PRBs at 64 x 8 with rank 8 in one hold interval
-must end within one slot, and the existing throughput target must keep
-its figure.
+Throughput runs of 273 PRBs at 64 x 8 with rank 8 in one hold interval,
+at two hold intervals with ``K = 12`` and at interpolated 4-PRB blocks
+with ``K = 7`` must each end within one slot, and the existing throughput
+target must keep its figure.
 
 Limits
 ~~~~~~
 
-``L + N`` cannot exceed 16, so a 16-layer job has no IRC. The accuracy
-target covers interferers up to 20 dB above the noise. Stronger
-interference needs the residual coefficients of the filter to be held to
-more than the 16 bits of the A^-1 mantissa, and the model must show how
-far the margin falls there before the RTL is written. Raw residuals give
-``R`` the estimation loss of a sample covariance of ``N`` vectors, which
-only a better estimate upstream can reduce.
+``L + N`` cannot exceed 16, so a 16-layer job has no IRC. The 16-bit
+mantissa of ``M`` holds every residual coefficient of a layer to one
+scale, so under strong interference the smallest coefficients keep the
+fewest bits. Interferers at 30 dB above the noise are therefore the
+points with the least margin. A NumPy sketch of these rules, written
+outside the model, gives 18 dB there at 20 dB SNR and misses the target
+at 10 dB SNR, where one block in 167 carries most of the error of both
+MMSE-IRC and the sketch. ``make accuracy`` must find that cause before
+the solver RTL changes. Per-column residual scales, which the A^-1
+buffer could return with each column read, gave the sketch 2 to 3 dB
+more at 30 dB, and wider residual mantissas are the other remedy. Raw residuals
+give ``R`` the estimation loss of a sample covariance of ``N`` vectors,
+which only a better estimate upstream can reduce.
