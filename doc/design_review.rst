@@ -1249,3 +1249,155 @@ and none has run.
        slice copies the whole descriptor.
      - Planned: a descriptor with IRC clear and IRC_RANK nonzero, and a
        sliced IRC job in a context against the same job unsliced
+
+Second reading of the IRC chapter
+---------------------------------
+
+The fixed chapter was read again by a reviewer who had no part in it and
+who was given only the requirements and the chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 76
+     - 64 x 8 with rank 8 from raw residuals at high SNR. A layer's
+       residual coefficients grow with SNR against ``X_ll``, and with
+       ``d`` clamped at +7 the residual entries of ``M`` saturated with no
+       flag. In a NumPy sketch of the chapter's rules ``d`` reached 8 in
+       14 to 24 percent of blocks at 50 dB, with the error of ``M`` alone
+       34 dB above MMSE-IRC's, and the accuracy set stopped at 40 dB. The
+       sketch took SNR per layer. With the chapter's SNR per receive
+       antenna the same rules reach 7 at 50 dB.
+     - High
+     - No column of ``M`` is more than 7 bits finer than the coarsest. A
+       residual column that needs a coarser scale raises ``v``, and the
+       layer columns lose low bits instead of any entry saturating. ``q``
+       is one bit lower for the headroom of ``X``. IRC is specified up to
+       50 dB SNR per receive antenna, and the accuracy set has points at
+       45 and 50 dB.
+     - Planned: ``make accuracy`` at 40, 45 and 50 dB, counting saturated
+       words and raised ``v``. Solver unit vectors with residual entries
+       up to ``2^10`` times ``X_ll``
+   * - 77
+     - 10 dB SNR with interferers at 30 dB missed the target, with cause
+       and remedy left open. In a NumPy sketch of the chapter's rules the
+       cause was one block of 167 in which the four interferers' QPSK
+       DMRS sequences were linearly dependent over the 8 REs. ``R``
+       missed a 30 dB interferer, MMSE-IRC's own error in that block was
+       85 percent of the point's, and its estimates lay beyond the range
+       of ``r``. The sketch saturated 96 components of ``r`` there, which
+       carried 99 percent of its error (5.8 dB margin, 28.4 dB against a
+       truth clamped to the range of ``r``).
+     - High
+     - The target draws independent DMRS sequences, and a separate run
+       covers dependent ones against a truth clamped to the range of
+       ``r``. Per-column residual scales are adopted: a 3-bit shift
+       ``c_k`` beside every A^-1 column, returned on each read, a 3-bit
+       ``b`` in the commands, and a PE shift of 0 to 7. In the sketch the
+       smallest margin over five seeds is 20.1 dB at 10 dB SNR and 20.2 dB
+       at 20 dB SNR.
+     - Planned: ``make accuracy`` at every listed point with per-block
+       error shares, and the dependent-sequence run at 10 dB SNR
+   * - 78
+     - The 25 dB reserve failed at 40 dB SNR with interferers at 20 dB,
+       24.2 dB from the rounding of ``M`` alone in the reviewer's sketch,
+       which took SNR per layer.
+     - Medium
+     - Per-column scales as in row 77. In a NumPy sketch of the chapter's
+       rules with every quantizer in place and SNR per receive antenna
+       the point gives at least 30.8 dB over five seeds. The reserve
+       applies up to 40 dB SNR, and the run counts the saturation of
+       every word.
+     - Planned: ``make accuracy`` at the 40/20 point before the solver
+       RTL changes
+   * - 79
+     - The slot fits for interpolated 2- and 4-PRB blocks counted
+       fractional blocks, although the short last block costs 13 full
+       solves. At 4 + 4, 69 x 13 x 267 + 7,687 = 247,186 cycles, so 273
+       PRBs do not fit, and 1 + 7, 2 + 6 and 3 + 5 fit but were not
+       listed.
+     - Medium
+     - The budget counts ``ceil(PRB_COUNT / P)`` blocks aligned to the
+       job's first PRB. The rows read 118, 136, 94, 70, 88, 66, 64 and
+       236, 272, 188, 140, 176, 132, 128, and the fit list gives the
+       solve limits, 265 cycles for 4-PRB blocks and 133 for 2-PRB
+       blocks.
+     - Planned: throughput runs of 273 PRBs at interpolated 4-PRB blocks
+       with 3 + 5 and of 272 PRBs with 4 + 4
+   * - 80
+     - The solve formula gave 90 cycles at 1 + 1 against the text's 87,
+       and 615 and 304 at 16 + 0 and 8 + 0, where the job runs direct
+       mode at 597 and 289.
+     - Medium
+     - The first residual column costs 10 at one layer and
+       ``max(13, L)`` above. The formula holds for ``N >= 1`` with its 57
+       at every ``L``, and ``N = 0`` takes the direct list.
+     - Planned: solver unit test budgets at ``(1, N)`` for every ``N``
+       and at ``(L, 0)``
+   * - 81
+     - The chapter said that the estimator chooses ``N`` per block, but
+       IRC_RANK is a field of the job, and a block with fewer residuals
+       had no defined content.
+     - Low
+     - ``N`` is IRC_RANK for every block, and a block with fewer residuals
+       carries zero columns, which give the bytes of the smaller rank.
+     - Planned: a rank-8 job whose blocks carry 8, 3 and 0 nonzero
+       columns, against the model
+   * - 82
+     - IRC set with IRC_RANK 0 and MODE 1 fails with code 14, although
+       the chapter said that IRC_RANK 0 gives the bytes of IRC clear.
+     - Low
+     - The statement holds in direct mode only. Rule 14 is unchanged, so
+       an iterative job must have IRC clear.
+     - Planned: a descriptor with IRC set, IRC_RANK 0 and MODE 1
+   * - 83
+     - The 28-bit lane maxima for ``p_r`` could not hold the magnitude
+       of a component at ``-2^28``.
+     - Low
+     - The solver keeps a 5-bit ``bitlen`` maximum per residual column,
+       and ``-2^28`` counts as ``2^28``.
+     - Planned: a solver unit vector with a residual entry at the most
+       negative word
+   * - 84
+     - The formats of the factor and of ``X`` were not stated, although
+       residual-first order changes their magnitudes, so saturation at
+       the accuracy points could not be checked.
+     - Low
+     - The chapter gives the bounds of ``C`` and ``L_ij`` and the growth
+       of ``l_ij`` and of the residual columns of ``X`` with SNR. In a
+       NumPy sketch of the chapter's rules the largest entry of ``X``
+       stays below ``2^27`` at 50 dB.
+     - Planned: ``make accuracy`` counting saturated ``X``, ``M``,
+       ``W``, ``x`` and ``r``
+   * - 85
+     - The noise term was named both ``N_job`` and ``N_min``, and whether
+       ``A`` stays positive definite with one zero variance depended on
+       which.
+     - Low
+     - ``sigma^2`` is ``N_job``, defined once. ``N_min`` is the smallest
+       nonzero variance, so one zero variance leaves ``sigma^2`` nonzero.
+       The case in which the normalized ``sigma2`` rounds to zero is
+       stated.
+     - Planned: 8 antennas with 4 layers and rank 12 and one zero
+       variance, against the model
+   * - 86
+     - The limit ``L + N <= 16`` was put down to the array's 16 layer
+       lanes, but the array has 4.
+     - Low
+     - The limit is put down to the 16 H entries per PE and the 16 x 16
+       input matrix and A^-1 buffer of the solver.
+     - Text only
+   * - 87
+     - The throughput run at two hold intervals with ``K = 12`` named no
+       split, and the four-eigenvector accuracy point named no rank.
+     - Low
+     - The run uses 11 + 1, the tightest split (243,559 cycles, 2,201
+       spare). The point uses IRC_RANK 8 with columns 4 to 7 zero.
+     - Planned: the throughput run at 11 + 1 and the accuracy point as
+       specified

@@ -2504,8 +2504,9 @@ channel ``Ha = [H, G]`` of ``K = L + N`` columns, where ``L`` is LAYERS:
 
 ``A = Ha^H Ha + sigma^2 I``, ``x = (A^-1 Ha^H y)`` rows 0 to ``L - 1``
 
-Here ``sigma^2`` is the job's noise variance ``N_job`` of the numerics
-chapter (Noise and whitening), and ``R`` is taken in whitened units
+Here ``sigma^2`` is ``N_job`` of the numerics chapter (Noise and
+whitening), the mean variance without whitening and the smallest nonzero
+variance with it, and ``R`` is taken in whitened units
 (``sigma^2 I + G G^H``, with ``G`` whitened like ``H``). The Schur
 complement of the residual block of ``A`` is
 ``S = sigma^2 (H^H R^-1 H + I)``, so the top-left ``L x L`` block of
@@ -2549,8 +2550,8 @@ reduction stage of the later work and is not part of IRC.
 The low-rank form keeps the array, the sample path, the demapper and the
 write engine as they are, and an integrator needs no new buffer: the
 estimator writes ``N`` more words into each 64-byte row it already
-writes. Its limit is the array's 16 layer lanes and the solver's 16
-lanes, so ``L + N <= 16``.
+writes. Each PE holds 16 entries of ``H`` and the solver's input matrix
+and A^-1 buffer are 16 x 16, so ``L + N <= 16``.
 
 Descriptor
 ~~~~~~~~~~
@@ -2566,8 +2567,8 @@ zero.
 Byte offset Field    Bits  ``VMD_D_*`` range        Encoding
 =========== ======== ===== ======================== ====================================
 5           IRC      4     ``VMD_D_IRC`` 44         1 detects with the residual columns
-10          IRC_RANK 3:0   ``VMD_D_IRC_RANK`` 83:80 Residual columns ``N``, 0 to 15.
-                                                    With IRC set, 0 runs direct mode
+10          IRC_RANK 3:0   ``VMD_D_IRC_RANK`` 83:80 Residual columns ``N`` of every block
+                                                    of the job, 0 to 15
 =========== ======== ===== ======================== ====================================
 
 Validation checks the rules in code order, as today. Rule 14 gains one
@@ -2581,10 +2582,11 @@ Code Field       Rule
 ==== =========== ================================================================
 
 A descriptor with IRC set and MODE 1 therefore fails with code 14 at any
-IRC_RANK. A job with IRC set and IRC_RANK 0 gives the bytes of the same
-job with IRC clear, so an estimator that found no interference can leave
-IRC set. Both builds run IRC in direct mode (``vmd_top_pe16.f`` at 8 and
-16 antennas).
+IRC_RANK, 0 included, so an iterative job must have IRC clear. In direct
+mode a job with IRC set and IRC_RANK 0 gives the bytes of the same job
+with IRC clear, so an estimator that found no interference can leave IRC
+set. Both builds run IRC in direct mode (``vmd_top_pe16.f`` at 8 and 16
+antennas).
 
 A slice copies the whole descriptor from its context store into its job
 table entry, so every slice of an IRC job carries bits 44 and 83:80 and
@@ -2605,6 +2607,12 @@ Bytes of row ``a``                    Content
 From ``4 (LAYERS + IRC_RANK)`` on     Ignored
 ===================================== ============================================
 
+``N`` is IRC_RANK, one value for the whole job. An estimator that finds
+fewer residual directions in a block than ``N`` writes zero in the
+remaining columns of that block. A zero column adds nothing to the
+factor, the inverse or the scales (see Numerics), so the block's bytes
+are those of the smaller rank.
+
 In hold mode every estimate record carries its own columns, and an item
 uses the columns of its estimate. In interpolation mode every data symbol
 uses the columns of estimate 0 without interpolation, because
@@ -2623,7 +2631,8 @@ exponent ``e`` and the normalized entries cover the columns below ``K``,
 so ``H`` and ``G`` share one exponent and ``sigma2`` keeps its rule.
 Entries at and above ``K`` are zero. Whitening scales the residual entries
 of antenna ``a`` by ``w_a`` with the rest of the row, which turns
-``diag(N_a) + G G^H`` into ``N_min I + (wG)(wG)^H``. In interpolation
+``diag(N_a) + G G^H`` into ``N_job I + (wG)(wG)^H`` as it does for the
+noise of direct mode. In interpolation
 mode the columns at and above LAYERS are taken from ``Hn0`` (weight 0).
 The Gram pass forms the exact ``K x K`` lower triangle.
 
@@ -2642,56 +2651,81 @@ steps. ``N`` is IRC_RANK (0 without IRC):
 #. It forms only the rows of ``X`` that belong to the layers (internal
    rows ``N`` to ``K - 1``), all their columns, and their diagonal. The
    recurrence for those rows reads no other row. The scale is
-   ``q = bitlen(min_{j >= N} D_j) - 7``.
-#. ``M`` gets two scales. The layer columns use
-   ``v = bitlen(max(1, max_l X_ll)) - 15`` as today. The residual columns
-   use ``v_r = bitlen(p_r) - 15``, where ``p_r`` is the largest ``|Re|`` or
-   ``|Im|`` of the layers' entries in the residual columns, and
-   ``d = v_r - v`` is clamped to -7 ... 7 (``d = 0`` when ``p_r`` is
-   zero). ``M_lk = sat_16(rnd(X_lk, v))`` for a layer column and
-   ``sat_16(rnd(X_lk, v + d))`` for a residual column, held in Gram order.
-   ``t = q + s + 27 - v`` as today, and the solver reports ``d`` with
-   ``t``.
+   ``q = bitlen(min_{j >= N} D_j) - 8`` for ``N >= 1``, one bit lower
+   than in direct mode, to give the residual columns of ``X`` headroom.
+#. ``M`` gets one scale per column. The layer columns share
+   ``v0 = bitlen(max(1, max_l X_ll)) - 15`` as today. Residual column
+   ``k`` gets ``u_k = bitlen(p_k) - 15``, where ``p_k`` is the largest
+   ``|Re|`` or ``|Im|`` of the layers' entries in that column, and a zero
+   column gets ``u_k = v0``. With the coarsest scale
+   ``c = max(v0, max_k u_k)``, the layer columns use ``v = max(v0, c - 7)``
+   and residual column ``k`` uses ``v_k = max(u_k, c - 7)``. No column is
+   then more than 7 bits finer than the coarsest.
+   ``M_lk = sat_16(rnd(X_lk, v))`` in a layer column and
+   ``sat_16(rnd(X_lk, v_k))`` in a residual column, held in Gram order,
+   and ``t = q + s + 27 - v``.
 
-Per-layer values come from the layers' ``X_ll`` with the direct-mode
-rules and are zero for every index at or above ``L``. The FILTER pass
-forms
+Step 4 never saturates an entry. A residual column that needs a scale
+more than 7 bits coarser than ``v0`` raises the layer columns to
+``c - 7``, which lose low bits instead, and a residual column more than 7
+bits finer than ``c`` loses low bits at ``c - 7``. Only an entry within
+half an LSB of ``2^15`` rounds up and is clipped by one LSB, as in direct
+mode. The solver keeps a 5-bit ``bitlen`` maximum per residual column,
+reduced over the lanes as the column's last entry is stored (a component
+of ``-2^28`` counts as ``2^28``, so the largest is 29).
 
-``W_la = sat_16(rnd(sum_{k<K} M_lk conj(Hn_ak) 2^(c_k), f + max(0, -d)))``
+The solver stores a shift beside every column of ``M``. With the finest
+scale ``v_f = min(v, min_k v_k)``, ``b = v - v_f`` and
+``c_k = v_k - v_f`` for a residual column, ``c_k = b`` for a layer
+column, and all of them lie in 0 ... 7. It reports ``b`` with ``t``, and
+every A^-1 read returns ``c_k`` with the column's entries. Per-layer
+values come from the layers' ``X_ll`` with the direct-mode rules and are
+zero for every index at or above ``L``. The FILTER pass forms
 
-with ``c_k = max(0, d)`` for a residual column, ``c_k = max(0, -d)`` for a
-layer column, and ``f`` and ``x_sh`` from ``t`` and ``e`` as today. Each
-term is shifted left by ``c_k`` before it is added, so the sum is exact
-in the units of the finer of the two scales. A term is then below
-``2^(31+7)`` per component, and 16 terms with the rounding bias fit 45
-bits, so the PE sum registers grow from 38 to 45 bits. The bound behind
-``f`` still holds, because ``A >= Ha^H Ha`` gives
-``sum_a |W_la|^2 <= (A^-1)_ll`` and ``M_ll`` stays below ``2^15``. An
-entry of the layers' rows of ``X`` that exceeds the word, or of ``M``
-beyond the clamp of ``d``, saturates, and the accuracy run requires none.
-With ``N = 0`` every step is today's, so a job without IRC gives the same
-bytes as in release 2.0.
+``W_la = sat_16(rnd(sum_{k<K} M_lk conj(Hn_ak) 2^(c_k), f + b))``
 
-The changes avoid three losses of the plain augmented solve. A residual
+with ``f`` and ``x_sh`` from ``t`` and ``e`` as today. Each term is
+shifted left by ``c_k`` before it is added, so the sum is exact in units
+of the finest scale. A term is then below ``2^(31+7)`` per component, and
+16 terms with the rounding bias fit 45 bits, so the PE sum registers grow
+from 38 to 45 bits. The bound behind ``f`` still holds, because
+``A >= Ha^H Ha`` gives ``sum_a |W_la|^2 <= (A^-1)_ll`` and ``M_ll`` stays
+below ``2^15`` (a raised ``v`` only makes it smaller). With ``N = 0``
+every step is today's, so a job without IRC gives the same bytes as in
+release 2.0.
+
+The changes avoid the losses of a plain augmented solve. A residual
 column in the noise subspace has a pivot near ``sigma2``, far below the
-layers' pivots, and with today's order and ``q`` the layers' rows of ``X``
-would keep only the bits above ``1/D_min``. The same small pivot would
-flag the item at high SNR although the column leaves ``G G^H`` almost
-unchanged. A layer's coefficients in the residual columns can be many
-times its diagonal at high SNR and far below it under strong
-interference, so one scale for both would cost the smaller set several
-bits. W must null interference that can lie 20 dB or more above the
-wanted signal in ``y``, and an error in a residual coefficient lands on
-exactly that interference.
+layers' pivots, so with today's order and ``q`` the layers' rows of
+``X`` would keep only the bits above ``1/D_min``, and the same pivot
+would flag the item at high SNR. A layer's coefficients in the residual
+columns can be many times its diagonal at high SNR and far below it
+under strong interference, where the columns along an interferer also
+take much smaller coefficients than the noise columns, so a shared scale
+would cost the smaller ones several bits. Those coefficients null
+interference that can lie 20 dB or more above the wanted signal.
 
-No regularization is added beyond ``sigma2`` on every diagonal entry,
-which keeps ``A`` positive definite for any ``N`` when some variance is
-nonzero, although a pivot can still fall below the threshold. With every
-variance zero, a residual column that depends on earlier residual
-columns (a zero column, noise-free residuals of fewer interferers than
-columns, or ``K`` above ANTENNAS) is dropped, and the item is flagged
-only when a layer depends on the columns before it, for example a
-residual column equal to a channel column.
+The other words keep the formats of direct mode. ``C`` and the factor
+mantissas ``L_ij`` stay below ``2^27``, because ``|L_ij|`` is at most
+``|C_ij|``, while the factor's value ``l_ij = L_ij 2^(1 - n_j)`` grows
+with SNR (about 85 at 50 dB). Only ``X`` can outgrow its word.
+With the lower ``q``, ``1/D_min`` of the layers sits near ``2^20`` in the
+scale of ``X``. A layer's entries in the residual columns grow with SNR,
+to about 80 times the largest ``X_ll`` at 50 dB, and in the sketch under
+Limits the largest entry of ``X`` stayed below ``2^27`` there, one bit
+under saturation. That sets the SNR range.
+
+No regularization is added beyond ``sigma2`` on every diagonal entry, so
+``A`` is positive definite for any ``N`` when ``sigma2`` is nonzero,
+although a pivot can still fall below the threshold. ``sigma2`` is zero
+when every variance of the job is zero, and it also rounds to zero when
+``N_job`` is below half an LSB squared at ``e = 0``. With ``sigma2``
+zero, a
+residual column that depends on earlier residual columns (a zero column,
+noise-free residuals of fewer interferers than columns, or ``K`` above
+ANTENNAS) is dropped, and the item is flagged only when a layer depends
+on the columns before it, for example a residual column equal to a
+channel column.
 
 Solve schedule
 ~~~~~~~~~~~~~~
@@ -2716,16 +2750,22 @@ terms has no diagonal and no tree step. Its terms issue back to back, and
 only its last term waits for the column before, whose entries reach the
 lanes 6 cycles after their issue, so it costs ``max(T, 6)``. The first
 residual column waits for the diagonal of column ``N`` instead and costs
-``max(13, L)`` (10 at one layer). The lane maxima for ``p_r`` are reduced
-and ``d`` formed in the 10 cycles after the last term:
+``max(13, L)``, or 10 at one layer. The column maxima are combined and
+the scales and shifts formed in 10 cycles after the last term, which
+replace the output settle of direct mode at every ``L``. For ``N >= 1``:
 
 ``solve = 57 + 20 (K - 1) + I(L) + R``, with
-``R = max(13, L) + sum_{T=L+1}^{K-1} max(T, 6)``
+``R = r_1 + sum_{T=L+1}^{K-1} max(T, 6)``, ``r_1 = 10`` at ``L = 1``
+and ``max(13, L)`` above
 
-The solver runs one solve at a time and the next item's Gram loads into
-the input matrix while a solve runs, so solves follow each other at no
-more than these cycles apart. The budgets below use them as the
-back-to-back interval.
+The 57 cycles are the 9 of preparation, the 17 of the drain, the 10 of
+the scales and the 21 of the output. A 1 + ``N`` split therefore takes
+87 cycles at 1 + 1 and 496 at 1 + 15. With ``N = 0`` the job runs direct
+mode and the direct list applies (597 cycles at 16 + 0, 289 at 8 + 0).
+
+The next item's Gram loads into the input matrix while a solve runs, so
+solves follow each other at these intervals, which the budgets below
+use.
 
 ======== ====== ===== ======================== ===== ===========
 Layers + ``K``  Gram  FILTER (issue + idle)    Solve Direct, ``K``
@@ -2755,16 +2795,25 @@ is 624 + 34 + 65 = 723).
 
 The PRB period is the largest of the array's cycles, the beats that the
 read port moves (624 sample beats and 64 channel beats per estimate and
-block, spread over the block's PRBs) and the solver's cycles per PRB. A
-full carrier fits one slot when 273 periods and the fill take at most
-245,760 cycles. The fill is taken from the target job, whose second slot
-in top_throughput takes 205,066 cycles against 273 periods of 723, so
-7,687 cycles, and a period of at most 872 cycles therefore fits.
+block, spread over the block's PRBs) and the solver's cycles per PRB. The
+fill is taken from the target job, whose second slot in top_throughput
+takes 205,066 cycles against 273 periods of 723, so 7,687 cycles, and
+238,073 cycles of the slot remain for the periods.
+
+A job has ``ceil(PRB_COUNT / P)`` blocks of ``P`` PRBs, aligned to its
+first PRB, and its last block may be shorter (interface chapter, Channel
+estimate records). An interpolated block costs 13 solves whatever its
+length, so the budget counts whole blocks: 273 PRBs take 69 blocks of 4
+PRBs or 137 blocks of 2, and they fit when that many block periods and
+the fill take at most 245,760 cycles. Hold modes are counted per PRB,
+and 273 PRBs fit when 273 periods and the fill do, so a period of at
+most 872 cycles fits. A short last hold block costs at most two solves
+beyond its PRBs' share, which the hold rows with 2- and 4-PRB blocks
+cover many times over.
 
 The table gives PRBs per slot at 64 antennas and 13 data symbols,
-``(245,760 - 7,687) / period`` capped at 273. Unlike the direct-mode
-Rate by configuration table it subtracts the fill. Hold with one
-interval fits at every block size and ``K``.
+``P floor(238,073 / block period)`` capped at 273. Unlike the
+direct-mode Rate by configuration table it subtracts the fill.
 
 ========================== ====== ====== ====== ====== ====== ====== ======
 Channel blocks             2 + 8  4 + 4  4 + 8  4 + 12 8 + 4  8 + 8  12 + 4
@@ -2774,21 +2823,26 @@ Hold, two intervals, 1 PRB 273    273    273    229    273    217    208
 Hold, two intervals, 2 PRB 273    273    273    273    273    273    273
 Hold, two intervals, 4 PRB 273    273    273    273    273    273    273
 Interpolated, 1 PRB        59     68     47     35     44     33     32
-Interpolated, 2 PRB        118    137    95     70     88     66     64
-Interpolated, 4 PRB        237    273    190    141    176    133    128
+Interpolated, 2 PRB        118    136    94     70     88     66     64
+Interpolated, 4 PRB        236    272    188    140    176    132    128
 ========================== ====== ====== ====== ====== ====== ====== ======
 
-At 8 + 8 the seven rows have periods of 693, 1,096, 693, 658.5, 7,124,
-3,562 and 1,781 cycles. A full carrier in one slot therefore needs one of
-the following:
+At 8 + 8 the four hold rows have periods of 693, 1,096, 693 and 658.5
+cycles per PRB, and an interpolated block takes 13 x 548 = 7,124 cycles.
+A full carrier in one slot therefore needs one of the following:
 
 * hold with one interval, at any block size and ``K``
 * two hold intervals with 2- or 4-PRB blocks, at any ``K``
-* two hold intervals with 1-PRB blocks and twice the solve at most 872
-  cycles, which holds for every split with ``K <= 12`` (the tightest is
-  11 + 1 at 864) and for some above it, such as 1 + 12
-* interpolated 4-PRB blocks with ``K <= 7``, or 4 + 4
-* interpolated 2-PRB blocks with ``K <= 3``
+* two hold intervals with 1-PRB blocks and a solve of at most 436
+  cycles, which holds for every split with ``K <= 12`` (the tightest IRC
+  split is 11 + 1 at 864 cycles per PRB) and for 1 + 12, 1 + 13, 2 + 11,
+  2 + 12, 3 + 10, 4 + 9, 5 + 8 and 6 + 7
+* interpolated 4-PRB blocks and a solve of at most 265 cycles
+  (238,073 / (69 x 13)), which holds for every split with ``K <= 7`` and
+  for 1 + 7, 2 + 6 and 3 + 5. At 4 + 4, 69 x 13 x 267 + 7,687 = 247,186
+  cycles, so it reaches 272 PRBs
+* interpolated 2-PRB blocks and a solve of at most 133 cycles
+  (238,073 / (137 x 13)), which holds for ``K <= 3``
 
 Interpolated 1-PRB blocks never reach it. At 64 x 8 with rank 8 in one
 hold interval, 273 PRBs take 273 x 693 + 7,687 = 196,876 cycles, 80
@@ -2802,23 +2856,26 @@ Read bytes per PRB are those of a job without IRC: 688 beats (44,032
 bytes) with one estimate per 1-PRB block, 752 with two, and 640 and 656
 per PRB for 4-PRB blocks. An IRC item is never shorter than the direct
 item of the same layers, so the read port is never busier than without
-IRC. No buffer grows: the channel buffer, the H registers (16 entries per
-PE), the solver's input matrix and A^-1 buffer (16 x 16) and the W slots
-already hold what IRC needs. The flops that grow are:
+IRC. The channel buffer, the H registers (16 entries per PE), the
+solver's input matrix and the W slots already hold what IRC needs, and
+the A^-1 buffer gains only the column shifts. The flops that grow are:
 
 ======================== =================================================
 Flops                    Growth
 ======================== =================================================
 PE sum registers         38 to 45 bits, 512 registers at 64 PEs, 3,584 bits
-Solver lane maxima       16 registers of 28 bits for ``p_r``
-Solver index maps, ``d`` Rotated input and output maps, one 4-bit ``d``
-Commands                 ``solve_rank`` (4 bits) per solve command,
-                         ``pass_streams`` (5) and ``pass_rscale`` (4) per
-                         pass command, ``solve_done_rscale`` (4)
+Column maxima            15 registers of 5 bits (``bitlen`` of ``p_k``)
+Column shifts            16 registers of 3 bits (``c_k``) beside the A^-1
+                         buffer
+Solver index maps, ``b`` Rotated input and output maps, one 3-bit ``b``
+Commands and read port   ``solve_rank`` (4 bits) per solve command,
+                         ``pass_streams`` (5) and ``pass_rscale`` (3) per
+                         pass command, ``solve_done_rscale`` (3),
+                         ``ainv_rd_shift`` (3) per read
 ======================== =================================================
 
-The command widths multiply by the depths of the queues that hold them,
-and ``mac_array_flops`` gives the array's total once it is built. The
+The command widths multiply by the depths of their queues, and
+``mac_array_flops`` gives the array's total once it is built. The
 left shift of ``c_k`` sits in the sum stage ahead of the carry-save
 level, 3 levels of multiplexers on a path that already holds an adder,
 and ``make synth`` of the PE must show it meets 2,034 ps before the
@@ -2838,18 +2895,20 @@ vmd_array_seq  Gram pass and solve command of ``K`` columns, FILTER pass with
                ``pass_streams`` and ``pass_rscale``, IRC fields from the
                descriptor
 vmd_mac_array  ``vmd_array_ctrl`` books a FILTER of ``J K + 5 - J`` cycles
-               and issues ``K`` terms per W slot, each with its shift
-               ``c_k``. Gram entries of ``K`` columns, 45-bit PE sums
+               and issues ``K`` terms per W slot, each with the shift
+               ``c_k`` read with its column. Gram entries of ``K`` columns,
+               45-bit PE sums
 vmd_ldl_solver Rotated input and output index maps, the drop rule for
                residual pivots, inverse of the layers' rows only, ``q``,
-               ``v`` and ``d`` rules, per-layer values below ``L``
+               column maxima, scales and shifts, per-layer values below
+               ``L``
 vmd_regs       VERSION reads 0x00020100
 Others         None. The read engine, sample buffer, iterative control,
                demapper, SINR report and write engine see ``L`` layers
 ============== ==============================================================
 
-The contracts between the units change as follows. ``K`` equals LAYERS
-and ``d`` is 0 in a job without IRC, so every old meaning stays.
+The contracts change as follows. Without IRC, ``K`` equals LAYERS and
+``b`` and every ``c_k`` are 0, so every old meaning stays.
 
 ====================== ========== ==================================================
 Signal                 Direction  Meaning with IRC
@@ -2857,15 +2916,16 @@ Signal                 Direction  Meaning with IRC
 pass_streams[4:0]      seq>array  New. GRAM: columns ``K``. FILTER: terms per W
                                   slot ``K``. ``pass_layers`` keeps LAYERS for the
                                   FILTER's W slots and the RE pass
-pass_rscale[3:0]       seq>array  New. FILTER: ``d``, signed
+pass_rscale[2:0]       seq>array  New. FILTER: ``b``, the extra rounding shift
 solve_layers           seq>solver Order ``K`` of the matrix
 solve_rank[3:0]        seq>solver New. ``N``, so the layers are ``solve_layers -
                                   solve_rank``
-solve_done_rscale[3:0] solver>seq New. ``d`` of the item, signed
+solve_done_rscale[2:0] solver>seq New. ``b`` of the item
 ainv_rd_data           solver>arr ``M_lk`` for ``l < L`` and every ``k < K``, read
                                   from row ``l`` as written, never as the
                                   conjugate of row ``k``. Rows at or above LAYERS
                                   and columns at or above ``K`` read zero
+ainv_rd_shift[2:0]     solver>arr New. ``c_k`` of the column read, with the data
 item_*                 solver>dem Values for layers below LAYERS, zero above
 h_row_data             cond>array Entries at and above ``K`` zero
 ====================== ========== ==================================================
@@ -2887,7 +2947,8 @@ RE packing            RE passes use ``L <= ANTENNAS`` layers and pack as today.
                       ``K`` may exceed ANTENNAS, whose extra residual columns
                       are dropped when their pivots fall under the threshold
 Block of 1, 2, 4 PRBs Residual columns belong to the block and its estimate.
-                      The estimator chooses ``N`` from the block's DMRS REs
+                      Every block has IRC_RANK columns, zero where the
+                      estimator found fewer
 Hold intervals        Each interval uses the columns of its estimate
 Interpolation         Columns of estimate 0, not interpolated
 Whitening             Applied to the residual rows with ``H`` and ``y``
@@ -2928,7 +2989,11 @@ The accuracy target has the form of the requirements' fixed-point target.
 At 64 x 8, 256QAM, 1-PRB blocks and one data symbol, with IRC_RANK 8 and
 2,004 REs per point, the error between the RTL's unbiased estimates and
 double-precision MMSE-IRC must sit at least 15 dB below MMSE-IRC's own
-error at every point of the following set:
+error at every point of the following set. SNR is per receive antenna,
+total received signal power over noise, as in the numerics chapter. The
+interferers send QPSK on the 8 DMRS REs, and a block whose four DMRS
+sequences are linearly dependent is drawn again, because its ``R`` misses
+an interferer (see Limits).
 
 * i.i.d. Rayleigh channels, four i.i.d. Rayleigh rank-1 interferers each
   at 0, 10 and 20 dB above the noise per receive antenna, and SNR of 10,
@@ -2936,32 +3001,43 @@ error at every point of the following set:
 * exponentially correlated channels and interferers with coefficient 0.3
   and 0.5, interferers at 20 dB, SNR of 10, 20 and 30 dB
 * eigen factors of the same residuals (the 8 largest eigenvalues less the
-  noise, clamped at zero), and the same with only the 4 largest kept, at
-  30 dB SNR and interferers at 10 and 20 dB
-* interferers at 30 dB with SNR of 10 and 20 dB, and interferers at 20 dB
-  with SNR of 40 dB
+  noise, clamped at zero) at IRC_RANK 8, and the same with only the 4
+  largest kept, still at IRC_RANK 8 with columns 4 to 7 zero, at 30 dB
+  SNR and interferers at 10 and 20 dB
+* interferers at 30 dB with SNR of 10 and 20 dB
+* interferers at 20 dB with SNR of 40, 45 and 50 dB, and interferers at
+  0 dB with SNR of 50 dB
 
 Before the solver RTL changes, ``make accuracy`` must show the model at
-least 25 dB below at every point with interferers up to 20 dB, the
-reserve that set the solver width, and report the margin at 30 dB. It
-counts the saturated entries of ``X`` and ``M`` in the layers' rows and
-the clamped ``d``, and fails on any.
+least 25 dB below at every point with interferers up to 20 dB and SNR up
+to 40 dB, the reserve that set the solver width, and report the margin
+at the other points. It prints each point's largest per-block shares of
+both errors and counts the saturated entries of ``X``, of ``M`` beyond
+the one-LSB rounding edge, of ``W``, of the estimates ``x`` and of the
+unbiased ``r``, and the items in which ``v`` was raised. It fails on any
+saturation. A separate run at 10 dB SNR with interferers at 30 dB draws
+the DMRS sequences without the independence rule, prints the blocks whose
+``R`` misses an interferer, and must show the model 15 dB below a truth
+clamped to the range of ``r``.
 
 Unit tests cover the solver at every ``(L, N)`` with ``K <= 16`` against
 the model bit for bit, back to back, with the solve cycles above as a
-budget, and with residual entries from 1/128 to 128 times ``X_ll``. The
-array's FILTER runs with ``L`` and ``K`` apart, nonzero coefficients in
-the residual columns and every ``d`` from -7 to 7, and an assertion holds
-it to A^-1 reads of rows below LAYERS. The conditioner's masks have a
-test of their own. Top-level tests compare every region and record with
-the model:
+budget (the direct list at ``N = 0``). They use residual entries from
+``2^-7`` to ``2^10`` times ``X_ll``, so that ``v`` is raised, a residual
+column held at ``c - 7``, and a residual entry at the most negative word,
+and they count saturations. The array's FILTER runs with ``L`` and ``K``
+apart, nonzero coefficients in the residual columns and every ``b`` and
+``c_k`` from 0 to 7, and an assertion holds it to A^-1 reads of rows
+below LAYERS. The conditioner's masks have a test of their own.
+Top-level tests compare every region and record with the model:
 
 * 64 x 8 with rank 8 in every time mode and block size, 256QAM
 * 64 x 12 with rank 4 and 64 x 4 with rank 12
-* 8 antennas with 4 layers and rank 12 at 30 dB SNR, 24 antennas (two
-  copies) and 40 antennas (shifted steps), whitening on with spread
-  variances
+* 8 antennas with 4 layers and rank 12 at 30 dB SNR, once with spread
+  variances and once with one variance zero, 24 antennas (two copies) and
+  40 antennas (shifted steps), whitening on
 * interpolation with nonzero columns in estimate 1
+* a rank-8 job whose blocks carry 8, 3 and 0 nonzero columns
 * ``G`` against ``[G, 0]`` with the normalized ``sigma2`` just above and
   just below the threshold, which must give the same bytes, and zero
   residual columns, which must give the bytes of the job without IRC
@@ -2971,27 +3047,43 @@ the model:
 * IRC and direct jobs back to back in both orders, and a sliced IRC job
   in a context against the same job unsliced, with an abort and a read
   error in a record
-* descriptors failing rules 14 and 15 at ``L + N`` of 16 and 17, IRC
-  clear with IRC_RANK nonzero, and IRC on the 16-PE build
+* descriptors failing rules 14 and 15 at ``L + N`` of 16 and 17, IRC set
+  with IRC_RANK 0 and MODE 1, IRC clear with IRC_RANK nonzero, and IRC on
+  the 16-PE build
 
-Throughput runs of 273 PRBs at 64 x 8 with rank 8 in one hold interval,
-at two hold intervals with ``K = 12`` and at interpolated 4-PRB blocks
-with ``K = 7`` must each end within one slot, and the existing throughput
-target must keep its figure.
+Throughput runs of 273 PRBs at 64 x 8 with rank 8 in one hold interval
+(196,876 cycles by the budget), at two hold intervals of 1-PRB blocks with
+11 + 1 (243,559) and at interpolated 4-PRB blocks with 3 + 5 (240,010),
+and of 272 PRBs at interpolated 4-PRB blocks with 4 + 4 (243,715), must
+each end within one slot, and the existing throughput target must keep
+its figure.
 
 Limits
 ~~~~~~
 
-``L + N`` cannot exceed 16, so a 16-layer job has no IRC. The 16-bit
-mantissa of ``M`` holds every residual coefficient of a layer to one
-scale, so under strong interference the smallest coefficients keep the
-fewest bits. Interferers at 30 dB above the noise are therefore the
-points with the least margin. A NumPy sketch of these rules, written
-outside the model, gives 18 dB there at 20 dB SNR and misses the target
-at 10 dB SNR, where one block in 167 carries most of the error of both
-MMSE-IRC and the sketch. ``make accuracy`` must find that cause before
-the solver RTL changes. Per-column residual scales, which the A^-1
-buffer could return with each column read, gave the sketch 2 to 3 dB
-more at 30 dB, and wider residual mantissas are the other remedy. Raw residuals
-give ``R`` the estimation loss of a sample covariance of ``N`` vectors,
-which only a better estimate upstream can reduce.
+``L + N`` cannot exceed 16, so a 16-layer job has no IRC.
+
+IRC is specified for SNR up to 50 dB per receive antenna. The margin
+falls by about 1 dB per dB of SNR above 30 dB, as in direct mode, because
+the 16-bit formats set the floor and a layer's residual coefficients grow
+with SNR (raw residuals carry the noise). Above 50 dB no entry of ``M``
+saturates, but the layer columns lose bits and ``X`` reaches its word
+near 55 dB.
+
+An ``R`` that misses an interferer cannot null it. When the interferers'
+DMRS sequences are linearly dependent over the estimator's REs, raw
+residuals span one interferer direction fewer, and with interferers at
+30 dB MMSE-IRC leaves estimates beyond the range of ``r`` (32 times
+``d``). The error of such a block against the unclamped truth measures
+that range, not the rounding, which is why the target draws independent
+sequences and a separate run covers the dependent case. Raw residuals also give
+``R`` the estimation loss of a sample covariance of ``N`` vectors, which
+only a better estimate upstream can reduce.
+
+The margins expected at the points with the least reserve come from a
+NumPy sketch of these rules, written outside the model, which reuses the
+model's direct-mode stages with a perfect channel and residuals at 8
+DMRS REs. Over five seeds the smallest margins were 20.1 dB at 10 dB SNR
+and 20.2 dB at 20 dB SNR with interferers at 30 dB, 30.8, 26.1 and
+21.2 dB at 40, 45 and 50 dB SNR with interferers at 20 dB, and 21.6 dB at
+50 dB with interferers at 0 dB, with no saturated word.
