@@ -1401,3 +1401,105 @@ who was given only the requirements and the chapter.
        spare). The point uses IRC_RANK 8 with columns 4 to 7 zero.
      - Planned: the throughput run at 11 + 1 and the accuracy point as
        specified
+
+Third reading of the IRC chapter
+--------------------------------
+
+The twice-fixed chapter was read a third time with only the requirements
+beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 88
+     - A rank-8 job whose residual columns are all zero was said to give
+       the bytes of the job with IRC clear. Solver step 3 lowers ``q`` by
+       one bit whenever IRC_RANK is nonzero, so ``X`` is rounded one bit
+       coarser and entries of ``M`` can differ in the last bit.
+     - Medium
+     - Byte equality with IRC clear is claimed for IRC_RANK 0 only. Zero
+       columns give the bytes of the same job at a smaller IRC_RANK of 1
+       or more, and a job whose columns are all zero is checked against
+       the model.
+     - Planned: a rank-8 job with all columns zero against the model,
+       with a model check that its ``q`` is one lower than with IRC
+       clear, and ``G`` against ``[G, 0]``
+   * - 89
+     - At zero ``sigma^2`` the truth was undefined. At 64 x 8 with rank 4,
+       ``R = G G^H`` is singular and a NumPy sketch solving with it gave
+       estimates far from the sent symbols, while the augmented form
+       recovered them. At 8 x 4 with rank 8, ``R`` is invertible but the
+       layers lie in the span of the residual columns, so every item
+       flags.
+     - Medium
+     - The identity is stated for ``sigma^2 > 0``. With IRC_RANK 1 or
+       more, an item whose normalized ``sigma2`` is zero is pivot-flagged.
+       This was chosen over a truth defined by the drop rule because
+       validation is unchanged and the outcome needs no truth. The
+       estimator must write its noise into NOISE.
+     - Planned: zero noise at 64 x 8 with rank 4 and at 8 x 4 with rank
+       8, every item flagged, in the model and at the top level
+   * - 90
+     - The solver stimulus of residual entries from ``2^-7`` to ``2^10``
+       times ``X_ll`` could not be built at the top, because the largest
+       ``X_ll`` is above ``2^19`` and ``2^10`` times that exceeds the
+       29-bit word. At ``2^-7`` it does not engage the ``c - 7`` clamp,
+       so no stimulus raised ``v``.
+     - Medium
+     - The chapter gives ``1/D_min`` in ``(2^19, 2^20]`` in the scale of
+       ``X``, ``v0`` from 5 to 13 and ``u_k - v0`` at most 9, and when
+       ``v`` is raised. The stimuli are stated as ``X`` words: a residual
+       component in ``[2^27, 2^28)`` or at ``-2^28`` with the largest
+       ``X_ll`` in ``[2^19, 2^20)``, and a column with ``p_k`` near
+       ``2^-12`` of it. In a NumPy sketch of the solver steps, 64-antenna
+       1 + 1 items reached all three.
+     - Planned: solver unit test with these words, bit for bit against
+       the model, with covers for ``v`` raised and a column clamped by
+       one bit or more
+   * - 91
+     - Whitening was said to turn ``diag(N_a) + G G^H`` into
+       ``N_job I + (wG)(wG)^H``, which cannot hold for an antenna with
+       zero variance, so the truth of the one-zero-variance test was
+       undefined.
+     - Low
+     - An antenna with zero variance keeps ``w_a = 65536`` (numerics
+       chapter), and the design and the truth both add ``N_job`` on it.
+     - Planned: 8 antennas with 4 layers and rank 12 and one zero
+       variance, against the model with that truth
+   * - 92
+     - The descriptor test listed accepted and refused cases together as
+       failing rules 14 and 15. ``L + N`` of 16, IRC clear with IRC_RANK
+       nonzero and IRC on the 16-PE build all run.
+     - Low
+     - Each case has its expected outcome, including MODE 1 at ``L + N``
+       of 17, which fails with code 14 by code order.
+     - Planned: descriptor validation test with an expected code or run
+       per case
+   * - 93
+     - The accuracy stimulus did not say what the interferers send on the
+       data REs, whether ``H`` is exact, or the residual form and the
+       number of interferers at the correlated, 30 dB and high-SNR points.
+     - Low
+     - ``H`` is the exact channel rounded to 16 bits. Every point has
+       four rank-1 interferers of equal power, sending QPSK on the DMRS
+       REs and unit-power symbols of random phase on the data REs, with
+       i.i.d. Rayleigh channels and raw residuals unless the point says
+       otherwise.
+     - Planned: ``make accuracy`` printing these settings for every
+       point
+   * - 94
+     - One set of column shifts sat beside the A^-1 buffer with no
+       banking. A solve that writes before the previous item's FILTER
+       reads would hand that item the next item's ``c_k``.
+     - Low
+     - Two sets of 16 three-bit shifts, one per A^-1 buffer, written into
+       the set of ``solve_buf`` and read from the set of ``ainv_rd_buf``.
+     - Planned: back-to-back solver and array items with different
+       ``c_k``, the first FILTER held back until the second solve is
+       written

@@ -2507,8 +2507,8 @@ channel ``Ha = [H, G]`` of ``K = L + N`` columns, where ``L`` is LAYERS:
 Here ``sigma^2`` is ``N_job`` of the numerics chapter (Noise and
 whitening), the mean variance without whitening and the smallest nonzero
 variance with it, and ``R`` is taken in whitened units
-(``sigma^2 I + G G^H``, with ``G`` whitened like ``H``). The Schur
-complement of the residual block of ``A`` is
+(``sigma^2 I + G G^H``, with ``G`` whitened like ``H``). For
+``sigma^2 > 0`` the Schur complement of the residual block of ``A`` is
 ``S = sigma^2 (H^H R^-1 H + I)``, so the top-left ``L x L`` block of
 ``sigma^2 A^-1`` is ``sigma^2 S^-1 = (H^H R^-1 H + I)^-1``, and rows 0 to
 ``L - 1`` of ``x`` equal ``(H^H R^-1 H + I)^-1 H^H R^-1 y`` for
@@ -2610,8 +2610,10 @@ From ``4 (LAYERS + IRC_RANK)`` on     Ignored
 ``N`` is IRC_RANK, one value for the whole job. An estimator that finds
 fewer residual directions in a block than ``N`` writes zero in the
 remaining columns of that block. A zero column adds nothing to the
-factor, the inverse or the scales (see Numerics), so the block's bytes
-are those of the smaller rank.
+factor, the inverse or the scales (see Numerics), so the block gives the
+bytes of the same job at a smaller IRC_RANK of 1 or more (``G`` against
+``[G, 0]``). All-zero columns do not give the bytes of IRC clear, because
+solver step 3 lowers ``q`` whenever IRC_RANK is nonzero.
 
 In hold mode every estimate record carries its own columns, and an item
 uses the columns of its estimate. In interpolation mode every data symbol
@@ -2630,10 +2632,13 @@ Conditioning treats the residual columns as layers. The block peak, the
 exponent ``e`` and the normalized entries cover the columns below ``K``,
 so ``H`` and ``G`` share one exponent and ``sigma2`` keeps its rule.
 Entries at and above ``K`` are zero. Whitening scales the residual entries
-of antenna ``a`` by ``w_a`` with the rest of the row, which turns
-``diag(N_a) + G G^H`` into ``N_job I + (wG)(wG)^H`` as it does for the
-noise of direct mode. In interpolation
-mode the columns at and above LAYERS are taken from ``Hn0`` (weight 0).
+of antenna ``a`` by ``w_a`` with the rest of the row, and the detector
+takes the whitened covariance as ``N_job I + (wG)(wG)^H``, as direct mode
+takes its noise as ``N_job I``. An antenna whose variance is zero keeps
+``w_a = 65536`` (numerics chapter, Noise and whitening), so the design
+and the model's truth both add ``N_job`` on that antenna although its
+samples carry no noise. In interpolation mode the columns at and above
+LAYERS are taken from ``Hn0`` (weight 0).
 The Gram pass forms the exact ``K x K`` lower triangle.
 
 The solver keeps its 29-bit words, its normalization and its pivot
@@ -2652,7 +2657,8 @@ steps. ``N`` is IRC_RANK (0 without IRC):
    rows ``N`` to ``K - 1``), all their columns, and their diagonal. The
    recurrence for those rows reads no other row. The scale is
    ``q = bitlen(min_{j >= N} D_j) - 8`` for ``N >= 1``, one bit lower
-   than in direct mode, to give the residual columns of ``X`` headroom.
+   than in direct mode whatever the residual columns hold, to give them
+   headroom in ``X``.
 #. ``M`` gets one scale per column. The layer columns share
    ``v0 = bitlen(max(1, max_l X_ll)) - 15`` as today. Residual column
    ``k`` gets ``u_k = bitlen(p_k) - 15``, where ``p_k`` is the largest
@@ -2674,11 +2680,24 @@ mode. The solver keeps a 5-bit ``bitlen`` maximum per residual column,
 reduced over the lanes as the column's last entry is stored (a component
 of ``-2^28`` counts as ``2^28``, so the largest is 29).
 
+With the lower ``q``, ``1/D_min`` of the layers lies in ``(2^19, 2^20]``
+in the scale of ``X``. Every ``X_ll`` is at least ``1/D_l`` up to a few
+LSB of rounding, so ``v0`` lies in 5 to 13 (4 only if the largest
+``X_ll`` rounds below ``2^19``). ``u_k`` is at most 13, or 14 for a
+component at ``-2^28``, so ``u_k - v0`` reaches 9 at most (10 at
+``v0 = 4``) and ``c - 7`` never exceeds 7. At ``v0 = 5``, ``p_k >= 2^27``
+raises ``v`` by one bit and a component at ``-2^28`` by two, and at
+``v0 = 6`` only the latter raises it, by one.
+
 The solver stores a shift beside every column of ``M``. With the finest
 scale ``v_f = min(v, min_k v_k)``, ``b = v - v_f`` and
 ``c_k = v_k - v_f`` for a residual column, ``c_k = b`` for a layer
 column, and all of them lie in 0 ... 7. It reports ``b`` with ``t``, and
-every A^-1 read returns ``c_k`` with the column's entries. Per-layer
+every A^-1 read returns ``c_k`` with the column's entries. The shifts
+are banked with the two A^-1 buffers. The solver writes them into the
+set of ``solve_buf``, and a read returns them from the set of
+``ainv_rd_buf``, so a FILTER that runs behind the next item's solve
+still reads the shifts of its own item. Per-layer
 values come from the layers' ``X_ll`` with the direct-mode rules and are
 zero for every index at or above ``L``. The FILTER pass forms
 
@@ -2709,23 +2728,25 @@ The other words keep the formats of direct mode. ``C`` and the factor
 mantissas ``L_ij`` stay below ``2^27``, because ``|L_ij|`` is at most
 ``|C_ij|``, while the factor's value ``l_ij = L_ij 2^(1 - n_j)`` grows
 with SNR (about 85 at 50 dB). Only ``X`` can outgrow its word.
-With the lower ``q``, ``1/D_min`` of the layers sits near ``2^20`` in the
-scale of ``X``. A layer's entries in the residual columns grow with SNR,
+A layer's entries in the residual columns of ``X`` grow with SNR,
 to about 80 times the largest ``X_ll`` at 50 dB, and in the sketch under
 Limits the largest entry of ``X`` stayed below ``2^27`` there, one bit
 under saturation. That sets the SNR range.
 
 No regularization is added beyond ``sigma2`` on every diagonal entry, so
 ``A`` is positive definite for any ``N`` when ``sigma2`` is nonzero,
-although a pivot can still fall below the threshold. ``sigma2`` is zero
-when every variance of the job is zero, and it also rounds to zero when
-``N_job`` is below half an LSB squared at ``e = 0``. With ``sigma2``
-zero, a
-residual column that depends on earlier residual columns (a zero column,
-noise-free residuals of fewer interferers than columns, or ``K`` above
-ANTENNAS) is dropped, and the item is flagged only when a layer depends
-on the columns before it, for example a residual column equal to a
-channel column.
+although a pivot can still fall below the threshold. A residual column
+that nearly depends on earlier ones (noise-free residuals of fewer
+interferers than columns, or ``K`` above ANTENNAS) has a pivot near
+``sigma2`` and is dropped when that falls below the threshold.
+
+``sigma2`` is zero when every variance of the job is zero, and it also
+rounds to zero when ``N_job`` is below half an LSB squared at ``e = 0``.
+With IRC_RANK 1 or more, an item whose ``sigma2`` is zero is
+pivot-flagged, as a zero block is. ``R`` is then singular unless the
+residual columns span the antenna space, and when they do, the layers
+depend on them and would flag anyway. Validation does not change, and
+an estimator must write its noise into NOISE, not only into ``G``.
 
 Solve schedule
 ~~~~~~~~~~~~~~
@@ -2865,8 +2886,8 @@ Flops                    Growth
 ======================== =================================================
 PE sum registers         38 to 45 bits, 512 registers at 64 PEs, 3,584 bits
 Column maxima            15 registers of 5 bits (``bitlen`` of ``p_k``)
-Column shifts            16 registers of 3 bits (``c_k``) beside the A^-1
-                         buffer
+Column shifts            Two sets of 16 registers of 3 bits (``c_k``), one
+                         per A^-1 buffer
 Solver index maps, ``b`` Rotated input and output maps, one 3-bit ``b``
 Commands and read port   ``solve_rank`` (4 bits) per solve command,
                          ``pass_streams`` (5) and ``pass_rscale`` (3) per
@@ -2899,9 +2920,9 @@ vmd_mac_array  ``vmd_array_ctrl`` books a FILTER of ``J K + 5 - J`` cycles
                ``c_k`` read with its column. Gram entries of ``K`` columns,
                45-bit PE sums
 vmd_ldl_solver Rotated input and output index maps, the drop rule for
-               residual pivots, inverse of the layers' rows only, ``q``,
-               column maxima, scales and shifts, per-layer values below
-               ``L``
+               residual pivots, the flag at zero ``sigma2``, inverse of the
+               layers' rows only, ``q``, column maxima, scales, banked
+               shifts, per-layer values below ``L``
 vmd_regs       VERSION reads 0x00020100
 Others         None. The read engine, sample buffer, iterative control,
                demapper, SINR report and write engine see ``L`` layers
@@ -2964,9 +2985,9 @@ SINR report           Layers below LAYERS. The SINR is that of MMSE-IRC
 Contexts and slices   IRC is a property of the job, copied into every slice
 Abort and errors      Unchanged. A read error on a record fails the job as
                       today
-Pivot flag            A layer pivot below the threshold flags the item, its
-                      LLRs and SINR are zero and it is counted. Residual
-                      pivots never flag
+Pivot flag            A layer pivot below the threshold or a zero ``sigma2``
+                      (Numerics) flags the item, its LLRs and SINR are zero
+                      and it is counted. Residual pivots never flag
 16-PE build           Runs IRC at 8 and 16 antennas
 ===================== =======================================================
 
@@ -2974,9 +2995,10 @@ Verification
 ~~~~~~~~~~~~
 
 The transaction model gains the two fields, rules 14 and 15, the ``K``
-column conditioning and the four solver steps, and is written from this
-chapter. Its truth for an IRC item is double-precision MMSE-IRC on the
-same 16-bit inputs: with ``Hw`` and ``Gw`` whitened and ``yw`` the
+column conditioning, the four solver steps and the flag at zero
+``sigma2``, and is written from this chapter. Its truth for an IRC item
+with nonzero ``sigma2`` is double-precision MMSE-IRC on the same 16-bit
+inputs: with ``Hw`` and ``Gw`` whitened and ``yw`` the
 whitened samples, ``R = N_job I + Gw Gw^H``,
 ``Q = numpy.linalg.solve(R, Hw)``, ``B = Hw^H Q + I``,
 ``x = numpy.linalg.solve(B, Q^H yw)`` and ``z_l = x_l / (1 - (B^-1)_ll)``.
@@ -2991,15 +3013,19 @@ At 64 x 8, 256QAM, 1-PRB blocks and one data symbol, with IRC_RANK 8 and
 double-precision MMSE-IRC must sit at least 15 dB below MMSE-IRC's own
 error at every point of the following set. SNR is per receive antenna,
 total received signal power over noise, as in the numerics chapter. The
-interferers send QPSK on the 8 DMRS REs, and a block whose four DMRS
-sequences are linearly dependent is drawn again, because its ``R`` misses
-an interferer (see Limits).
+supplied ``H`` is the exact channel rounded to 16 bits. Every point has
+four rank-1 interferers of equal power, each given as its power above the
+noise per receive antenna. They send QPSK on the 8 DMRS REs and
+unit-power symbols of uniform random phase on the data REs. Unless a
+point says otherwise, channels and interferers are i.i.d. Rayleigh and
+the residuals are raw, from the 8 DMRS REs (``g_n = e_n / sqrt(8)``). A
+block whose four DMRS sequences are linearly dependent is drawn again,
+because its ``R`` misses an interferer (see Limits).
 
-* i.i.d. Rayleigh channels, four i.i.d. Rayleigh rank-1 interferers each
-  at 0, 10 and 20 dB above the noise per receive antenna, and SNR of 10,
-  20 and 30 dB, with raw residuals of 8 DMRS REs (``g_n = e_n / sqrt(8)``)
-* exponentially correlated channels and interferers with coefficient 0.3
-  and 0.5, interferers at 20 dB, SNR of 10, 20 and 30 dB
+* interferers at 0, 10 and 20 dB, and SNR of 10, 20 and 30 dB
+* channels and interferers exponentially correlated over the receive
+  antennas with coefficient 0.3 and 0.5, interferers at 20 dB, SNR of
+  10, 20 and 30 dB
 * eigen factors of the same residuals (the 8 largest eigenvalues less the
   noise, clamped at zero) at IRC_RANK 8, and the same with only the 4
   largest kept, still at IRC_RANK 8 with columns 4 to 7 zero, at 30 dB
@@ -3011,10 +3037,11 @@ an interferer (see Limits).
 Before the solver RTL changes, ``make accuracy`` must show the model at
 least 25 dB below at every point with interferers up to 20 dB and SNR up
 to 40 dB, the reserve that set the solver width, and report the margin
-at the other points. It prints each point's largest per-block shares of
-both errors and counts the saturated entries of ``X``, of ``M`` beyond
-the one-LSB rounding edge, of ``W``, of the estimates ``x`` and of the
-unbiased ``r``, and the items in which ``v`` was raised. It fails on any
+at the other points. It prints each point's settings above, its largest
+per-block shares of both errors and counts the saturated entries of
+``X``, of ``M`` beyond the one-LSB rounding edge, of ``W``, of the
+estimates ``x`` and of the unbiased ``r``, and the items in which ``v``
+was raised. It fails on any
 saturation. A separate run at 10 dB SNR with interferers at 30 dB draws
 the DMRS sequences without the independence rule, prints the blocks whose
 ``R`` misses an interferer, and must show the model 15 dB below a truth
@@ -3022,34 +3049,51 @@ clamped to the range of ``r``.
 
 Unit tests cover the solver at every ``(L, N)`` with ``K <= 16`` against
 the model bit for bit, back to back, with the solve cycles above as a
-budget (the direct list at ``N = 0``). They use residual entries from
-``2^-7`` to ``2^10`` times ``X_ll``, so that ``v`` is raised, a residual
-column held at ``c - 7``, and a residual entry at the most negative word,
-and they count saturations. The array's FILTER runs with ``L`` and ``K``
-apart, nonzero coefficients in the residual columns and every ``b`` and
-``c_k`` from 0 to 7, and an assertion holds it to A^-1 reads of rows
-below LAYERS. The conditioner's masks have a test of their own.
+budget (the direct list at ``N = 0``), and they count saturations. The
+scale rules are driven by Gram inputs chosen so that the model's ``X``
+holds the following words, and covers count ``v`` raised and a column
+clamped by one bit or more:
+
+* largest ``X_ll`` in ``[2^19, 2^20)`` with a residual component in
+  ``[2^27, 2^28)``, which raises ``v`` by one bit
+* the same with a residual component saturated at ``-2^28``, which
+  raises it by two
+* a residual column with ``p_k`` near ``2^-12`` of the largest
+  ``X_ll``, which is held at ``c - 7``
+
+A 1 + 1 item whose residual column is nearly parallel to the layer's
+gives the first two, and a strong one nearly orthogonal to it the third.
+The array's FILTER runs with ``L`` and ``K`` apart, nonzero coefficients
+in the residual columns and every ``b`` and ``c_k`` from 0 to 7, and an
+assertion holds it to A^-1 reads of rows below LAYERS. Back-to-back
+items with different ``c_k`` run with the FILTER of the first held back
+until the second solve is written. The conditioner's masks have a test
+of their own.
 Top-level tests compare every region and record with the model:
 
 * 64 x 8 with rank 8 in every time mode and block size, 256QAM
 * 64 x 12 with rank 4 and 64 x 4 with rank 12
 * 8 antennas with 4 layers and rank 12 at 30 dB SNR, once with spread
-  variances and once with one variance zero, 24 antennas (two copies) and
+  variances and once with one variance zero (``N_job`` added on that
+  antenna in the truth), 24 antennas (two copies) and
   40 antennas (shifted steps), whitening on
 * interpolation with nonzero columns in estimate 1
 * a rank-8 job whose blocks carry 8, 3 and 0 nonzero columns
 * ``G`` against ``[G, 0]`` with the normalized ``sigma2`` just above and
-  just below the threshold, which must give the same bytes, and zero
-  residual columns, which must give the bytes of the job without IRC
-* zero noise with a residual column equal to a channel column, which
-  must flag the item
+  just below the threshold, which must give the same bytes
+* a rank-8 job whose columns are all zero, against the model, with a
+  model check that its ``q`` is one lower than with IRC clear
+* zero noise at 64 x 8 with rank 4 and at 8 x 4 with rank 8, with
+  independent residual columns, in which every item must be flagged
 * 64 x 16 with IRC set and IRC_RANK 0 against the same job with IRC clear
 * IRC and direct jobs back to back in both orders, and a sliced IRC job
   in a context against the same job unsliced, with an abort and a read
   error in a record
-* descriptors failing rules 14 and 15 at ``L + N`` of 16 and 17, IRC set
-  with IRC_RANK 0 and MODE 1, IRC clear with IRC_RANK nonzero, and IRC on
-  the 16-PE build
+* descriptors with IRC set, where ``L + N`` of 16 must run and 17 fail
+  with code 15, and MODE 1 must fail with code 14 at IRC_RANK 0 and at
+  ``L + N`` of 17, and with IRC clear, 16 layers and IRC_RANK 15, which
+  must run as direct mode, and IRC at 8 and 16 antennas on the 16-PE
+  build, which must run
 
 Throughput runs of 273 PRBs at 64 x 8 with rank 8 in one hold interval
 (196,876 cycles by the budget), at two hold intervals of 1-PRB blocks with
