@@ -1100,3 +1100,406 @@ does. Each row's test was written afterwards from the fixed text.
      - Both paragraphs now name the slices, ``vmd_job_record``, four
        contexts and pick order.
      - Text only
+
+Interference-rejection combining
+--------------------------------
+
+The interference-rejection combining chapter of the microarchitecture
+plan was reviewed before any RTL by a reviewer who had no part in it and
+who was given only the requirements and the chapter. The reviewer worked
+concrete cases through it, with a NumPy sketch of its fixed-point rules
+for the accuracy cases. The fixes are in that chapter. No RTL, model code
+or test of the feature exists yet, so every test named below is planned
+and none has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 65
+     - 64 x 8 with rank 8 from raw residuals, four interferers, 2,004 REs.
+       One 16-bit scale for the whole row of ``M`` is set by the residual
+       coefficients at high SNR. In the reviewer's sketch they were 13 to
+       23 times ``X_ll`` at 30 dB, the layer coefficients kept about 9
+       bits and the error sat only 13.4 to 14.5 dB below MMSE-IRC's,
+       short of the 15 dB target. The loss grows with SNR.
+     - High
+     - ``M`` has two scales: ``v`` from the layers' diagonal for the
+       layer columns and ``v_r`` from the residual entries, with
+       ``d = v_r - v`` clamped to -7 ... 7. The FILTER shifts the terms
+       of the coarser columns left by ``|d|`` and rounds at
+       ``f + max(0, -d)``, and the PE sums grow from 38 to 45 bits. A
+       signed ``d`` was taken over the proposed one-sided shift because
+       under strong interference the residual coefficients fall below
+       ``X_ll`` and need the finer scale.
+     - Planned: ``make accuracy`` at the chapter's points, 30 and 40 dB
+       SNR included. Solver unit vectors with residual entries from
+       1/128 to 128 times ``X_ll``, and the array's FILTER at every ``d``
+   * - 66
+     - The same item written with IRC_RANK 4 and with IRC_RANK 8 as an
+       eigen factor whose four noise columns are zero. ``G G^H`` is the
+       same, but every one of the ``K`` pivots was tested, so the rank-8
+       item was flagged whenever the normalized ``sigma2`` fell below
+       the threshold.
+     - High
+     - Only the layers' pivots flag the item. A residual pivot below the
+       threshold drops its column (reciprocal zero, factor column zero).
+       A residual column equal to a channel column with zero noise still
+       flags, through that layer's pivot. The zero-column test now
+       expects the bytes of the job without the column.
+     - Planned: ``G`` against ``[G, 0]`` just above and below the
+       threshold, eigen-factor inputs, 8 antennas with 4 layers and rank
+       12 at 30 dB SNR, and a residual equal to a channel column with
+       zero noise, which must flag
+   * - 67
+     - 64 x 16 with IRC set and IRC_RANK 0 failed rule 15 and wrote no
+       LLRs, although the chapter defined ``N = 0`` as direct mode.
+     - Medium
+     - With IRC set, IRC_RANK 0 runs direct mode, and rule 15 is only
+       LAYERS + IRC_RANK at most 16.
+     - Planned: IRC set with rank 0 against IRC clear, byte for byte,
+       and rule-15 descriptors at ``L + N`` of 16 and 17
+   * - 68
+     - The A^-1 read contract was given three ways. An array that took
+       entries above the diagonal as conjugates of the lower triangle
+       would read the residual coefficients from rows at or above
+       LAYERS, which read zero, and form ``W`` from ``X_LL`` alone.
+     - Medium
+     - ``ainv_rd_data`` returns ``M_lk`` for ``l < L`` and every
+       ``k < K`` from row ``l`` as written, rows at or above LAYERS read
+       zero, and the solver writes both sides of the diagonal of the
+       layers' rows. The unit table and the numerics steps say the same.
+     - Planned: FILTER unit test with ``L`` and ``K`` apart and nonzero
+       residual coefficients, and an assertion that the FILTER reads only
+       rows below LAYERS
+   * - 69
+     - The slot fits rested on solve cycles that were isolated direct
+       solves of ``K`` layers, with no schedule for the residual columns
+       and no fill. Two hold intervals of 1-PRB blocks at ``K = 12``
+       left 15 cycles per solve before the fill.
+     - Medium
+     - The chapter gives the solve schedule, built from the measured
+       phases of the direct solve, and its cycles for every ``(L, N)``
+       (548 at 8 + 8 against 597). Solves run back to back at no more
+       than those cycles. The fits count a fill of 7,687 cycles, taken
+       from top_throughput, so a period of at most 872 cycles fits.
+     - Planned: solver unit test at every ``(L, N)`` back to back
+       against the budget, and 273-PRB throughput runs at two hold
+       intervals with ``K = 12`` and at interpolated 4-PRB blocks with
+       ``K = 7``
+   * - 70
+     - The accuracy target left out the correlated channels of the
+       requirements, eigen-factor inputs and interference stronger than
+       10 dB over a layer, and it counted saturated entries with no
+       limit.
+     - Medium
+     - The target adds the 0.3 and 0.5 correlated channels, eigen
+       factors, 30 dB interference at 10 and 20 dB SNR and a 40 dB SNR
+       point. Any saturated entry or clamped ``d`` fails the run.
+     - Planned: ``make accuracy``
+   * - 71
+     - The FILTER formula ``J K + 5 - J`` gives 65 cycles at 16 layers,
+       where the requirements give 64 (197,379 = 273 x (624 + 34 + 65)).
+     - Low
+     - The chapter says once that the 64 cycles are the issue cycles and
+       that every budget counts the 65 booked.
+     - Planned: throughput run at 64 x 16
+   * - 72
+     - The full-carrier summary held only for 1-PRB blocks. Two hold
+       intervals with 2- or 4-PRB blocks fit at any ``K``, and
+       interpolated 2-PRB blocks fit at ``K <= 3``.
+     - Low
+     - The rate table has rows for two hold intervals at 1, 2 and 4 PRBs
+       and interpolation at 1, 2 and 4 PRBs, and the summary names the
+       block size of each case.
+     - Planned: a model rate sweep over the table
+   * - 73
+     - The reported SINR is that under the supplied ``R``. Against the
+       true covariance the median error was +2.5 dB at 64 x 8 with rank 8
+       from 8 REs, and -1.3 to -2.0 dB at 8 antennas with 4 layers and
+       rank 8 or 12.
+     - Low
+     - The SINR report row says what the report means with IRC.
+     - Planned: a model run that prints the reported SINR against the
+       SINR under the true covariance
+   * - 74
+     - ``N_job`` was undefined, ``A`` named two matrices, the top-left
+       block of ``sigma^2 A^-1`` was called the Schur complement, ``W``
+       named both the word width and the filter, W copies were said to
+       hold ``K`` entries, and the flop total cited a 4-bit rank field
+       for a 5-bit ``pass_streams``.
+     - Low
+     - Each term is defined or renamed (``B`` for the model's matrix),
+       the block is ``sigma^2`` times the inverse of the Schur
+       complement, and the flop growth is listed by register with the
+       command widths.
+     - Text only
+   * - 75
+     - Whether a 2.0 descriptor with bits 83:80 set behaves as before,
+       and whether a slice keeps bits 44 and 83:80, depended on rules the
+       chapter did not give.
+     - Low
+     - The chapter says that version 2.0 ignores reserved bits, so IRC
+       clear ignores IRC_RANK and bit 44 set turns IRC on, and that a
+       slice copies the whole descriptor.
+     - Planned: a descriptor with IRC clear and IRC_RANK nonzero, and a
+       sliced IRC job in a context against the same job unsliced
+
+Second reading of the IRC chapter
+---------------------------------
+
+The fixed chapter was read again by a reviewer who had no part in it and
+who was given only the requirements and the chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 76
+     - 64 x 8 with rank 8 from raw residuals at high SNR. A layer's
+       residual coefficients grow with SNR against ``X_ll``, and with
+       ``d`` clamped at +7 the residual entries of ``M`` saturated with no
+       flag. In a NumPy sketch of the chapter's rules ``d`` reached 8 in
+       14 to 24 percent of blocks at 50 dB, with the error of ``M`` alone
+       34 dB above MMSE-IRC's, and the accuracy set stopped at 40 dB. The
+       sketch took SNR per layer. With the chapter's SNR per receive
+       antenna the same rules reach 7 at 50 dB.
+     - High
+     - No column of ``M`` is more than 7 bits finer than the coarsest. A
+       residual column that needs a coarser scale raises ``v``, and the
+       layer columns lose low bits instead of any entry saturating. ``q``
+       is one bit lower for the headroom of ``X``. IRC is specified up to
+       50 dB SNR per receive antenna, and the accuracy set has points at
+       45 and 50 dB.
+     - Planned: ``make accuracy`` at 40, 45 and 50 dB, counting saturated
+       words and raised ``v``. Solver unit vectors with residual entries
+       up to ``2^10`` times ``X_ll``
+   * - 77
+     - 10 dB SNR with interferers at 30 dB missed the target, with cause
+       and remedy left open. In a NumPy sketch of the chapter's rules the
+       cause was one block of 167 in which the four interferers' QPSK
+       DMRS sequences were linearly dependent over the 8 REs. ``R``
+       missed a 30 dB interferer, MMSE-IRC's own error in that block was
+       85 percent of the point's, and its estimates lay beyond the range
+       of ``r``. The sketch saturated 96 components of ``r`` there, which
+       carried 99 percent of its error (5.8 dB margin, 28.4 dB against a
+       truth clamped to the range of ``r``).
+     - High
+     - The target draws independent DMRS sequences, and a separate run
+       covers dependent ones against a truth clamped to the range of
+       ``r``. Per-column residual scales are adopted: a 3-bit shift
+       ``c_k`` beside every A^-1 column, returned on each read, a 3-bit
+       ``b`` in the commands, and a PE shift of 0 to 7. In the sketch the
+       smallest margin over five seeds is 20.1 dB at 10 dB SNR and 20.2 dB
+       at 20 dB SNR.
+     - Planned: ``make accuracy`` at every listed point with per-block
+       error shares, and the dependent-sequence run at 10 dB SNR
+   * - 78
+     - The 25 dB reserve failed at 40 dB SNR with interferers at 20 dB,
+       24.2 dB from the rounding of ``M`` alone in the reviewer's sketch,
+       which took SNR per layer.
+     - Medium
+     - Per-column scales as in row 77. In a NumPy sketch of the chapter's
+       rules with every quantizer in place and SNR per receive antenna
+       the point gives at least 30.8 dB over five seeds. The reserve
+       applies up to 40 dB SNR, and the run counts the saturation of
+       every word.
+     - Planned: ``make accuracy`` at the 40/20 point before the solver
+       RTL changes
+   * - 79
+     - The slot fits for interpolated 2- and 4-PRB blocks counted
+       fractional blocks, although the short last block costs 13 full
+       solves. At 4 + 4, 69 x 13 x 267 + 7,687 = 247,186 cycles, so 273
+       PRBs do not fit, and 1 + 7, 2 + 6 and 3 + 5 fit but were not
+       listed.
+     - Medium
+     - The budget counts ``ceil(PRB_COUNT / P)`` blocks aligned to the
+       job's first PRB. The rows read 118, 136, 94, 70, 88, 66, 64 and
+       236, 272, 188, 140, 176, 132, 128, and the fit list gives the
+       solve limits, 265 cycles for 4-PRB blocks and 133 for 2-PRB
+       blocks.
+     - Planned: throughput runs of 273 PRBs at interpolated 4-PRB blocks
+       with 3 + 5 and of 272 PRBs with 4 + 4
+   * - 80
+     - The solve formula gave 90 cycles at 1 + 1 against the text's 87,
+       and 615 and 304 at 16 + 0 and 8 + 0, where the job runs direct
+       mode at 597 and 289.
+     - Medium
+     - The first residual column costs 10 at one layer and
+       ``max(13, L)`` above. The formula holds for ``N >= 1`` with its 57
+       at every ``L``, and ``N = 0`` takes the direct list.
+     - Planned: solver unit test budgets at ``(1, N)`` for every ``N``
+       and at ``(L, 0)``
+   * - 81
+     - The chapter said that the estimator chooses ``N`` per block, but
+       IRC_RANK is a field of the job, and a block with fewer residuals
+       had no defined content.
+     - Low
+     - ``N`` is IRC_RANK for every block, and a block with fewer residuals
+       carries zero columns, which give the bytes of the smaller rank.
+     - Planned: a rank-8 job whose blocks carry 8, 3 and 0 nonzero
+       columns, against the model
+   * - 82
+     - IRC set with IRC_RANK 0 and MODE 1 fails with code 14, although
+       the chapter said that IRC_RANK 0 gives the bytes of IRC clear.
+     - Low
+     - The statement holds in direct mode only. Rule 14 is unchanged, so
+       an iterative job must have IRC clear.
+     - Planned: a descriptor with IRC set, IRC_RANK 0 and MODE 1
+   * - 83
+     - The 28-bit lane maxima for ``p_r`` could not hold the magnitude
+       of a component at ``-2^28``.
+     - Low
+     - The solver keeps a 5-bit ``bitlen`` maximum per residual column,
+       and ``-2^28`` counts as ``2^28``.
+     - Planned: a solver unit vector with a residual entry at the most
+       negative word
+   * - 84
+     - The formats of the factor and of ``X`` were not stated, although
+       residual-first order changes their magnitudes, so saturation at
+       the accuracy points could not be checked.
+     - Low
+     - The chapter gives the bounds of ``C`` and ``L_ij`` and the growth
+       of ``l_ij`` and of the residual columns of ``X`` with SNR. In a
+       NumPy sketch of the chapter's rules the largest entry of ``X``
+       stays below ``2^27`` at 50 dB.
+     - Planned: ``make accuracy`` counting saturated ``X``, ``M``,
+       ``W``, ``x`` and ``r``
+   * - 85
+     - The noise term was named both ``N_job`` and ``N_min``, and whether
+       ``A`` stays positive definite with one zero variance depended on
+       which.
+     - Low
+     - ``sigma^2`` is ``N_job``, defined once. ``N_min`` is the smallest
+       nonzero variance, so one zero variance leaves ``sigma^2`` nonzero.
+       The case in which the normalized ``sigma2`` rounds to zero is
+       stated.
+     - Planned: 8 antennas with 4 layers and rank 12 and one zero
+       variance, against the model
+   * - 86
+     - The limit ``L + N <= 16`` was put down to the array's 16 layer
+       lanes, but the array has 4.
+     - Low
+     - The limit is put down to the 16 H entries per PE and the 16 x 16
+       input matrix and A^-1 buffer of the solver.
+     - Text only
+   * - 87
+     - The throughput run at two hold intervals with ``K = 12`` named no
+       split, and the four-eigenvector accuracy point named no rank.
+     - Low
+     - The run uses 11 + 1, the tightest split (243,559 cycles, 2,201
+       spare). The point uses IRC_RANK 8 with columns 4 to 7 zero.
+     - Planned: the throughput run at 11 + 1 and the accuracy point as
+       specified
+
+Third reading of the IRC chapter
+--------------------------------
+
+The twice-fixed chapter was read a third time with only the requirements
+beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 88
+     - A rank-8 job whose residual columns are all zero was said to give
+       the bytes of the job with IRC clear. Solver step 3 lowers ``q`` by
+       one bit whenever IRC_RANK is nonzero, so ``X`` is rounded one bit
+       coarser and entries of ``M`` can differ in the last bit.
+     - Medium
+     - Byte equality with IRC clear is claimed for IRC_RANK 0 only. Zero
+       columns give the bytes of the same job at a smaller IRC_RANK of 1
+       or more, and a job whose columns are all zero is checked against
+       the model.
+     - Planned: a rank-8 job with all columns zero against the model,
+       with a model check that its ``q`` is one lower than with IRC
+       clear, and ``G`` against ``[G, 0]``
+   * - 89
+     - At zero ``sigma^2`` the truth was undefined. At 64 x 8 with rank 4,
+       ``R = G G^H`` is singular and a NumPy sketch solving with it gave
+       estimates far from the sent symbols, while the augmented form
+       recovered them. At 8 x 4 with rank 8, ``R`` is invertible but the
+       layers lie in the span of the residual columns, so every item
+       flags.
+     - Medium
+     - The identity is stated for ``sigma^2 > 0``. With IRC_RANK 1 or
+       more, an item whose normalized ``sigma2`` is zero is pivot-flagged.
+       This was chosen over a truth defined by the drop rule because
+       validation is unchanged and the outcome needs no truth. The
+       estimator must write its noise into NOISE.
+     - Planned: zero noise at 64 x 8 with rank 4 and at 8 x 4 with rank
+       8, every item flagged, in the model and at the top level
+   * - 90
+     - The solver stimulus of residual entries from ``2^-7`` to ``2^10``
+       times ``X_ll`` could not be built at the top, because the largest
+       ``X_ll`` is above ``2^19`` and ``2^10`` times that exceeds the
+       29-bit word. At ``2^-7`` it does not engage the ``c - 7`` clamp,
+       so no stimulus raised ``v``.
+     - Medium
+     - The chapter gives ``1/D_min`` in ``(2^19, 2^20]`` in the scale of
+       ``X``, ``v0`` from 5 to 13 and ``u_k - v0`` at most 9, and when
+       ``v`` is raised. The stimuli are stated as ``X`` words: a residual
+       component in ``[2^27, 2^28)`` or at ``-2^28`` with the largest
+       ``X_ll`` in ``[2^19, 2^20)``, and a column with ``p_k`` near
+       ``2^-12`` of it. In a NumPy sketch of the solver steps, 64-antenna
+       1 + 1 items reached all three.
+     - Planned: solver unit test with these words, bit for bit against
+       the model, with covers for ``v`` raised and a column clamped by
+       one bit or more
+   * - 91
+     - Whitening was said to turn ``diag(N_a) + G G^H`` into
+       ``N_job I + (wG)(wG)^H``, which cannot hold for an antenna with
+       zero variance, so the truth of the one-zero-variance test was
+       undefined.
+     - Low
+     - An antenna with zero variance keeps ``w_a = 65536`` (numerics
+       chapter), and the design and the truth both add ``N_job`` on it.
+     - Planned: 8 antennas with 4 layers and rank 12 and one zero
+       variance, against the model with that truth
+   * - 92
+     - The descriptor test listed accepted and refused cases together as
+       failing rules 14 and 15. ``L + N`` of 16, IRC clear with IRC_RANK
+       nonzero and IRC on the 16-PE build all run.
+     - Low
+     - Each case has its expected outcome, including MODE 1 at ``L + N``
+       of 17, which fails with code 14 by code order.
+     - Planned: descriptor validation test with an expected code or run
+       per case
+   * - 93
+     - The accuracy stimulus did not say what the interferers send on the
+       data REs, whether ``H`` is exact, or the residual form and the
+       number of interferers at the correlated, 30 dB and high-SNR points.
+     - Low
+     - ``H`` is the exact channel rounded to 16 bits. Every point has
+       four rank-1 interferers of equal power, sending QPSK on the DMRS
+       REs and unit-power symbols of random phase on the data REs, with
+       i.i.d. Rayleigh channels and raw residuals unless the point says
+       otherwise.
+     - Planned: ``make accuracy`` printing these settings for every
+       point
+   * - 94
+     - One set of column shifts sat beside the A^-1 buffer with no
+       banking. A solve that writes before the previous item's FILTER
+       reads would hand that item the next item's ``c_k``.
+     - Low
+     - Two sets of 16 three-bit shifts, one per A^-1 buffer, written into
+       the set of ``solve_buf`` and read from the set of ``ainv_rd_buf``.
+     - Planned: back-to-back solver and array items with different
+       ``c_k``, the first FILTER held back until the second solve is
+       written

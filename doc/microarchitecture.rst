@@ -2484,3 +2484,656 @@ the responses and read data of unmapped offsets follow the interface
 ``irq`` line is low in and right after reset
 (``a_irq_quiet_after_reset``) and that at most one record event comes
 in a cycle (``a_one_record``).
+
+Interference-rejection combining
+--------------------------------
+
+This chapter is the plan of a feature that is not yet built. Nothing in
+the RTL, the model or the tests implements it, and the interface chapter
+describes the block without it. When the feature is built, its descriptor
+fields, validation rules and record layout move to the interface chapter,
+and VERSION reads 0x00020100 (interface version 2.1).
+
+Interference-rejection combining (IRC) replaces the per-antenna noise of
+direct mode with a noise-plus-interference covariance that the channel
+estimator supplies per channel block in low-rank form:
+
+``R = diag(N_a) + G G^H``
+
+``G`` holds ``N`` residual columns of ANTENNAS entries. An estimator that
+has residuals ``e_n = y_dmrs - H x_dmrs`` at ``N`` DMRS REs of the block
+writes ``g_n = e_n / sqrt(N)``. It may write any other factor of its
+covariance estimate instead (for example eigenvectors scaled by the
+square root of their eigenvalues less the noise), because the result
+depends only on ``G G^H``. The block detects with MMSE over the augmented
+channel ``Ha = [H, G]`` of ``K = L + N`` columns, where ``L`` is LAYERS:
+
+``A = Ha^H Ha + sigma^2 I``, ``x = (A^-1 Ha^H y)`` rows 0 to ``L - 1``
+
+Here ``sigma^2`` is ``N_job`` of the numerics chapter (Noise and
+whitening), the mean variance without whitening and the smallest nonzero
+variance with it, and ``R`` is taken in whitened units
+(``sigma^2 I + G G^H``, with ``G`` whitened like ``H``). For
+``sigma^2 > 0`` the Schur complement of the residual block of ``A`` is
+``S = sigma^2 (H^H R^-1 H + I)``, so the top-left ``L x L`` block of
+``sigma^2 A^-1`` is ``sigma^2 S^-1 = (H^H R^-1 H + I)^-1``, and rows 0 to
+``L - 1`` of ``x`` equal ``(H^H R^-1 H + I)^-1 H^H R^-1 y`` for
+unit-power symbols. The direct-mode rules for the MSE
+``g_l = sigma^2 (A^-1)_ll``, ``SINR_l = (1 - g_l) / g_l``,
+``mu_l = 1 - g_l``, ``u_l`` and ``s_l`` therefore give the MMSE-IRC SINR
+and unbiasing of each layer unchanged. The estimates of the ``N``
+residual streams are never formed, and only the ``L`` rows of the filter
+that the RE pass needs are computed.
+
+Choice of form
+~~~~~~~~~~~~~~
+
+=========================== ================================================== ========
+Form                        Cost against direct mode at 64 antennas            Decision
+=========================== ================================================== ========
+Low-rank residual columns   No extra read, because the columns use the words   Chosen
+in the channel record,      of the channel record above LAYERS. Gram, solve
+augmented MMSE              and FILTER of ``K <= 16`` columns, RE pass
+                            unchanged. At 64 x 8 with rank 8, 693 instead of
+                            688 cycles per PRB
+Full ``R`` as a whitening   16 KB more read per block (a 64 x 64 factor), so   Rejected
+factor written upstream     944 beats per 1-PRB block against 900 cycles per
+                            PRB at 273 PRBs. Whitening one RE by a 64 x 64
+                            matrix is 4,096 complex MACs, 16 array cycles on
+                            top of the RE pass's 4, so at most 78 PRBs per
+                            slot, and the array would need a pass that returns
+                            64 samples per RE
+``R`` estimated in the      Needs the DMRS REs, the DMRS sequences and port    Rejected
+block                       mapping of TS 38.211 section 6.4.1.1 and the
+                            channel at every DMRS RE. The upstream estimator
+                            already holds all three and forms the residuals
+                            as a by-product of its own fit
+=========================== ================================================== ========
+
+A reduced-dimension projection supplied from upstream is the beamspace
+reduction stage of the later work and is not part of IRC.
+
+The low-rank form keeps the array, the sample path, the demapper and the
+write engine as they are, and an integrator needs no new buffer: the
+estimator writes ``N`` more words into each 64-byte row it already
+writes. Each PE holds 16 entries of ``H`` and the solver's input matrix
+and A^-1 buffer are 16 x 16, so ``L + N <= 16``.
+
+Descriptor
+~~~~~~~~~~
+
+Two fields take bits that are reserved in version 2.0, where reserved
+bits are ignored. A descriptor with IRC clear is a version 2.0
+descriptor whatever IRC_RANK holds, so a 2.0 descriptor with bits 83:80
+set behaves as before. A 2.0 descriptor with bit 44 set runs IRC under
+version 2.1, which is why the interface asks for reserved bits written as
+zero.
+
+=========== ======== ===== ======================== ====================================
+Byte offset Field    Bits  ``VMD_D_*`` range        Encoding
+=========== ======== ===== ======================== ====================================
+5           IRC      4     ``VMD_D_IRC`` 44         1 detects with the residual columns
+10          IRC_RANK 3:0   ``VMD_D_IRC_RANK`` 83:80 Residual columns ``N`` of every block
+                                                    of the job, 0 to 15
+=========== ======== ===== ======================== ====================================
+
+Validation checks the rules in code order, as today. Rule 14 gains one
+case and rule 15 (``VMD_FIELD_IRC_RANK``) is new:
+
+==== =========== ================================================================
+Code Field       Rule
+==== =========== ================================================================
+14   UNSUPPORTED As today, and also IRC set with MODE 1 (iterative)
+15   IRC_RANK    With IRC set, LAYERS + IRC_RANK is at most 16
+==== =========== ================================================================
+
+A descriptor with IRC set and MODE 1 therefore fails with code 14 at any
+IRC_RANK, 0 included, so an iterative job must have IRC clear. In direct
+mode a job with IRC set and IRC_RANK 0 gives the bytes of the same job
+with IRC clear, so an estimator that found no interference can leave IRC
+set. Both builds run IRC in direct mode (``vmd_top_pe16.f`` at 8 and 16
+antennas).
+
+A slice copies the whole descriptor from its context store into its job
+table entry, so every slice of an IRC job carries bits 44 and 83:80 and
+reads the residual columns of its own blocks.
+
+Residual columns
+~~~~~~~~~~~~~~~~
+
+The channel record keeps its size and address (``ANTENNAS x 64`` bytes
+per block and estimate). Row ``a`` holds:
+
+===================================== ============================================
+Bytes of row ``a``                    Content
+===================================== ============================================
+``4l``, ``l < LAYERS``                ``H[a][l]``, as today
+``4 (LAYERS + n)``, ``n < IRC_RANK``  ``g_n[a]``, 16-bit I/Q in sample units (the
+                                      scale of the samples and of ``H``)
+From ``4 (LAYERS + IRC_RANK)`` on     Ignored
+===================================== ============================================
+
+``N`` is IRC_RANK, one value for the whole job. An estimator that finds
+fewer residual directions in a block than ``N`` writes zero in the
+remaining columns of that block. A zero column adds nothing to the
+factor, the inverse or the scales (see Numerics), so the block gives the
+bytes of the same job at a smaller IRC_RANK of 1 or more (``G`` against
+``[G, 0]``). All-zero columns do not give the bytes of IRC clear, because
+solver step 3 lowers ``q`` whenever IRC_RANK is nonzero.
+
+In hold mode every estimate record carries its own columns, and an item
+uses the columns of its estimate. In interpolation mode every data symbol
+uses the columns of estimate 0 without interpolation, because
+interpolating two independent residual sets would shrink ``G G^H``. The
+columns of estimate 1 are not used, but they count in the block peak, so
+write them as zero or as a copy of estimate 0's. ``g_n`` is rounded and
+saturated to 16 bits by the estimator. NOISE[a] stays the diagonal of
+``R``, so residuals that include noise count the noise twice in the span
+of ``G``, which acts as extra loading there.
+
+Numerics
+~~~~~~~~
+
+Conditioning treats the residual columns as layers. The block peak, the
+exponent ``e`` and the normalized entries cover the columns below ``K``,
+so ``H`` and ``G`` share one exponent and ``sigma2`` keeps its rule.
+Entries at and above ``K`` are zero. Whitening scales the residual entries
+of antenna ``a`` by ``w_a`` with the rest of the row, and the detector
+takes the whitened covariance as ``N_job I + (wG)(wG)^H``, as direct mode
+takes its noise as ``N_job I``. An antenna whose variance is zero keeps
+``w_a = 65536`` (numerics chapter, Noise and whitening), so the design
+and the model's truth both add ``N_job`` on that antenna although its
+samples carry no noise. In interpolation mode the columns at and above
+LAYERS are taken from ``Hn0`` (weight 0).
+The Gram pass forms the exact ``K x K`` lower triangle.
+
+The solver keeps its 29-bit words, its normalization and its pivot
+threshold of 128 (``2^-20`` of the normalized scale), and changes four
+steps. ``N`` is IRC_RANK (0 without IRC):
+
+#. It factors the matrix with the residual columns first. Internal index
+   ``i`` is Gram index ``(i + L) mod K``, so the layers sit at ``N`` to
+   ``K - 1``. An entry whose indices swap order is taken conjugated.
+#. A layer pivot (internal ``N`` to ``K - 1``) below the threshold flags
+   the item. A residual pivot below the threshold drops its column: its
+   reciprocal is zero, so its factor column is zero and it adds nothing
+   to later pivots or to the inverse. Such a column adds almost nothing
+   to ``G G^H`` beyond the columns before it.
+#. It forms only the rows of ``X`` that belong to the layers (internal
+   rows ``N`` to ``K - 1``), all their columns, and their diagonal. The
+   recurrence for those rows reads no other row. The scale is
+   ``q = bitlen(min_{j >= N} D_j) - 8`` for ``N >= 1``, one bit lower
+   than in direct mode whatever the residual columns hold, to give them
+   headroom in ``X``.
+#. ``M`` gets one scale per column. The layer columns share
+   ``v0 = bitlen(max(1, max_l X_ll)) - 15`` as today. Residual column
+   ``k`` gets ``u_k = bitlen(p_k) - 15``, where ``p_k`` is the largest
+   ``|Re|`` or ``|Im|`` of the layers' entries in that column, and a zero
+   column gets ``u_k = v0``. With the coarsest scale
+   ``c = max(v0, max_k u_k)``, the layer columns use ``v = max(v0, c - 7)``
+   and residual column ``k`` uses ``v_k = max(u_k, c - 7)``. No column is
+   then more than 7 bits finer than the coarsest.
+   ``M_lk = sat_16(rnd(X_lk, v))`` in a layer column and
+   ``sat_16(rnd(X_lk, v_k))`` in a residual column, held in Gram order,
+   and ``t = q + s + 27 - v``.
+
+Step 4 never saturates an entry. A residual column that needs a scale
+more than 7 bits coarser than ``v0`` raises the layer columns to
+``c - 7``, which lose low bits instead, and a residual column more than 7
+bits finer than ``c`` loses low bits at ``c - 7``. Only an entry within
+half an LSB of ``2^15`` rounds up and is clipped by one LSB, as in direct
+mode. The solver keeps a 5-bit ``bitlen`` maximum per residual column,
+reduced over the lanes as the column's last entry is stored (a component
+of ``-2^28`` counts as ``2^28``, so the largest is 29).
+
+With the lower ``q``, ``1/D_min`` of the layers lies in ``(2^19, 2^20]``
+in the scale of ``X``. Every ``X_ll`` is at least ``1/D_l`` up to a few
+LSB of rounding, so ``v0`` lies in 5 to 13 (4 only if the largest
+``X_ll`` rounds below ``2^19``). ``u_k`` is at most 13, or 14 for a
+component at ``-2^28``, so ``u_k - v0`` reaches 9 at most (10 at
+``v0 = 4``) and ``c - 7`` never exceeds 7. At ``v0 = 5``, ``p_k >= 2^27``
+raises ``v`` by one bit and a component at ``-2^28`` by two, and at
+``v0 = 6`` only the latter raises it, by one.
+
+The solver stores a shift beside every column of ``M``. With the finest
+scale ``v_f = min(v, min_k v_k)``, ``b = v - v_f`` and
+``c_k = v_k - v_f`` for a residual column, ``c_k = b`` for a layer
+column, and all of them lie in 0 ... 7. It reports ``b`` with ``t``, and
+every A^-1 read returns ``c_k`` with the column's entries. The shifts
+are banked with the two A^-1 buffers. The solver writes them into the
+set of ``solve_buf``, and a read returns them from the set of
+``ainv_rd_buf``, so a FILTER that runs behind the next item's solve
+still reads the shifts of its own item. Per-layer
+values come from the layers' ``X_ll`` with the direct-mode rules and are
+zero for every index at or above ``L``. The FILTER pass forms
+
+``W_la = sat_16(rnd(sum_{k<K} M_lk conj(Hn_ak) 2^(c_k), f + b))``
+
+with ``f`` and ``x_sh`` from ``t`` and ``e`` as today. Each term is
+shifted left by ``c_k`` before it is added, so the sum is exact in units
+of the finest scale. A term is then below ``2^(31+7)`` per component, and
+16 terms with the rounding bias fit 45 bits, so the PE sum registers grow
+from 38 to 45 bits. The bound behind ``f`` still holds, because
+``A >= Ha^H Ha`` gives ``sum_a |W_la|^2 <= (A^-1)_ll`` and ``M_ll`` stays
+below ``2^15`` (a raised ``v`` only makes it smaller). With ``N = 0``
+every step is today's, so a job without IRC gives the same bytes as in
+release 2.0.
+
+The changes avoid the losses of a plain augmented solve. A residual
+column in the noise subspace has a pivot near ``sigma2``, far below the
+layers' pivots, so with today's order and ``q`` the layers' rows of
+``X`` would keep only the bits above ``1/D_min``, and the same pivot
+would flag the item at high SNR. A layer's coefficients in the residual
+columns can be many times its diagonal at high SNR and far below it
+under strong interference, where the columns along an interferer also
+take much smaller coefficients than the noise columns, so a shared scale
+would cost the smaller ones several bits. Those coefficients null
+interference that can lie 20 dB or more above the wanted signal.
+
+The other words keep the formats of direct mode. ``C`` and the factor
+mantissas ``L_ij`` stay below ``2^27``, because ``|L_ij|`` is at most
+``|C_ij|``, while the factor's value ``l_ij = L_ij 2^(1 - n_j)`` grows
+with SNR (about 85 at 50 dB). Only ``X`` can outgrow its word.
+A layer's entries in the residual columns of ``X`` grow with SNR,
+to about 80 times the largest ``X_ll`` at 50 dB, and in the sketch under
+Limits the largest entry of ``X`` stayed below ``2^27`` there, one bit
+under saturation. That sets the SNR range.
+
+No regularization is added beyond ``sigma2`` on every diagonal entry, so
+``A`` is positive definite for any ``N`` when ``sigma2`` is nonzero,
+although a pivot can still fall below the threshold. A residual column
+that nearly depends on earlier ones (noise-free residuals of fewer
+interferers than columns, or ``K`` above ANTENNAS) has a pivot near
+``sigma2`` and is dropped when that falls below the threshold.
+
+``sigma2`` is zero when every variance of the job is zero, and it also
+rounds to zero when ``N_job`` is below half an LSB squared at ``e = 0``.
+With IRC_RANK 1 or more, an item whose ``sigma2`` is zero is
+pivot-flagged, as a zero block is. ``R`` is then singular unless the
+residual columns span the antenna space, and when they do, the layers
+depend on them and would flag anyway. Validation does not change, and
+an estimator must write its noise into NOISE, not only into ``G``.
+
+Solve schedule
+~~~~~~~~~~~~~~
+
+The IRC solve runs the phases of a direct solve, which the solver unit
+test measures at 1 to 16 layers (51, 85, 119, 153, 187, 221, 255, 289,
+324, 360, 397, 435, 474, 514, 555 and 597 cycles, from the last Gram
+beat to ``solve_done_valid``, ``ldl_solver_budget``). A direct solve of
+``U`` layers takes 9 cycles of preparation and load, 20 per factor column
+after the first and 17 to drain the last reciprocal, ``I(U)`` for the
+inverse, 8 cycles to settle the output scale (4 at one layer) and 21 for
+the output and the per-layer values. ``I(1)`` is 0, and for ``U >= 2``
+``I(U) = 10 + sum_{T=2}^{U-1} max(14, T + 7)``, where ``T`` is the
+number of terms of an inverse column and 14 the recurrence through the
+diagonal of the column before.
+
+An IRC solve of ``K`` columns factors all ``K`` as a direct solve of
+``K`` does. The inverse then runs the ``L`` layer columns exactly as a
+direct inverse of ``L`` (``I(L)``), followed by the ``N`` residual
+columns from internal ``N - 1`` down to 0. A residual column of ``T``
+terms has no diagonal and no tree step. Its terms issue back to back, and
+only its last term waits for the column before, whose entries reach the
+lanes 6 cycles after their issue, so it costs ``max(T, 6)``. The first
+residual column waits for the diagonal of column ``N`` instead and costs
+``max(13, L)``, or 10 at one layer. The column maxima are combined and
+the scales and shifts formed in 10 cycles after the last term, which
+replace the output settle of direct mode at every ``L``. For ``N >= 1``:
+
+``solve = 57 + 20 (K - 1) + I(L) + R``, with
+``R = r_1 + sum_{T=L+1}^{K-1} max(T, 6)``, ``r_1 = 10`` at ``L = 1``
+and ``max(13, L)`` above
+
+The 57 cycles are the 9 of preparation, the 17 of the drain, the 10 of
+the scales and the 21 of the output. A 1 + ``N`` split therefore takes
+87 cycles at 1 + 1 and 496 at 1 + 15. With ``N = 0`` the job runs direct
+mode and the direct list applies (597 cycles at 16 + 0, 289 at 8 + 0).
+
+The next item's Gram loads into the input matrix while a solve runs, so
+solves follow each other at these intervals, which the budgets below
+use.
+
+======== ====== ===== ======================== ===== ===========
+Layers + ``K``  Gram  FILTER (issue + idle)    Solve Direct, ``K``
+rank                                                 layers
+======== ====== ===== ======================== ===== ===========
+2 + 8    10     14    10 + 4                   308   360
+4 + 4    8      9     8 + 4                    267   289
+4 + 8    12     20    12 + 4                   385   435
+4 + 12   16     34    16 + 4                   519   597
+8 + 4    12     20    24 + 3                   414   435
+8 + 8    16     34    32 + 3                   548   597
+12 + 4   16     34    48 + 2                   572   597
+======== ====== ===== ======================== ===== ===========
+
+Passes and cycles
+~~~~~~~~~~~~~~~~~
+
+An IRC item runs the Gram pass and the solve of ``K`` columns and a
+FILTER pass of ``J = ceil(L/4)`` W slots by ``K`` terms. The RE pass,
+the estimate FIFO, the demapper and the write engine see ``L`` layers as
+today, so RE packing and the W slot rules are unchanged. The Gram pass
+takes ``ceil(K(K+1)/8)`` cycles and the FILTER pass issues for ``J K``
+and books ``5 - J`` idle cycles behind. The requirements' 64 filter
+cycles at 16 layers are the issue cycles, and every budget here counts
+the booked ``J K + 5 - J`` (65 at 16 layers, so the 64 x 16 item period
+is 624 + 34 + 65 = 723).
+
+The PRB period is the largest of the array's cycles, the beats that the
+read port moves (624 sample beats and 64 channel beats per estimate and
+block, spread over the block's PRBs) and the solver's cycles per PRB. The
+fill is taken from the target job, whose second slot in top_throughput
+takes 205,066 cycles against 273 periods of 723, so 7,687 cycles, and
+238,073 cycles of the slot remain for the periods.
+
+A job has ``ceil(PRB_COUNT / P)`` blocks of ``P`` PRBs, aligned to its
+first PRB, and its last block may be shorter (interface chapter, Channel
+estimate records). An interpolated block costs 13 solves whatever its
+length, so the budget counts whole blocks: 273 PRBs take 69 blocks of 4
+PRBs or 137 blocks of 2, and they fit when that many block periods and
+the fill take at most 245,760 cycles. Hold modes are counted per PRB,
+and 273 PRBs fit when 273 periods and the fill do, so a period of at
+most 872 cycles fits. A short last hold block costs at most two solves
+beyond its PRBs' share, which the hold rows with 2- and 4-PRB blocks
+cover many times over.
+
+The table gives PRBs per slot at 64 antennas and 13 data symbols,
+``P floor(238,073 / block period)`` capped at 273. Unlike the
+direct-mode Rate by configuration table it subtracts the fill.
+
+========================== ====== ====== ====== ====== ====== ====== ======
+Channel blocks             2 + 8  4 + 4  4 + 8  4 + 12 8 + 4  8 + 8  12 + 4
+========================== ====== ====== ====== ====== ====== ====== ======
+Hold, one interval, 1 PRB  273    273    273    273    273    273    273
+Hold, two intervals, 1 PRB 273    273    273    229    273    217    208
+Hold, two intervals, 2 PRB 273    273    273    273    273    273    273
+Hold, two intervals, 4 PRB 273    273    273    273    273    273    273
+Interpolated, 1 PRB        59     68     47     35     44     33     32
+Interpolated, 2 PRB        118    136    94     70     88     66     64
+Interpolated, 4 PRB        236    272    188    140    176    132    128
+========================== ====== ====== ====== ====== ====== ====== ======
+
+At 8 + 8 the four hold rows have periods of 693, 1,096, 693 and 658.5
+cycles per PRB, and an interpolated block takes 13 x 548 = 7,124 cycles.
+A full carrier in one slot therefore needs one of the following:
+
+* hold with one interval, at any block size and ``K``
+* two hold intervals with 2- or 4-PRB blocks, at any ``K``
+* two hold intervals with 1-PRB blocks and a solve of at most 436
+  cycles, which holds for every split with ``K <= 12`` (the tightest IRC
+  split is 11 + 1 at 864 cycles per PRB) and for 1 + 12, 1 + 13, 2 + 11,
+  2 + 12, 3 + 10, 4 + 9, 5 + 8 and 6 + 7
+* interpolated 4-PRB blocks and a solve of at most 265 cycles
+  (238,073 / (69 x 13)), which holds for every split with ``K <= 7`` and
+  for 1 + 7, 2 + 6 and 3 + 5. At 4 + 4, 69 x 13 x 267 + 7,687 = 247,186
+  cycles, so it reaches 272 PRBs
+* interpolated 2-PRB blocks and a solve of at most 133 cycles
+  (238,073 / (137 x 13)), which holds for ``K <= 3``
+
+Interpolated 1-PRB blocks never reach it. At 64 x 8 with rank 8 in one
+hold interval, 273 PRBs take 273 x 693 + 7,687 = 196,876 cycles, 80
+percent of the slot. Jobs without IRC keep every cycle count, so the
+direct-mode slot target is unchanged.
+
+Reads, storage and flops
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Read bytes per PRB are those of a job without IRC: 688 beats (44,032
+bytes) with one estimate per 1-PRB block, 752 with two, and 640 and 656
+per PRB for 4-PRB blocks. An IRC item is never shorter than the direct
+item of the same layers, so the read port is never busier than without
+IRC. The channel buffer, the H registers (16 entries per PE), the
+solver's input matrix and the W slots already hold what IRC needs, and
+the A^-1 buffer gains only the column shifts. The flops that grow are:
+
+======================== =================================================
+Flops                    Growth
+======================== =================================================
+PE sum registers         38 to 45 bits, 512 registers at 64 PEs, 3,584 bits
+Column maxima            15 registers of 5 bits (``bitlen`` of ``p_k``)
+Column shifts            Two sets of 16 registers of 3 bits (``c_k``), one
+                         per A^-1 buffer
+Solver index maps, ``b`` Rotated input and output maps, one 3-bit ``b``
+Commands and read port   ``solve_rank`` (4 bits) per solve command,
+                         ``pass_streams`` (5) and ``pass_rscale`` (3) per
+                         pass command, ``solve_done_rscale`` (3),
+                         ``ainv_rd_shift`` (3) per read
+======================== =================================================
+
+The command widths multiply by the depths of their queues, and
+``mac_array_flops`` gives the array's total once it is built. The
+left shift of ``c_k`` sits in the sum stage ahead of the carry-save
+level, 3 levels of multiplexers on a path that already holds an adder,
+and ``make synth`` of the PE must show it meets 2,034 ps before the
+array RTL is accepted.
+
+Changes by unit
+~~~~~~~~~~~~~~~
+
+============== ==============================================================
+Unit           Change
+============== ==============================================================
+vmd_job_sched  ``vmd_desc_check`` takes IRC and IRC_RANK and checks rules 14
+               and 15
+vmd_chan_cond  The peak and the zero mask cover ``K`` columns. Columns at and
+               above LAYERS are loaded with interpolation weight 0
+vmd_array_seq  Gram pass and solve command of ``K`` columns, FILTER pass with
+               ``pass_streams`` and ``pass_rscale``, IRC fields from the
+               descriptor
+vmd_mac_array  ``vmd_array_ctrl`` books a FILTER of ``J K + 5 - J`` cycles
+               and issues ``K`` terms per W slot, each with the shift
+               ``c_k`` read with its column. Gram entries of ``K`` columns,
+               45-bit PE sums
+vmd_ldl_solver Rotated input and output index maps, the drop rule for
+               residual pivots, the flag at zero ``sigma2``, inverse of the
+               layers' rows only, ``q``, column maxima, scales, banked
+               shifts, per-layer values below ``L``
+vmd_regs       VERSION reads 0x00020100
+Others         None. The read engine, sample buffer, iterative control,
+               demapper, SINR report and write engine see ``L`` layers
+============== ==============================================================
+
+The contracts change as follows. Without IRC, ``K`` equals LAYERS and
+``b`` and every ``c_k`` are 0, so every old meaning stays.
+
+====================== ========== ==================================================
+Signal                 Direction  Meaning with IRC
+====================== ========== ==================================================
+pass_streams[4:0]      seq>array  New. GRAM: columns ``K``. FILTER: terms per W
+                                  slot ``K``. ``pass_layers`` keeps LAYERS for the
+                                  FILTER's W slots and the RE pass
+pass_rscale[2:0]       seq>array  New. FILTER: ``b``, the extra rounding shift
+solve_layers           seq>solver Order ``K`` of the matrix
+solve_rank[3:0]        seq>solver New. ``N``, so the layers are ``solve_layers -
+                                  solve_rank``
+solve_done_rscale[2:0] solver>seq New. ``b`` of the item
+ainv_rd_data           solver>arr ``M_lk`` for ``l < L`` and every ``k < K``, read
+                                  from row ``l`` as written, never as the
+                                  conjugate of row ``k``. Rows at or above LAYERS
+                                  and columns at or above ``K`` read zero
+ainv_rd_shift[2:0]     solver>arr New. ``c_k`` of the column read, with the data
+item_*                 solver>dem Values for layers below LAYERS, zero above
+h_row_data             cond>array Entries at and above ``K`` zero
+====================== ========== ==================================================
+
+The solver writes the layers' rows of ``M`` in full, both sides of the
+diagonal, and the array reads only rows below LAYERS. The conditioner
+reads IRC, IRC_RANK and LAYERS from ``job_desc``. No handshake, latency
+or credit changes, and the quiet levels and the flush cover the new work
+because it runs inside existing passes and solves.
+
+Interaction with other features
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===================== =======================================================
+Feature               With IRC
+===================== =======================================================
+RE packing            RE passes use ``L <= ANTENNAS`` layers and pack as today.
+                      Each H copy holds ``K`` entries and each W copy ``L``.
+                      ``K`` may exceed ANTENNAS, whose extra residual columns
+                      are dropped when their pivots fall under the threshold
+Block of 1, 2, 4 PRBs Residual columns belong to the block and its estimate.
+                      Every block has IRC_RANK columns, zero where the
+                      estimator found fewer
+Hold intervals        Each interval uses the columns of its estimate
+Interpolation         Columns of estimate 0, not interpolated
+Whitening             Applied to the residual rows with ``H`` and ``y``
+Iterative mode        Refused with UNSUPPORTED (code 14). The Richardson
+                      bounds assume many more antennas than columns and
+                      i.i.d. columns, which strong residual columns break
+UE grouping           Only layers below LAYERS belong to UEs, LAYER_MOD and
+                      LAYER_UE are unchanged
+SINR report           Layers below LAYERS. The SINR is that of MMSE-IRC
+                      under the supplied ``R``, so an ``R`` estimated from a
+                      few REs can put it some dB above or below the SINR
+                      under the true covariance
+Contexts and slices   IRC is a property of the job, copied into every slice
+Abort and errors      Unchanged. A read error on a record fails the job as
+                      today
+Pivot flag            A layer pivot below the threshold or a zero ``sigma2``
+                      (Numerics) flags the item, its LLRs and SINR are zero
+                      and it is counted. Residual pivots never flag
+16-PE build           Runs IRC at 8 and 16 antennas
+===================== =======================================================
+
+Verification
+~~~~~~~~~~~~
+
+The transaction model gains the two fields, rules 14 and 15, the ``K``
+column conditioning, the four solver steps and the flag at zero
+``sigma2``, and is written from this chapter. Its truth for an IRC item
+with nonzero ``sigma2`` is double-precision MMSE-IRC on the same 16-bit
+inputs: with ``Hw`` and ``Gw`` whitened and ``yw`` the
+whitened samples, ``R = N_job I + Gw Gw^H``,
+``Q = numpy.linalg.solve(R, Hw)``, ``B = Hw^H Q + I``,
+``x = numpy.linalg.solve(B, Q^H yw)`` and ``z_l = x_l / (1 - (B^-1)_ll)``.
+The model also checks the augmented form
+``numpy.linalg.solve(Ha^H Ha + N_job I, Ha^H yw)`` against it, as a check
+of the identity that the design rests on, and prints the reported SINR
+of each layer beside its SINR under the true covariance of the case.
+
+The accuracy target has the form of the requirements' fixed-point target.
+At 64 x 8, 256QAM, 1-PRB blocks and one data symbol, with IRC_RANK 8 and
+2,004 REs per point, the error between the RTL's unbiased estimates and
+double-precision MMSE-IRC must sit at least 15 dB below MMSE-IRC's own
+error at every point of the following set. SNR is per receive antenna,
+total received signal power over noise, as in the numerics chapter. The
+supplied ``H`` is the exact channel rounded to 16 bits. Every point has
+four rank-1 interferers of equal power, each given as its power above the
+noise per receive antenna. They send QPSK on the 8 DMRS REs and
+unit-power symbols of uniform random phase on the data REs. Unless a
+point says otherwise, channels and interferers are i.i.d. Rayleigh and
+the residuals are raw, from the 8 DMRS REs (``g_n = e_n / sqrt(8)``). A
+block whose four DMRS sequences are linearly dependent is drawn again,
+because its ``R`` misses an interferer (see Limits).
+
+* interferers at 0, 10 and 20 dB, and SNR of 10, 20 and 30 dB
+* channels and interferers exponentially correlated over the receive
+  antennas with coefficient 0.3 and 0.5, interferers at 20 dB, SNR of
+  10, 20 and 30 dB
+* eigen factors of the same residuals (the 8 largest eigenvalues less the
+  noise, clamped at zero) at IRC_RANK 8, and the same with only the 4
+  largest kept, still at IRC_RANK 8 with columns 4 to 7 zero, at 30 dB
+  SNR and interferers at 10 and 20 dB
+* interferers at 30 dB with SNR of 10 and 20 dB
+* interferers at 20 dB with SNR of 40, 45 and 50 dB, and interferers at
+  0 dB with SNR of 50 dB
+
+Before the solver RTL changes, ``make accuracy`` must show the model at
+least 25 dB below at every point with interferers up to 20 dB and SNR up
+to 40 dB, the reserve that set the solver width, and report the margin
+at the other points. It prints each point's settings above, its largest
+per-block shares of both errors and counts the saturated entries of
+``X``, of ``M`` beyond the one-LSB rounding edge, of ``W``, of the
+estimates ``x`` and of the unbiased ``r``, and the items in which ``v``
+was raised. It fails on any
+saturation. A separate run at 10 dB SNR with interferers at 30 dB draws
+the DMRS sequences without the independence rule, prints the blocks whose
+``R`` misses an interferer, and must show the model 15 dB below a truth
+clamped to the range of ``r``.
+
+Unit tests cover the solver at every ``(L, N)`` with ``K <= 16`` against
+the model bit for bit, back to back, with the solve cycles above as a
+budget (the direct list at ``N = 0``), and they count saturations. The
+scale rules are driven by Gram inputs chosen so that the model's ``X``
+holds the following words, and covers count ``v`` raised and a column
+clamped by one bit or more:
+
+* largest ``X_ll`` in ``[2^19, 2^20)`` with a residual component in
+  ``[2^27, 2^28)``, which raises ``v`` by one bit
+* the same with a residual component saturated at ``-2^28``, which
+  raises it by two
+* a residual column with ``p_k`` near ``2^-12`` of the largest
+  ``X_ll``, which is held at ``c - 7``
+
+A 1 + 1 item whose residual column is nearly parallel to the layer's
+gives the first two, and a strong one nearly orthogonal to it the third.
+The array's FILTER runs with ``L`` and ``K`` apart, nonzero coefficients
+in the residual columns and every ``b`` and ``c_k`` from 0 to 7, and an
+assertion holds it to A^-1 reads of rows below LAYERS. Back-to-back
+items with different ``c_k`` run with the FILTER of the first held back
+until the second solve is written. The conditioner's masks have a test
+of their own.
+Top-level tests compare every region and record with the model:
+
+* 64 x 8 with rank 8 in every time mode and block size, 256QAM
+* 64 x 12 with rank 4 and 64 x 4 with rank 12
+* 8 antennas with 4 layers and rank 12 at 30 dB SNR, once with spread
+  variances and once with one variance zero (``N_job`` added on that
+  antenna in the truth), 24 antennas (two copies) and
+  40 antennas (shifted steps), whitening on
+* interpolation with nonzero columns in estimate 1
+* a rank-8 job whose blocks carry 8, 3 and 0 nonzero columns
+* ``G`` against ``[G, 0]`` with the normalized ``sigma2`` just above and
+  just below the threshold, which must give the same bytes
+* a rank-8 job whose columns are all zero, against the model, with a
+  model check that its ``q`` is one lower than with IRC clear
+* zero noise at 64 x 8 with rank 4 and at 8 x 4 with rank 8, with
+  independent residual columns, in which every item must be flagged
+* 64 x 16 with IRC set and IRC_RANK 0 against the same job with IRC clear
+* IRC and direct jobs back to back in both orders, and a sliced IRC job
+  in a context against the same job unsliced, with an abort and a read
+  error in a record
+* descriptors with IRC set, where ``L + N`` of 16 must run and 17 fail
+  with code 15, and MODE 1 must fail with code 14 at IRC_RANK 0 and at
+  ``L + N`` of 17, and with IRC clear, 16 layers and IRC_RANK 15, which
+  must run as direct mode, and IRC at 8 and 16 antennas on the 16-PE
+  build, which must run
+
+Throughput runs of 273 PRBs at 64 x 8 with rank 8 in one hold interval
+(196,876 cycles by the budget), at two hold intervals of 1-PRB blocks with
+11 + 1 (243,559) and at interpolated 4-PRB blocks with 3 + 5 (240,010),
+and of 272 PRBs at interpolated 4-PRB blocks with 4 + 4 (243,715), must
+each end within one slot, and the existing throughput target must keep
+its figure.
+
+Limits
+~~~~~~
+
+``L + N`` cannot exceed 16, so a 16-layer job has no IRC.
+
+IRC is specified for SNR up to 50 dB per receive antenna. The margin
+falls by about 1 dB per dB of SNR above 30 dB, as in direct mode, because
+the 16-bit formats set the floor and a layer's residual coefficients grow
+with SNR (raw residuals carry the noise). Above 50 dB no entry of ``M``
+saturates, but the layer columns lose bits and ``X`` reaches its word
+near 55 dB.
+
+An ``R`` that misses an interferer cannot null it. When the interferers'
+DMRS sequences are linearly dependent over the estimator's REs, raw
+residuals span one interferer direction fewer, and with interferers at
+30 dB MMSE-IRC leaves estimates beyond the range of ``r`` (32 times
+``d``). The error of such a block against the unclamped truth measures
+that range, not the rounding, which is why the target draws independent
+sequences and a separate run covers the dependent case. Raw residuals also give
+``R`` the estimation loss of a sample covariance of ``N`` vectors, which
+only a better estimate upstream can reduce.
+
+The margins expected at the points with the least reserve come from a
+NumPy sketch of these rules, written outside the model, which reuses the
+model's direct-mode stages with a perfect channel and residuals at 8
+DMRS REs. Over five seeds the smallest margins were 20.1 dB at 10 dB SNR
+and 20.2 dB at 20 dB SNR with interferers at 30 dB, 30.8, 26.1 and
+21.2 dB at 40, 45 and 50 dB SNR with interferers at 20 dB, and 21.6 dB at
+50 dB with interferers at 0 dB, with no saturated word.
