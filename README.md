@@ -405,5 +405,8 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   of failed jobs (two), and no planted fault has yet made the check fail
   a run (listed in `dv/known_failures.txt`).
 - The requirements' other later work (interference-rejection combining,
-  a K-best detector and beamspace
-  reduction) is not in this release.
+  a K-best detector and beamspace reduction) is not in this release.
+  Interference-rejection combining has a planned chapter at the end of
+  `doc/microarchitecture.rst`, read three times before any RTL (rows 65
+  to 94 of `doc/design_review.rst`), but no RTL, model or test of it
+  exists.
