@@ -211,20 +211,20 @@ and BC. The gate-level run of the control units (`make gate`) keeps
 every handshake output and the interrupt known from reset and matches
 the model on a small job.
 
-Coverage of the shipped build over 425 runs of the 151 top-level tests
+Coverage of the shipped build over 428 runs of the 154 top-level tests
 is 93.6 percent of Verilator's line points (4,270 of 4,560) and 98.2
-percent of branch points (2,644 of 2,693) of `rtl/`, against the 90
+percent of branch points (2,634 of 2,683) of `rtl/`, against the 90
 percent targets, with no exclusion, and every one of the test plan's 97
 cover properties is hit, among them the full covers of ten queues that
 `top_fifo_fill` fills and the aborts with a FILTER pass in flight
 (top_coverage). `doc/verification.rst` lists the least covered files and
 the unit covers that no top-level test reaches. `.ci/run` on a clean
-clone of 76ddb26, on 8 cores shared with a synthesis run and other
-simulations, took 26.2 minutes and 177.4 CPU-minutes and closed with 481
-passed and 0 failed, with the mutant table counted as 69 rows killed,
-12 proved and 2 waived. Its build folder held 2.6 GB at the end. The same run
-on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
-351 tests.
+clone of 1c2f56d with `CI=true` and an empty HOME, on 8 cores shared
+with a layout run and other simulations, took 15.7 minutes and 107.0
+CPU-minutes and closed with 487 passed and 0 failed (489 tests, the two
+waived mutants reported as known failures), with the mutant table
+counted as 69 rows killed, 12 proved and 2 waived. Its build folder held
+2.4 GB at the end. Commits after 1c2f56d change documents only.
 
 ## Known issues
 
@@ -315,23 +315,14 @@ on 261e9cc, before contexts, took 30.1 minutes and 129.9 CPU-minutes for
   runs are run only on the 64-PE build. No refused descriptor is run in
   a context of the 16-PE build, because the contexts mode of
   `dv/tb/run_tb.py` has no `--as-built`.
-- `.ci/run` took 177.4 CPU-minutes on a clean clone of 76ddb26 (26.2
-  minutes of wall time on the shared 8-core machine, which also ran a
-  synthesis), against about 120 aimed at for a 2-core machine. At
-  04fb8d0 it took 165.1 and at f2d2be2 172.6. Before contexts it took 129.9
-  CPU-minutes, and contexts added 75 unit, top-level, proof and mutant
-  tests, which brought it to 198.8. Compiling the mutant copies and the
-  unit and 16-PE builds whose runs are brief at `-O0` took it back to
-  170.0, and a lighter preparation of the equivalence proofs and
-  stopping a mutant's test at its first failed assertion save about 8
-  more (`doc/verification.rst`), which the abort sweeps, the 16-PE
-  tests and the comb-path checks added back. Compiling the Verilator runtime at `-O2` and solving `equiv_M55`
-  with yices took off about 4 more in paired runs of the tests they
-  touch, and the tests of three job records per context added more
-  back. The largest items at 76ddb26 are the top-level coverage build
-  (15.1 CPU-minutes, in `top_regs`), `equiv_M55` (13.4) and
-  `top_accuracy` (6.5). No check was dropped or
-  moved to `make long` to reach the aim.
+- The CPU time of `.ci/run` depends on the load of the machine. On a
+  clean clone of 1c2f56d it took 107.0 CPU-minutes, within the about
+  120 aimed at for a 2-core machine, but on 76ddb26, with a synthesis
+  sharing the machine, it took 177.4, and at 04fb8d0 165.1. No 2-core
+  run has been made. The largest items at 1c2f56d are the top-level
+  coverage build (8.0 CPU-minutes, in `top_regs`), `equiv_M55` (7.2)
+  and `top_accuracy` (4.8). No check was dropped or moved to `make long`
+  to reach the aim.
 - The MAC array holds 201,836 flop bits at 64 PEs against the plan's
   140,000. Storage and the operand, product, sum and tree stages alone
   hold 190,288.
