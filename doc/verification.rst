@@ -2164,6 +2164,14 @@ synthesis, with 481 passed, 0 failed and the two waived mutants. Its
 largest tests were ``top_regs`` (904 CPU-s), ``equiv_M55`` (805) and
 ``top_accuracy`` (392).
 
+``.ci/run`` on a clean clone of 1c2f56d, which adds the CYCLES tests of
+failed jobs, ran 489 tests in 15.7 minutes and 107.0 CPU-minutes on the
+8 cores of a machine that also ran a layout (load 8 to 13), with 487
+passed, 0 failed and the two waived mutants. Its largest tests were
+``top_regs`` (481 CPU-s), ``equiv_M55`` (434) and ``top_accuracy``
+(289). No test or check was removed between the two runs, so the
+difference is that of the machine's load.
+
 The last run of ``.ci/run`` before the runtime was compiled at ``-O2``
 and ``equiv_M55`` moved to yices ran 456 tests in 27.1 minutes and 172.6
 CPU-minutes, with 454 passed, 0 failed and the two waived mutants (M19
