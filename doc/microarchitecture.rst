@@ -335,6 +335,15 @@ Layers Hold, one   Hold, two   Interpolated Hold, one   Interpolated
 Fewer antennas never lower these figures, because a packed RE pass is
 never longer than the 48 cycles of a 64-antenna one.
 
+The table counts no turn of the two H registers. With the channel
+interpolated per symbol and 1-PRB blocks every item loads its own H, and
+each register holds every second item from its load until its FILTER,
+so two items take at least one register's turn through load, Gram,
+solve and FILTER. At one layer that turn (183 cycles at 64 antennas and
+156 at 32, measured with the pass log of ``run_tb.py``) is longer than
+two planned items, and the entry is missed (``top_rate_interp1_l1`` and
+``top_rate_interp1_a32``, ``make rate-table``).
+
 The write engine takes one LLR word a cycle and needs at most 48 cycles
 for a 16-layer group in any grouping into UEs (see Write engine), so it
 never binds the rate. At 16 layers it measures 25.0 cycles per group with
