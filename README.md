@@ -277,8 +277,12 @@ counted as 69 rows killed, 12 proved and 2 waived. Its build folder held
   product (`vmd_ldl_mul`, 14,140 cells, 237.9 ps). The sample buffer's layout
   (16,717 cells and eight RAM macros) was stopped in detailed routing by
   the machine's memory limit at 14.7 GB, with 2,470 violations left in
-  the router's first pass. The scheduler, the read engine, the
-  sequencer, the write engine and the iterative control were not laid
+  the router's first pass. The sequencer's layout (22,891 cells at 5
+  percent utilization) routed every net and met setup and hold at WC and
+  BC (91.5 ps of setup slack at WC) but ended with two M4 spacing
+  violations between the clock and two input port nets at its pin edge,
+  on its second attempt, so it does not pass. The scheduler, the read
+  engine, the write engine and the iterative control were not laid
   out. One of the demapper's eight LLR lanes (`vmd_llr_calc`, 42,196
   cells) passes every check with 275.2 ps of setup slack at WC, and the
   conditioner's reduced size (`vmd_chan_norm_layer1`) has not finished a
